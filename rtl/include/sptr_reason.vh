@@ -1,5 +1,7 @@
 // Reason codes in priority order, lowest value first
 
+// Every module includes the whole file and uses a part of it.
+/* verilator lint_off UNUSEDPARAM */
 localparam REASON_W          = 5;
 localparam [4:0] RSN_PASS            = 5'd0;
 localparam [4:0] RSN_FRAMING         = 5'd1;
@@ -29,3 +31,4 @@ localparam [1:0] RXV_OK              = 2'd0;
 localparam [1:0] RXV_FRAMING         = 2'd1;
 localparam [1:0] RXV_CRC             = 2'd2;
 localparam [1:0] RXV_SEQUENCE        = 2'd3;
+/* verilator lint_on UNUSEDPARAM */

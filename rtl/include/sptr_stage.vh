@@ -1,5 +1,7 @@
 // Stage map of the message and job timeline
 
+// Every module includes the whole file and uses a part of it.
+/* verilator lint_off UNUSEDPARAM */
 // MESSAGE TIMELINE, cycles after the anchor
 localparam LATENCY         = 48;  // first output beat after the first input beat
 localparam DUE_BASE        = 49;  // due = anchor + DUE_BASE - min(beats, 8)
@@ -24,3 +26,4 @@ localparam DESC_DEPTH      = 64;
 localparam DESC_AW         = 6;
 localparam DEC_DEPTH       = 8;
 localparam TX_LEAD         = 4;   // rx due pulse leads the due cycle by this many cycles
+/* verilator lint_on UNUSEDPARAM */
