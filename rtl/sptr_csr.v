@@ -1,0 +1,917 @@
+// Register port of the gate, with the table commands, exposure access, tick and counters.
+module sptr_csr (
+    clk,
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bresp,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    core_ready,
+    csr_kill_global,
+    csr_busdate,
+    csr_tick,
+    csr_seq_wr,
+    csr_seq_wdata,
+    rx_seq_last,
+    csr_ins_req,
+    csr_ins_rdbk,
+    csr_ins_index,
+    csr_ins_wdata,
+    csr_ins_inject,
+    tbl_ins_done,
+    tbl_ins_rdata,
+    tbl_ins_rperr,
+    csr_acc_req,
+    csr_acc_rdbk,
+    csr_acc_index,
+    csr_acc_wdata,
+    csr_acc_inject,
+    tbl_acc_done,
+    tbl_acc_rdata,
+    tbl_acc_rperr,
+    csr_iss_req,
+    csr_iss_rdbk,
+    csr_iss_index,
+    csr_iss_wdata,
+    csr_iss_inject,
+    tbl_iss_done,
+    tbl_iss_rdata,
+    tbl_iss_rperr,
+    csr_xacc_req,
+    csr_xacc_op,
+    csr_xacc_target,
+    csr_xacc_index,
+    csr_xacc_a,
+    csr_xacc_b,
+    csr_xacc_inject,
+    expo_xacc_done,
+    expo_xacc_ra,
+    expo_xacc_rb,
+    expo_xacc_perr,
+    csr_inject_bkt,
+    chk_inject_used,
+    tbl_perr_valid,
+    tbl_perr_table,
+    tbl_perr_index,
+    expo_perr_valid,
+    expo_perr_table,
+    expo_perr_index,
+    chk_perr_valid,
+    chk_perr_table,
+    chk_perr_index,
+    tx_cnt_valid,
+    tx_cnt_code
+);
+
+  parameter INSTR_AW = 14;
+  parameter ACCT_AW = 12;
+  parameter ISSUER_AW = 10;
+
+  // The include files describe every format, and this unit uses only part of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sptr_msg.vh"
+  `include "sptr_reason.vh"
+  `include "sptr_regs.vh"
+  `include "sptr_tbl.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WORD_AW = AXIL_AW - 2;
+  localparam XACC_INDEX_W = 12;
+  localparam INJECT_W = 6;
+  localparam PRESCALE_W = 32;
+  localparam [2:0] INJ_INSTR = TID_INSTR[2:0];
+  localparam [2:0] INJ_ACCT = TID_ACCT[2:0];
+  localparam [2:0] INJ_ISSUER = TID_ISSUER[2:0];
+  localparam [2:0] INJ_AEXPO = TID_AEXPO[2:0];
+  localparam [2:0] INJ_IEXPO = TID_IEXPO[2:0];
+  localparam [2:0] INJ_BUCKET = TID_BUCKET[2:0];
+
+  // WORD ADDRESSES
+  localparam [WORD_AW-1:0] A_ID = REG_ID[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_BUILD = REG_BUILD[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_CONTROL = REG_CONTROL[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_STATUS = REG_STATUS[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_PARITY = REG_PARITY[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_INJECT = REG_INJECT[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_BUSDATE = REG_BUSDATE[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_SEQ_LAST = REG_SEQ_LAST[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_PRESCALE = REG_PRESCALE[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_TICK_LO = REG_TICK_LO[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_TICK_HI = REG_TICK_HI[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_INS_STAGE = REG_INS_STAGE[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_ACC_STAGE = REG_ACC_STAGE[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_ISS_STAGE = REG_ISS_STAGE[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_INS_CMD = REG_INS_CMD[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_ACC_CMD = REG_ACC_CMD[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_ISS_CMD = REG_ISS_CMD[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_INS_RDBK = REG_INS_RDBK[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_ACC_RDBK = REG_ACC_RDBK[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_ISS_RDBK = REG_ISS_RDBK[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_CMD = REG_XACC_CMD[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_STATUS = REG_XACC_STATUS[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_A_LO = REG_XACC_A_LO[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_A_HI = REG_XACC_A_HI[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_B_LO = REG_XACC_B_LO[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_B_HI = REG_XACC_B_HI[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_RA_LO = REG_XACC_RA_LO[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_RA_HI = REG_XACC_RA_HI[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_RB_LO = REG_XACC_RB_LO[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XACC_RB_HI = REG_XACC_RB_HI[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_COUNT = REG_COUNT[AXIL_AW-1:2];
+
+
+  // WORD RANGE ENDS, exclusive
+  localparam [WORD_AW-1:0] A_INS_STAGE_END = A_INS_STAGE + INS_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_ACC_STAGE_END = A_ACC_STAGE + ACC_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_ISS_STAGE_END = A_ISS_STAGE + ISS_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_INS_RDBK_END = A_INS_RDBK + INS_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_ACC_RDBK_END = A_ACC_RDBK + ACC_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_ISS_RDBK_END = A_ISS_RDBK + ISS_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_COUNT_END = A_COUNT + RSN_COUNT[WORD_AW-1:0];
+  // ADDRESS CLASSES
+  localparam [1:0] CLS_NONE = 2'd0;
+  localparam [1:0] CLS_RW = 2'd1;
+  localparam [1:0] CLS_RO = 2'd2;
+  localparam [1:0] CLS_CMD = 2'd3;
+
+  // STAGING BITS KEPT, word 0 in the low 32 bits
+  localparam [INS_WORDS*AXIL_DW-1:0] INS_KEEP = {32'h0000_FFFF, {5{32'hFFFF_FFFF}}, 32'h03FF_007F};
+  localparam [ACC_WORDS*AXIL_DW-1:0] ACC_KEEP = {
+    32'h0000_FFFF, 32'h0000_FFFF, {6{32'hFFFF_FFFF}}, 32'h0000_00FF, 32'hFFFF_FFFF, 32'h0000_0003
+  };
+  localparam [ISS_WORDS*AXIL_DW-1:0] ISS_KEEP = {{2{32'hFFFF_FFFF}}, 32'h0000_0001};
+
+  input wire clk;
+  input wire rst_n;
+
+  // REGISTER PORT
+  // Registers are whole words, so the byte offset in an address is ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AXIL_AW-1:0] s_axil_awaddr;
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [AXIL_DW-1:0] s_axil_wdata;
+  input wire [AXIL_DW/8-1:0] s_axil_wstrb;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  output reg [1:0] s_axil_bresp;
+  output reg s_axil_bvalid;
+  input wire s_axil_bready;
+  input wire [AXIL_AW-1:0] s_axil_araddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  output reg [AXIL_DW-1:0] s_axil_rdata;
+  output reg [1:0] s_axil_rresp;
+  output reg s_axil_rvalid;
+  input wire s_axil_rready;
+
+  // CONTROL
+  input wire core_ready;
+  output reg csr_kill_global;
+  output reg [DATE_W-1:0] csr_busdate;
+  output reg [TICK_W-1:0] csr_tick;
+  output reg csr_seq_wr;
+  output reg [SEQ_W-1:0] csr_seq_wdata;
+  input wire [SEQ_W-1:0] rx_seq_last;
+
+  // TABLE COMMANDS
+  output reg csr_ins_req;
+  output reg csr_ins_rdbk;
+  output reg [TBL_INDEX_W-1:0] csr_ins_index;
+  output reg [INS_W-1:0] csr_ins_wdata;
+  output reg csr_ins_inject;
+  input wire tbl_ins_done;
+  input wire [INS_W-1:0] tbl_ins_rdata;
+  input wire tbl_ins_rperr;
+  output reg csr_acc_req;
+  output reg csr_acc_rdbk;
+  output reg [TBL_INDEX_W-1:0] csr_acc_index;
+  output reg [ACC_W-1:0] csr_acc_wdata;
+  output reg csr_acc_inject;
+  input wire tbl_acc_done;
+  input wire [ACC_W-1:0] tbl_acc_rdata;
+  input wire tbl_acc_rperr;
+  output reg csr_iss_req;
+  output reg csr_iss_rdbk;
+  output reg [TBL_INDEX_W-1:0] csr_iss_index;
+  output reg [ISS_W-1:0] csr_iss_wdata;
+  output reg csr_iss_inject;
+  input wire tbl_iss_done;
+  input wire [ISS_W-1:0] tbl_iss_rdata;
+  input wire tbl_iss_rperr;
+
+  // EXPOSURE ACCESS
+  output reg csr_xacc_req;
+  output reg [XOP_W-1:0] csr_xacc_op;
+  output reg csr_xacc_target;
+  output reg [XACC_INDEX_W-1:0] csr_xacc_index;
+  output reg [AMOUNT_W-1:0] csr_xacc_a;
+  output reg [AMOUNT_W-1:0] csr_xacc_b;
+  output reg csr_xacc_inject;
+  input wire expo_xacc_done;
+  input wire [AMOUNT_W-1:0] expo_xacc_ra;
+  input wire [AMOUNT_W-1:0] expo_xacc_rb;
+  input wire expo_xacc_perr;
+
+  // BUCKET INJECTION
+  output wire csr_inject_bkt;
+  input wire chk_inject_used;
+
+  // PARITY EVENTS
+  input wire tbl_perr_valid;
+  input wire [TBL_ID_W-1:0] tbl_perr_table;
+  input wire [TBL_INDEX_W-1:0] tbl_perr_index;
+  input wire expo_perr_valid;
+  input wire [TBL_ID_W-1:0] expo_perr_table;
+  input wire [TBL_INDEX_W-1:0] expo_perr_index;
+  input wire chk_perr_valid;
+  input wire [TBL_ID_W-1:0] chk_perr_table;
+  input wire [TBL_INDEX_W-1:0] chk_perr_index;
+
+  // COUNTER EVENTS
+  input wire tx_cnt_valid;
+  input wire [REASON_W-1:0] tx_cnt_code;
+
+  function [1:0] addr_class;
+    input [WORD_AW-1:0] word;
+    begin
+      addr_class = CLS_NONE;
+      if (word == A_CONTROL || word == A_PARITY || word == A_INJECT || word == A_BUSDATE ||
+          word == A_SEQ_LAST || word == A_PRESCALE) begin
+        addr_class = CLS_RW;
+      end
+      if (word == A_ID || word == A_BUILD || word == A_STATUS || word == A_TICK_LO ||
+          word == A_TICK_HI || word == A_XACC_STATUS) begin
+        addr_class = CLS_RO;
+      end
+      if ((word >= A_INS_STAGE && word < A_INS_STAGE_END) ||
+          (word >= A_ACC_STAGE && word < A_ACC_STAGE_END) ||
+          (word >= A_ISS_STAGE && word < A_ISS_STAGE_END) ||
+          (word >= A_XACC_A_LO && word <= A_XACC_B_HI)) begin
+        addr_class = CLS_RW;
+      end
+      if ((word >= A_INS_RDBK && word < A_INS_RDBK_END) ||
+          (word >= A_ACC_RDBK && word < A_ACC_RDBK_END) ||
+          (word >= A_ISS_RDBK && word < A_ISS_RDBK_END) ||
+          (word >= A_XACC_RA_LO && word <= A_XACC_RB_HI) ||
+          (word >= A_COUNT && word < A_COUNT_END)) begin
+        addr_class = CLS_RO;
+      end
+      if (word == A_INS_CMD || word == A_ACC_CMD || word == A_ISS_CMD || word == A_XACC_CMD) begin
+        addr_class = CLS_CMD;
+      end
+    end
+  endfunction
+
+  // ENTRY FORMATS
+  // Staging bits outside the entry are held at zero, so the packers leave them unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [INS_W-1:0] ins_pack;
+    input [INS_WORDS*AXIL_DW-1:0] stage;
+    begin
+      ins_pack                                 = {INS_W{1'b0}};
+      ins_pack[INS_EN]                         = stage[0];
+      ins_pack[INS_CONV_LSB+:CONV_W]           = stage[3:1];
+      ins_pack[INS_FREQ_LSB+:FREQ_W]           = stage[5:4];
+      ins_pack[INS_EOM]                        = stage[6];
+      ins_pack[INS_ISSUER_LSB+:ISSUER_FIELD_W] = stage[25:16];
+      ins_pack[INS_COUPON_LSB+:COUPON_W]       = stage[1*AXIL_DW+:AXIL_DW];
+      ins_pack[INS_MAT_LSB+:DATE_W]            = stage[2*AXIL_DW+:AXIL_DW];
+      ins_pack[INS_DATED_LSB+:DATE_W]          = stage[3*AXIL_DW+:AXIL_DW];
+      ins_pack[INS_FIRST_LSB+:DATE_W]          = stage[4*AXIL_DW+:AXIL_DW];
+      ins_pack[INS_REFPX_LSB+:PRICE_W]         = stage[5*AXIL_DW+:AXIL_DW];
+      ins_pack[INS_COLLAR_LSB+:COLLAR_W]       = stage[6*AXIL_DW+:COLLAR_W];
+    end
+  endfunction
+
+  function [INS_WORDS*AXIL_DW-1:0] ins_unpack;
+    input [INS_W-1:0] entry;
+    begin
+      ins_unpack                      = {(INS_WORDS * AXIL_DW) {1'b0}};
+      ins_unpack[0]                   = entry[INS_EN];
+      ins_unpack[3:1]                 = entry[INS_CONV_LSB+:CONV_W];
+      ins_unpack[5:4]                 = entry[INS_FREQ_LSB+:FREQ_W];
+      ins_unpack[6]                   = entry[INS_EOM];
+      ins_unpack[25:16]               = entry[INS_ISSUER_LSB+:ISSUER_FIELD_W];
+      ins_unpack[1*AXIL_DW+:AXIL_DW]  = entry[INS_COUPON_LSB+:COUPON_W];
+      ins_unpack[2*AXIL_DW+:AXIL_DW]  = entry[INS_MAT_LSB+:DATE_W];
+      ins_unpack[3*AXIL_DW+:AXIL_DW]  = entry[INS_DATED_LSB+:DATE_W];
+      ins_unpack[4*AXIL_DW+:AXIL_DW]  = entry[INS_FIRST_LSB+:DATE_W];
+      ins_unpack[5*AXIL_DW+:AXIL_DW]  = entry[INS_REFPX_LSB+:PRICE_W];
+      ins_unpack[6*AXIL_DW+:COLLAR_W] = entry[INS_COLLAR_LSB+:COLLAR_W];
+    end
+  endfunction
+
+  function [ACC_W-1:0] acc_pack;
+    input [ACC_WORDS*AXIL_DW-1:0] stage;
+    begin
+      acc_pack                            = {ACC_W{1'b0}};
+      acc_pack[ACC_EN]                    = stage[0];
+      acc_pack[ACC_KILL]                  = stage[1];
+      acc_pack[ACC_MAXFACE_LSB+:QTY_W]    = stage[1*AXIL_DW+:QTY_W];
+      acc_pack[ACC_MAXNOT_LSB+:AMOUNT_W]  = stage[3*AXIL_DW+:AMOUNT_W];
+      acc_pack[ACC_BUYLIM_LSB+:AMOUNT_W]  = stage[5*AXIL_DW+:AMOUNT_W];
+      acc_pack[ACC_SELLLIM_LSB+:AMOUNT_W] = stage[7*AXIL_DW+:AMOUNT_W];
+      acc_pack[ACC_RATE_LSB+:TOKEN_W]     = stage[9*AXIL_DW+:TOKEN_W];
+      acc_pack[ACC_BURST_LSB+:TOKEN_W]    = stage[10*AXIL_DW+:TOKEN_W];
+    end
+  endfunction
+
+  function [ACC_WORDS*AXIL_DW-1:0] acc_unpack;
+    input [ACC_W-1:0] entry;
+    begin
+      acc_unpack                      = {(ACC_WORDS * AXIL_DW) {1'b0}};
+      acc_unpack[0]                   = entry[ACC_EN];
+      acc_unpack[1]                   = entry[ACC_KILL];
+      acc_unpack[1*AXIL_DW+:QTY_W]    = entry[ACC_MAXFACE_LSB+:QTY_W];
+      acc_unpack[3*AXIL_DW+:AMOUNT_W] = entry[ACC_MAXNOT_LSB+:AMOUNT_W];
+      acc_unpack[5*AXIL_DW+:AMOUNT_W] = entry[ACC_BUYLIM_LSB+:AMOUNT_W];
+      acc_unpack[7*AXIL_DW+:AMOUNT_W] = entry[ACC_SELLLIM_LSB+:AMOUNT_W];
+      acc_unpack[9*AXIL_DW+:TOKEN_W]  = entry[ACC_RATE_LSB+:TOKEN_W];
+      acc_unpack[10*AXIL_DW+:TOKEN_W] = entry[ACC_BURST_LSB+:TOKEN_W];
+    end
+  endfunction
+
+  function [ISS_W-1:0] iss_pack;
+    input [ISS_WORDS*AXIL_DW-1:0] stage;
+    begin
+      iss_pack                          = {ISS_W{1'b0}};
+      iss_pack[ISS_EN]                  = stage[0];
+      iss_pack[ISS_LIMIT_LSB+:AMOUNT_W] = stage[1*AXIL_DW+:AMOUNT_W];
+    end
+  endfunction
+
+  function [ISS_WORDS*AXIL_DW-1:0] iss_unpack;
+    input [ISS_W-1:0] entry;
+    begin
+      iss_unpack                      = {(ISS_WORDS * AXIL_DW) {1'b0}};
+      iss_unpack[0]                   = entry[ISS_EN];
+      iss_unpack[1*AXIL_DW+:AMOUNT_W] = entry[ISS_LIMIT_LSB+:AMOUNT_W];
+    end
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // WRITE CHANNEL
+  // The address is taken first and the data only when the write can be done at once, so a
+  // command to a busy table is held off at its data phase.
+  reg                aw_full;
+  reg  [WORD_AW-1:0] aw_word;
+  wire               aw_fire;
+  wire               wr_fire;
+  wire               wr_stall;
+  wire [        1:0] aw_class;
+  wire               wr_full_strobe;
+  wire [AXIL_DW-1:0] wr_mask;
+
+  assign s_axil_awready = rst_n & ~aw_full;
+  assign aw_fire = s_axil_awvalid & s_axil_awready;
+  assign s_axil_wready = rst_n & aw_full & ~s_axil_bvalid & ~wr_stall;
+  assign wr_fire = s_axil_wvalid & s_axil_wready;
+  assign aw_class = addr_class(aw_word);
+  assign wr_full_strobe = &s_axil_wstrb;
+  assign wr_mask = {
+    {8{s_axil_wstrb[3]}}, {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}
+  };
+  assign wr_stall = (aw_word == A_INS_CMD && csr_ins_req) ||
+                    (aw_word == A_ACC_CMD && csr_acc_req) ||
+                    (aw_word == A_ISS_CMD && csr_iss_req) ||
+                    (aw_word == A_XACC_CMD && csr_xacc_req);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_full       <= 1'b0;
+      aw_word       <= {WORD_AW{1'b0}};
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RESP_OKAY;
+    end else begin
+      if (aw_fire) begin
+        aw_full <= 1'b1;
+        aw_word <= s_axil_awaddr[AXIL_AW-1:2];
+      end else if (wr_fire) begin
+        aw_full <= 1'b0;
+      end
+      if (wr_fire) begin
+        s_axil_bvalid <= 1'b1;
+        case (aw_class)
+          CLS_RW:  s_axil_bresp <= RESP_OKAY;
+          CLS_RO:  s_axil_bresp <= RESP_SLVERR;
+          CLS_CMD: s_axil_bresp <= wr_full_strobe ? RESP_OKAY : RESP_SLVERR;
+          default: s_axil_bresp <= RESP_DECERR;
+        endcase
+      end else if (s_axil_bready) begin
+        s_axil_bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // WRITE STROBES
+  wire wr_control;
+  wire wr_parity;
+  wire wr_inject;
+  wire wr_busdate;
+  wire wr_seq_last;
+  wire wr_prescale;
+  wire cmd_ins;
+  wire cmd_acc;
+  wire cmd_iss;
+  wire cmd_xacc;
+
+  assign wr_control = wr_fire && aw_word == A_CONTROL;
+  assign wr_parity = wr_fire && aw_word == A_PARITY;
+  assign wr_inject = wr_fire && aw_word == A_INJECT;
+  assign wr_busdate = wr_fire && aw_word == A_BUSDATE;
+  assign wr_seq_last = wr_fire && aw_word == A_SEQ_LAST;
+  assign wr_prescale = wr_fire && aw_word == A_PRESCALE;
+  assign cmd_ins = wr_fire && wr_full_strobe && aw_word == A_INS_CMD;
+  assign cmd_acc = wr_fire && wr_full_strobe && aw_word == A_ACC_CMD;
+  assign cmd_iss = wr_fire && wr_full_strobe && aw_word == A_ISS_CMD;
+  assign cmd_xacc = wr_fire && wr_full_strobe && aw_word == A_XACC_CMD;
+
+  // CONTROL REGISTERS
+  reg [PRESCALE_W-1:0] prescale;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_kill_global <= 1'b1;
+      csr_busdate     <= {DATE_W{1'b0}};
+      prescale        <= {PRESCALE_W{1'b0}};
+      csr_seq_wr      <= 1'b0;
+      csr_seq_wdata   <= {SEQ_W{1'b0}};
+    end else begin
+      if (wr_control && s_axil_wstrb[0]) begin
+        csr_kill_global <= s_axil_wdata[0];
+      end
+      if (wr_busdate) begin
+        csr_busdate <= (csr_busdate & ~wr_mask) | (s_axil_wdata & wr_mask);
+      end
+      if (wr_prescale) begin
+        prescale <= (prescale & ~wr_mask) | (s_axil_wdata & wr_mask);
+      end
+      csr_seq_wr <= wr_seq_last;
+      if (wr_seq_last) begin
+        csr_seq_wdata <= (rx_seq_last & ~wr_mask) | (s_axil_wdata & wr_mask);
+      end
+    end
+  end
+
+  // TICK COUNTER
+  reg [PRESCALE_W-1:0] prescale_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_count <= {PRESCALE_W{1'b0}};
+      csr_tick       <= {TICK_W{1'b0}};
+    end else if (prescale_count >= prescale) begin
+      prescale_count <= {PRESCALE_W{1'b0}};
+      csr_tick       <= csr_tick + 1'b1;
+    end else begin
+      prescale_count <= prescale_count + 1'b1;
+    end
+  end
+
+  // PARITY STATUS
+  // Units own disjoint table IDs in rising order, so unit order gives the lowest ID.
+  reg                    parity_valid;
+  reg  [   TBL_ID_W-1:0] parity_table;
+  reg  [TBL_INDEX_W-1:0] parity_index;
+  wire                   parity_clear;
+  wire                   parity_event;
+  wire [   TBL_ID_W-1:0] parity_event_table;
+  wire [TBL_INDEX_W-1:0] parity_event_index;
+
+  assign parity_clear = wr_parity & s_axil_wstrb[0] & s_axil_wdata[0];
+  assign parity_event = tbl_perr_valid | expo_perr_valid | chk_perr_valid;
+  assign parity_event_table = tbl_perr_valid ? tbl_perr_table :
+                              (expo_perr_valid ? expo_perr_table : chk_perr_table);
+  assign parity_event_index = tbl_perr_valid ? tbl_perr_index :
+                              (expo_perr_valid ? expo_perr_index : chk_perr_index);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_valid <= 1'b0;
+      parity_table <= {TBL_ID_W{1'b0}};
+      parity_index <= {TBL_INDEX_W{1'b0}};
+    end else if (parity_event && (!parity_valid || parity_clear)) begin
+      parity_valid <= 1'b1;
+      parity_table <= parity_event_table;
+      parity_index <= parity_event_index;
+    end else if (parity_clear) begin
+      parity_valid <= 1'b0;
+      parity_table <= {TBL_ID_W{1'b0}};
+      parity_index <= {TBL_INDEX_W{1'b0}};
+    end
+  end
+
+  // PARITY INJECTION
+  reg  [INJECT_W-1:0] inject;
+  reg  [INJECT_W-1:0] inject_next;
+  wire                ins_in_range;
+  wire                acc_in_range;
+  wire                iss_in_range;
+  wire                xacc_in_range;
+  wire                xacc_op_ok;
+  wire                xacc_writes;
+  wire                ins_go;
+  wire                acc_go;
+  wire                iss_go;
+  wire                xacc_go;
+
+  assign ins_in_range = (s_axil_wdata[TBL_INDEX_W-1:0] >> INSTR_AW) == 0;
+  assign acc_in_range = (s_axil_wdata[TBL_INDEX_W-1:0] >> ACCT_AW) == 0;
+  assign iss_in_range = (s_axil_wdata[TBL_INDEX_W-1:0] >> ISSUER_AW) == 0;
+  assign xacc_in_range = s_axil_wdata[XCMD_TARGET_BIT] ?
+      ((s_axil_wdata[XACC_INDEX_W-1:0] >> ISSUER_AW) == 0) :
+      ((s_axil_wdata[XACC_INDEX_W-1:0] >> ACCT_AW) == 0);
+  assign xacc_op_ok = s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_READ ||
+                      s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_SET ||
+                      s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_ADJUST;
+  assign xacc_writes = s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_SET ||
+                       s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_ADJUST;
+  assign ins_go = cmd_ins & ins_in_range;
+  assign acc_go = cmd_acc & acc_in_range;
+  assign iss_go = cmd_iss & iss_in_range;
+  assign xacc_go = cmd_xacc & xacc_in_range & xacc_op_ok;
+  assign csr_inject_bkt = inject[INJ_BUCKET];
+
+  // A commit or a set or adjust takes its bit when accepted, even if it then writes nothing.
+  always @(*) begin
+    inject_next = inject;
+    if (chk_inject_used) begin
+      inject_next[INJ_BUCKET] = 1'b0;
+    end
+    if (cmd_ins && !s_axil_wdata[CMD_OP_BIT]) begin
+      inject_next[INJ_INSTR] = 1'b0;
+    end
+    if (cmd_acc && !s_axil_wdata[CMD_OP_BIT]) begin
+      inject_next[INJ_ACCT] = 1'b0;
+    end
+    if (cmd_iss && !s_axil_wdata[CMD_OP_BIT]) begin
+      inject_next[INJ_ISSUER] = 1'b0;
+    end
+    if (cmd_xacc && xacc_writes) begin
+      if (s_axil_wdata[XCMD_TARGET_BIT]) begin
+        inject_next[INJ_IEXPO] = 1'b0;
+      end else begin
+        inject_next[INJ_AEXPO] = 1'b0;
+      end
+    end
+    if (wr_inject && s_axil_wstrb[0]) begin
+      inject_next = s_axil_wdata[INJECT_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject <= {INJECT_W{1'b0}};
+    end else begin
+      inject <= inject_next;
+    end
+  end
+
+  // STAGING REGISTERS
+  reg     [INS_WORDS*AXIL_DW-1:0] ins_stage;
+  reg     [ACC_WORDS*AXIL_DW-1:0] acc_stage;
+  reg     [ISS_WORDS*AXIL_DW-1:0] iss_stage;
+  integer                         stage_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ins_stage <= {(INS_WORDS * AXIL_DW) {1'b0}};
+      acc_stage <= {(ACC_WORDS * AXIL_DW) {1'b0}};
+      iss_stage <= {(ISS_WORDS * AXIL_DW) {1'b0}};
+    end else if (wr_fire) begin
+      for (stage_word = 0; stage_word < INS_WORDS; stage_word = stage_word + 1) begin
+        if (aw_word == A_INS_STAGE + stage_word[WORD_AW-1:0]) begin
+          ins_stage[stage_word*AXIL_DW+:AXIL_DW] <=
+              ((ins_stage[stage_word*AXIL_DW+:AXIL_DW] & ~wr_mask) | (s_axil_wdata & wr_mask)) &
+              INS_KEEP[stage_word*AXIL_DW+:AXIL_DW];
+        end
+      end
+      for (stage_word = 0; stage_word < ACC_WORDS; stage_word = stage_word + 1) begin
+        if (aw_word == A_ACC_STAGE + stage_word[WORD_AW-1:0]) begin
+          acc_stage[stage_word*AXIL_DW+:AXIL_DW] <=
+              ((acc_stage[stage_word*AXIL_DW+:AXIL_DW] & ~wr_mask) | (s_axil_wdata & wr_mask)) &
+              ACC_KEEP[stage_word*AXIL_DW+:AXIL_DW];
+        end
+      end
+      for (stage_word = 0; stage_word < ISS_WORDS; stage_word = stage_word + 1) begin
+        if (aw_word == A_ISS_STAGE + stage_word[WORD_AW-1:0]) begin
+          iss_stage[stage_word*AXIL_DW+:AXIL_DW] <=
+              ((iss_stage[stage_word*AXIL_DW+:AXIL_DW] & ~wr_mask) | (s_axil_wdata & wr_mask)) &
+              ISS_KEEP[stage_word*AXIL_DW+:AXIL_DW];
+        end
+      end
+    end
+  end
+
+  // ENTRY PACKING
+  wire [INS_W-1:0] ins_packed;
+  wire [ACC_W-1:0] acc_packed;
+  wire [ISS_W-1:0] iss_packed;
+
+  assign ins_packed = ins_pack(ins_stage);
+  assign acc_packed = acc_pack(acc_stage);
+  assign iss_packed = iss_pack(iss_stage);
+
+  // TABLE COMMANDS
+  reg [INS_W-1:0] ins_rdbk_entry;
+  reg             ins_rperr;
+  reg [ACC_W-1:0] acc_rdbk_entry;
+  reg             acc_rperr;
+  reg [ISS_W-1:0] iss_rdbk_entry;
+  reg             iss_rperr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_ins_req    <= 1'b0;
+      csr_ins_rdbk   <= 1'b0;
+      csr_ins_index  <= {TBL_INDEX_W{1'b0}};
+      csr_ins_wdata  <= {INS_W{1'b0}};
+      csr_ins_inject <= 1'b0;
+      ins_rdbk_entry <= {INS_W{1'b0}};
+      ins_rperr      <= 1'b0;
+    end else begin
+      if (ins_go) begin
+        csr_ins_req    <= 1'b1;
+        csr_ins_rdbk   <= s_axil_wdata[CMD_OP_BIT];
+        csr_ins_index  <= s_axil_wdata[TBL_INDEX_W-1:0];
+        csr_ins_wdata  <= ins_packed;
+        csr_ins_inject <= inject[INJ_INSTR] & ~s_axil_wdata[CMD_OP_BIT];
+      end else if (tbl_ins_done) begin
+        csr_ins_req <= 1'b0;
+      end
+      if (tbl_ins_done && csr_ins_rdbk) begin
+        ins_rdbk_entry <= tbl_ins_rdata;
+        ins_rperr      <= tbl_ins_rperr;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_acc_req    <= 1'b0;
+      csr_acc_rdbk   <= 1'b0;
+      csr_acc_index  <= {TBL_INDEX_W{1'b0}};
+      csr_acc_wdata  <= {ACC_W{1'b0}};
+      csr_acc_inject <= 1'b0;
+      acc_rdbk_entry <= {ACC_W{1'b0}};
+      acc_rperr      <= 1'b0;
+    end else begin
+      if (acc_go) begin
+        csr_acc_req    <= 1'b1;
+        csr_acc_rdbk   <= s_axil_wdata[CMD_OP_BIT];
+        csr_acc_index  <= s_axil_wdata[TBL_INDEX_W-1:0];
+        csr_acc_wdata  <= acc_packed;
+        csr_acc_inject <= inject[INJ_ACCT] & ~s_axil_wdata[CMD_OP_BIT];
+      end else if (tbl_acc_done) begin
+        csr_acc_req <= 1'b0;
+      end
+      if (tbl_acc_done && csr_acc_rdbk) begin
+        acc_rdbk_entry <= tbl_acc_rdata;
+        acc_rperr      <= tbl_acc_rperr;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_iss_req    <= 1'b0;
+      csr_iss_rdbk   <= 1'b0;
+      csr_iss_index  <= {TBL_INDEX_W{1'b0}};
+      csr_iss_wdata  <= {ISS_W{1'b0}};
+      csr_iss_inject <= 1'b0;
+      iss_rdbk_entry <= {ISS_W{1'b0}};
+      iss_rperr      <= 1'b0;
+    end else begin
+      if (iss_go) begin
+        csr_iss_req    <= 1'b1;
+        csr_iss_rdbk   <= s_axil_wdata[CMD_OP_BIT];
+        csr_iss_index  <= s_axil_wdata[TBL_INDEX_W-1:0];
+        csr_iss_wdata  <= iss_packed;
+        csr_iss_inject <= inject[INJ_ISSUER] & ~s_axil_wdata[CMD_OP_BIT];
+      end else if (tbl_iss_done) begin
+        csr_iss_req <= 1'b0;
+      end
+      if (tbl_iss_done && csr_iss_rdbk) begin
+        iss_rdbk_entry <= tbl_iss_rdata;
+        iss_rperr      <= tbl_iss_rperr;
+      end
+    end
+  end
+
+  // EXPOSURE ACCESS
+  reg [AMOUNT_W-1:0] xacc_a;
+  reg [AMOUNT_W-1:0] xacc_b;
+  reg [AMOUNT_W-1:0] xacc_ra;
+  reg [AMOUNT_W-1:0] xacc_rb;
+  reg                xacc_perr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xacc_a <= {AMOUNT_W{1'b0}};
+      xacc_b <= {AMOUNT_W{1'b0}};
+    end else if (wr_fire) begin
+      if (aw_word == A_XACC_A_LO) begin
+        xacc_a[31:0] <= (xacc_a[31:0] & ~wr_mask) | (s_axil_wdata & wr_mask);
+      end
+      if (aw_word == A_XACC_A_HI) begin
+        xacc_a[63:32] <= (xacc_a[63:32] & ~wr_mask) | (s_axil_wdata & wr_mask);
+      end
+      if (aw_word == A_XACC_B_LO) begin
+        xacc_b[31:0] <= (xacc_b[31:0] & ~wr_mask) | (s_axil_wdata & wr_mask);
+      end
+      if (aw_word == A_XACC_B_HI) begin
+        xacc_b[63:32] <= (xacc_b[63:32] & ~wr_mask) | (s_axil_wdata & wr_mask);
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_xacc_req    <= 1'b0;
+      csr_xacc_op     <= XOP_READ;
+      csr_xacc_target <= 1'b0;
+      csr_xacc_index  <= {XACC_INDEX_W{1'b0}};
+      csr_xacc_a      <= {AMOUNT_W{1'b0}};
+      csr_xacc_b      <= {AMOUNT_W{1'b0}};
+      csr_xacc_inject <= 1'b0;
+      xacc_ra         <= {AMOUNT_W{1'b0}};
+      xacc_rb         <= {AMOUNT_W{1'b0}};
+      xacc_perr       <= 1'b0;
+    end else begin
+      if (xacc_go) begin
+        csr_xacc_req <= 1'b1;
+        csr_xacc_op <= s_axil_wdata[XCMD_OP_LSB+:XOP_W];
+        csr_xacc_target <= s_axil_wdata[XCMD_TARGET_BIT];
+        csr_xacc_index <= s_axil_wdata[XACC_INDEX_W-1:0];
+        csr_xacc_a <= xacc_a;
+        csr_xacc_b <= xacc_b;
+        csr_xacc_inject <= xacc_writes &
+            (s_axil_wdata[XCMD_TARGET_BIT] ? inject[INJ_IEXPO] : inject[INJ_AEXPO]);
+      end else if (expo_xacc_done) begin
+        csr_xacc_req <= 1'b0;
+        xacc_ra      <= expo_xacc_ra;
+        xacc_rb      <= expo_xacc_rb;
+        xacc_perr    <= expo_xacc_perr;
+      end
+    end
+  end
+
+  // COUNTERS
+  reg     [RSN_COUNT*AXIL_DW-1:0] counters;
+  integer                         count_code;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counters <= {(RSN_COUNT * AXIL_DW) {1'b0}};
+    end else if (tx_cnt_valid) begin
+      for (count_code = 0; count_code < RSN_COUNT; count_code = count_code + 1) begin
+        if (tx_cnt_code == count_code[REASON_W-1:0]) begin
+          counters[count_code*AXIL_DW+:AXIL_DW] <= counters[count_code*AXIL_DW+:AXIL_DW] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // READ CHANNEL
+  // The address is registered before the read multiplexer, so data follow two cycles after
+  // the address handshake. The tick is taken in the handshake cycle itself.
+  reg                          ar_pending;
+  reg  [          WORD_AW-1:0] ar_word;
+  reg  [               16-1:0] tick_hi_latch;
+  reg  [           TICK_W-1:0] tick_snap;  // tick in the address handshake cycle
+  reg  [          AXIL_DW-1:0] read_data;
+  wire                         ar_fire;
+  wire [                  1:0] ar_class;
+  wire [INS_WORDS*AXIL_DW-1:0] ins_rdbk_words;
+  wire [ACC_WORDS*AXIL_DW-1:0] acc_rdbk_words;
+  wire [ISS_WORDS*AXIL_DW-1:0] iss_rdbk_words;
+
+  wire [        8*AXIL_DW-1:0] ins_stage_view;
+  wire [       16*AXIL_DW-1:0] acc_stage_view;
+  wire [        4*AXIL_DW-1:0] iss_stage_view;
+  wire [        8*AXIL_DW-1:0] ins_rdbk_view;
+  wire [       16*AXIL_DW-1:0] acc_rdbk_view;
+  wire [        4*AXIL_DW-1:0] iss_rdbk_view;
+  wire [       32*AXIL_DW-1:0] counters_view;
+
+  assign s_axil_arready = rst_n & ~ar_pending & ~s_axil_rvalid;
+  assign ar_fire = s_axil_arvalid & s_axil_arready;
+  assign ar_class = addr_class(ar_word);
+
+  // Word selects index views padded to a power of two, so no select passes the end.
+  assign ins_stage_view = {{((8 - INS_WORDS) * AXIL_DW) {1'b0}}, ins_stage};
+  assign acc_stage_view = {{((16 - ACC_WORDS) * AXIL_DW) {1'b0}}, acc_stage};
+  assign iss_stage_view = {{((4 - ISS_WORDS) * AXIL_DW) {1'b0}}, iss_stage};
+  assign ins_rdbk_view = {{((8 - INS_WORDS) * AXIL_DW) {1'b0}}, ins_rdbk_words};
+  assign acc_rdbk_view = {{((16 - ACC_WORDS) * AXIL_DW) {1'b0}}, acc_rdbk_words};
+  assign iss_rdbk_view = {{((4 - ISS_WORDS) * AXIL_DW) {1'b0}}, iss_rdbk_words};
+  assign counters_view = {{((32 - RSN_COUNT) * AXIL_DW) {1'b0}}, counters};
+
+  assign ins_rdbk_words = ins_unpack(ins_rdbk_entry);
+  assign acc_rdbk_words = acc_unpack(acc_rdbk_entry);
+  assign iss_rdbk_words = iss_unpack(iss_rdbk_entry);
+
+  always @(*) begin
+    read_data = {AXIL_DW{1'b0}};
+    case (ar_word)
+      A_ID:          read_data = ID_VALUE;
+      A_CONTROL:     read_data[0] = csr_kill_global;
+      A_STATUS: begin
+        read_data[ST_READY]     = core_ready;
+        read_data[ST_PARITY]    = parity_valid;
+        read_data[ST_INS_BUSY]  = csr_ins_req;
+        read_data[ST_ACC_BUSY]  = csr_acc_req;
+        read_data[ST_ISS_BUSY]  = csr_iss_req;
+        read_data[ST_XACC_BUSY] = csr_xacc_req;
+      end
+      A_PARITY:      read_data = {parity_index, 8'd0, parity_table, 3'd0, parity_valid};
+      A_INJECT:      read_data[INJECT_W-1:0] = inject;
+      A_BUSDATE:     read_data = csr_busdate;
+      A_SEQ_LAST:    read_data = rx_seq_last;
+      A_PRESCALE:    read_data = prescale;
+      A_TICK_LO:     read_data = tick_snap[31:0];
+      A_TICK_HI:     read_data[15:0] = tick_hi_latch;
+      A_INS_CMD:     read_data[1:0] = {ins_rperr, csr_ins_req};
+      A_ACC_CMD:     read_data[1:0] = {acc_rperr, csr_acc_req};
+      A_ISS_CMD:     read_data[1:0] = {iss_rperr, csr_iss_req};
+      A_XACC_CMD:    read_data[1:0] = {xacc_perr, csr_xacc_req};
+      A_XACC_STATUS: read_data[1:0] = {xacc_perr, csr_xacc_req};
+      A_XACC_A_LO:   read_data = xacc_a[31:0];
+      A_XACC_A_HI:   read_data = xacc_a[63:32];
+      A_XACC_B_LO:   read_data = xacc_b[31:0];
+      A_XACC_B_HI:   read_data = xacc_b[63:32];
+      A_XACC_RA_LO:  read_data = xacc_ra[31:0];
+      A_XACC_RA_HI:  read_data = xacc_ra[63:32];
+      A_XACC_RB_LO:  read_data = xacc_rb[31:0];
+      A_XACC_RB_HI:  read_data = xacc_rb[63:32];
+      default: begin
+        if (ar_word >= A_INS_STAGE && ar_word < A_INS_STAGE_END) begin
+          read_data = ins_stage_view[{ar_word[2:0], 5'd0}+:AXIL_DW];
+        end
+        if (ar_word >= A_ACC_STAGE && ar_word < A_ACC_STAGE_END) begin
+          read_data = acc_stage_view[{ar_word[3:0], 5'd0}+:AXIL_DW];
+        end
+        if (ar_word >= A_ISS_STAGE && ar_word < A_ISS_STAGE_END) begin
+          read_data = iss_stage_view[{ar_word[1:0], 5'd0}+:AXIL_DW];
+        end
+        if (ar_word >= A_INS_RDBK && ar_word < A_INS_RDBK_END) begin
+          read_data = ins_rdbk_view[{ar_word[2:0], 5'd0}+:AXIL_DW];
+        end
+        if (ar_word >= A_ACC_RDBK && ar_word < A_ACC_RDBK_END) begin
+          read_data = acc_rdbk_view[{ar_word[3:0], 5'd0}+:AXIL_DW];
+        end
+        if (ar_word >= A_ISS_RDBK && ar_word < A_ISS_RDBK_END) begin
+          read_data = iss_rdbk_view[{ar_word[1:0], 5'd0}+:AXIL_DW];
+        end
+        if (ar_word >= A_COUNT && ar_word < A_COUNT_END) begin
+          read_data = counters_view[{ar_word[4:0], 5'd0}+:AXIL_DW];
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_pending    <= 1'b0;
+      ar_word       <= {WORD_AW{1'b0}};
+      tick_hi_latch <= 16'd0;
+      tick_snap     <= {TICK_W{1'b0}};
+      s_axil_rvalid <= 1'b0;
+      s_axil_rdata  <= {AXIL_DW{1'b0}};
+      s_axil_rresp  <= RESP_OKAY;
+    end else begin
+      if (ar_fire) begin
+        ar_pending <= 1'b1;
+        ar_word    <= s_axil_araddr[AXIL_AW-1:2];
+        tick_snap  <= csr_tick;
+      end else if (ar_pending) begin
+        ar_pending    <= 1'b0;
+        s_axil_rvalid <= 1'b1;
+        s_axil_rdata  <= read_data;
+        s_axil_rresp  <= (ar_class == CLS_NONE) ? RESP_DECERR : RESP_OKAY;
+        if (ar_word == A_TICK_LO) begin
+          tick_hi_latch <= tick_snap[TICK_W-1:32];
+        end
+      end else if (s_axil_rready) begin
+        s_axil_rvalid <= 1'b0;
+      end
+    end
+  end
+
+endmodule
