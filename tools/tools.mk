@@ -6,6 +6,7 @@
 # by scripts/run_tests.py; the design under test starts from a random two-state value.
 SIM_CMD := poppy sim {files} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {args}
 SIM_X_CMD := poppy sim {files} --top {top} --seed {seed} {args}
+SIM_PARAM := -G{name}={value}
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops and undriven or multiply driven nets.
