@@ -2,6 +2,8 @@
 
 // Every module includes the whole file and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-parameter"
 // STREAM WIDTHS
 localparam BEAT_W         = 64;
 localparam KEEP_W         = 8;
@@ -68,4 +70,5 @@ localparam REC_SEQ_LSB    = 192;  // bytes 24 to 27
 localparam REC_INGR_LSB   = 224;  // bytes 28 to 29
 localparam REC_BEATS_LSB  = 240;  // byte 30
 localparam REC_REASON_LSB = 248;  // byte 31
+`pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

@@ -2,6 +2,8 @@
 
 // Every module includes the whole file and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-parameter"
 localparam REASON_W          = 5;
 localparam [4:0] RSN_PASS            = 5'd0;
 localparam [4:0] RSN_FRAMING         = 5'd1;
@@ -31,4 +33,5 @@ localparam [1:0] RXV_OK              = 2'd0;
 localparam [1:0] RXV_FRAMING         = 2'd1;
 localparam [1:0] RXV_CRC             = 2'd2;
 localparam [1:0] RXV_SEQUENCE        = 2'd3;
+`pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

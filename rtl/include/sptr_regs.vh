@@ -2,6 +2,8 @@
 
 // Every module includes the whole file and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-parameter"
 localparam AXIL_AW            = 12;
 localparam AXIL_DW            = 32;
 localparam [1:0] RESP_OKAY    = 2'b00;
@@ -63,4 +65,5 @@ localparam XCMD_OP_LSB     = 17;  // 2 bits
 
 // COUNTERS, one per reason code, code 0 counts passes
 localparam [11:0] REG_COUNT        = 12'h400;
+`pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

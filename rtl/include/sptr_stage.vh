@@ -2,6 +2,8 @@
 
 // Every module includes the whole file and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-parameter"
 // MESSAGE TIMELINE, cycles after the anchor
 localparam LATENCY         = 48;  // first output beat after the first input beat
 localparam DUE_BASE        = 49;  // due = anchor + DUE_BASE - min(beats, 8)
@@ -26,4 +28,5 @@ localparam DESC_DEPTH      = 64;
 localparam DESC_AW         = 6;
 localparam DEC_DEPTH       = 8;
 localparam TX_LEAD         = 4;   // rx due pulse leads the due cycle by this many cycles
+`pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */

@@ -2,6 +2,8 @@
 
 // Every module includes the whole file and uses a part of it.
 /* verilator lint_off UNUSEDPARAM */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-parameter"
 // TABLE IDENTIFIERS (parity status, parity injection)
 localparam TBL_ID_W          = 4;
 localparam [3:0] TID_INSTR   = 4'd0;
@@ -81,4 +83,5 @@ localparam XOP_W             = 2;
 localparam [1:0] XOP_READ    = 2'd0;
 localparam [1:0] XOP_SET     = 2'd1;
 localparam [1:0] XOP_ADJUST  = 2'd2;
+`pragma diagnostic pop
 /* verilator lint_on UNUSEDPARAM */
