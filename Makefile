@@ -1,0 +1,66 @@
+# Soissons-PTR build: lint, elaboration check and tests.
+
+include tools/tools.mk
+
+BUILD   ?= build
+JOBS    ?= $(shell nproc)
+PYTHON  ?= python3
+
+RTL_F      := rtl/sptr_gate.f
+CHECKERS_F := dv/checkers/checkers.f
+MODEL_C    := dv/model/sptr_model.c
+MACROS_V   := syn/models/sptr_macros.v
+
+TOP_FILES  := -f $(RTL_F) -f $(CHECKERS_F) -f dv/tb/sptr_tb.f $(MODEL_C)
+DATE_FILES := -f dv/unit/date/tb_sptr_date.f $(MODEL_C)
+ACCR_FILES := -f dv/unit/accr/tb_sptr_accr.f $(MODEL_C)
+
+SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
+          --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
+          --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
+
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-sim synth-expo-sel clean
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -f $(RTL_F) --top-module sptr_gate
+
+lint-slang:
+	slang --top sptr_gate -f $(RTL_F) --error-limit 20 -Weverything
+
+# ELABORATION
+elab:
+	$(call ELAB_CMD,sptr_gate,$(MACROS_V),$(RTL_F))
+
+# TESTS
+test: test-model test-sim
+
+test-model:
+	$(PYTHON) dv/model/selfcheck.py $(BUILD)/model
+
+test-sim:
+	$(PYTHON) scripts/run_tests.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \
+	  --known dv/known_failures.list --build $(BUILD)/tests --jobs $(JOBS)
+
+# SYNTHESIS
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+             $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+             $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+             $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+             $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# The exposure select stage alone, the one stated timing exception.
+synth-expo-sel:
+	mkdir -p $(BUILD)/syn
+	printf '+incdir+rtl/include\nrtl/sptr_expo_sel.v\n' > $(BUILD)/syn/expo_sel.f
+	$(call SYNTH_CMD,sptr_expo_sel,$(SLOW_LIBS),syn/sptr_expo_sel.sdc,4,$(BUILD)/syn/expo_sel.v,$(BUILD)/syn/expo_sel.f) \
+	  2>&1 | tee $(BUILD)/syn/expo_sel.log
+
+clean:
+	rm -rf $(BUILD)

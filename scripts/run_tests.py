@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Run simulation suites in parallel and summarize the results."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    runs = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                words = line.split()
+                runs.append((words[0], words[1], words[2:]))
+    return runs
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    key, _, reason = line.partition(" ")
+                    known[key] = reason.strip()
+    return known
+
+
+def run_one(job):
+    key, command, log_path, pass_pattern, timeout = job
+    start = time.time()
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    elapsed = time.time() - start
+    with open(log_path, errors="replace") as log:
+        text = log.read()
+    passed = code == 0 and re.search(pass_pattern, text, re.M) is not None
+    return key, passed, code, elapsed, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim-cmd", required=True)
+    parser.add_argument("--suite", action="append", required=True,
+                        help="name|files|top|dut|list")
+    parser.add_argument("--known", default="")
+    parser.add_argument("--build", default="build/tests")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--pass-pattern", default=r"^TEST PASSED")
+    parser.add_argument("--param-fmt", default="", help="format of a NAME=VALUE word")
+    args = parser.parse_args()
+
+    os.makedirs(args.build, exist_ok=True)
+    known = read_known(args.known)
+    jobs = []
+    for suite in args.suite:
+        name, files, top, dut, list_path = suite.split("|")
+        for test, seed, extra in read_list(list_path):
+            key = f"{name}:{test}:{seed}"
+            words = [f"+test={test}"]
+            for word in extra:
+                if "=" in word and not word.startswith("+"):
+                    param, value = word.split("=", 1)
+                    words.append(args.param_fmt.format(name=param, value=value))
+                else:
+                    words.append(word)
+            plusargs = " ".join(words)
+            command = args.sim_cmd.format(files=files, top=top, seed=seed, dut=dut, args=plusargs)
+            log_path = os.path.join(args.build, f"{name}_{test}_{seed}.log")
+            jobs.append((key, command, log_path, args.pass_pattern, args.timeout))
+
+    failures = 0
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for result in pool.map(run_one, jobs):
+            results.append(result)
+    for key, passed, code, elapsed, log_path in results:
+        if passed:
+            state = "PASS" if key not in known else "PASS (listed as a known failure)"
+        elif key in known:
+            state = f"KNOWN FAILURE ({known[key]})"
+        else:
+            state = f"FAIL (exit {code})"
+            failures += 1
+        print(f"{state:<40} {key:<48} {elapsed:7.1f} s  {log_path}")
+    print(f"{len(results)} runs, {failures} unexpected failures")
+    return 1 if failures or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
