@@ -19,7 +19,7 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-sim synth-expo-sel clean
+.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim synth-expo-sel clean
 
 all: lint elab test
 
@@ -37,7 +37,13 @@ elab:
 	$(call ELAB_CMD,sptr_gate,$(MACROS_V),$(RTL_F))
 
 # TESTS
-test: test-model test-sim
+test: test-generated test-model test-sim
+
+# The reciprocal ROM must match its generator.
+test-generated:
+	mkdir -p $(BUILD)
+	$(PYTHON) scripts/gen_recip_rom.py -o $(BUILD)/sptr_accr_recip_rom.v
+	cmp $(BUILD)/sptr_accr_recip_rom.v rtl/sptr_accr_recip_rom.v
 
 test-model:
 	$(PYTHON) dv/model/selfcheck.py $(BUILD)/model

@@ -207,7 +207,9 @@ date range.
 The accrual start is the previous coupon date, except when settlement is before the first
 coupon date of the instrument, when it is the dated date. In that case ACT/ACT ICMA is
 rejected as UNSUPPORTED, and every other convention accrues from the dated date over the whole
-span, however long. A settlement exactly on a coupon date has N = 0.
+span, however long. A settlement exactly on a coupon date has N = 0. On or after the first
+coupon date the start is the previous coupon date even where the table's dates make it
+precede the dated date.
 
 Valid dates run from 1900-01-01 to 2299-12-31 in the Gregorian calendar, with months of their
 usual lengths and leap years every fourth year except centuries not divisible by 400.
@@ -271,6 +273,8 @@ T, the tick counter's value in the order's job cycle (anchor + 3):
 * level = min(burst, level + e × rate);
 * RATE fails if the level is zero;
 * the bucket is written back as (level − 1 if the order passes, else level; T).
+
+A burst lowered by a commit therefore caps the level at the account's next order.
 
 A bucket whose word fails parity rejects the order with PARITY and is written back as an empty
 bucket at T. After the sweep every bucket is (0, 0).
@@ -367,6 +371,9 @@ address      name           type description
 0x400-0x44C  COUNT          RO   one 32-bit counter per reason code, code 0 for passes
 ============ ============== ==== ===================================================
 
+A TICK_LO read returns the tick counter's value in the cycle of its address handshake and
+latches bits 47:32 of that same value for TICK_HI.
+
 STATUS bits: 0 the sweep has ended, 1 PARITY valid, 2 to 4 the instrument, account and issuer
 commands busy, 5 the exposure access busy.
 
@@ -383,7 +390,8 @@ that table are copied, so software can stage the next entry at once. A further c
 same table is stalled (its write is not accepted) until the pending one has been written, which
 takes a few cycles in traffic and waits for the end of the sweep after reset. A read-back
 fills the table's read-back registers with the entry as stored and sets the parity bit when
-its word fails parity. An index at or above the table size is ignored and completes at once.
+its word fails parity. An index at or above the table size is ignored and completes at once,
+leaving the read-back registers as they were. Staging registers are zero after reset.
 
 A commit of table t takes effect for every order whose second beat is accepted after busy is seen
 clear. An order whose table lookup precedes the command's write handshake sees the old entry.
@@ -395,11 +403,15 @@ Parity injection
 The instrument, account and issuer entries are read for every message with at least two
 beats, the issuer at the index held in the instrument entry just read. The bucket and the two
 exposure words are read for every order that issues a pricing job and whose index is in range.
-When several reads fail parity in one cycle, PARITY records the lowest table ID.
+When several reads fail parity in one cycle, PARITY records the lowest table ID. For the
+PARITY reason an issuer word counts only when the instrument field and the issuer index are
+both in range, and an account, exposure or bucket word only when its own index is in range.
 
 INJECT bit t makes the next write of a word of table t store inverted parity, and then
-clears. For tables 0 to 2 that is the next commit, for 3 and 4 the next exposure-access set or
-adjust of that kind, and for 5 the next bucket write of any order. Every read of a word whose
+clears. For tables 0 to 2 the bit is taken by the next commit command of that table, and for 3
+and 4 by the next exposure-access set or adjust command of that target, when the command is
+accepted, even if the command then writes nothing. For 5 it is taken by the next bucket write
+of any order, including the rewrite of a corrupt bucket. Every read of a word whose
 parity fails sets PARITY if it is not already valid. A word with bad parity is never written
 back as valid except by its repair: a commit for table entries, an exposure-access set for
 exposure words, and the empty bucket for bucket words.
@@ -408,13 +420,16 @@ Exposure access
 ~~~~~~~~~~~~~~~
 
 A write to XACC_CMD takes bits 11:0 as the index, bit 16 as the target (0 account, 1 issuer)
-and bits 18:17 as the operation (0 read, 1 set, 2 adjust). The operands are copied when the
+and bits 18:17 as the operation (0 read, 1 set, 2 adjust). Operation 3 is ignored like an
+index out of range. The operands are copied when the
 command is accepted, and a further command is stalled until the access has completed. For an
 account, A is the open buy and B the open sell notional, and for an issuer A alone is used.
-Read returns the word in RA and RB. Set writes A and B. Adjust adds A and B as signed values
-with saturation and returns the new values. An access to a word with bad parity sets the
-parity bit in XACC_STATUS and PARITY, returns the stored data, and changes nothing unless it is
-a set. An index at or above the table size is ignored and completes at once.
+Read returns the word in RA and RB. Set writes A and B and returns them. Adjust adds A and B
+as signed values with saturation and returns the new values. RB is zero for an issuer. An
+access to a word with bad parity sets the parity bit in XACC_STATUS and PARITY and returns the
+stored data; a set still writes A and B, with good parity unless its injection bit was
+taken, while read and adjust change nothing. An index at or above the table size is ignored and completes at once, leaving RA, RB
+and the status bits as they were.
 
 An access is ordered with the orders at the exposure stage. It applies after every order
 whose first beat was accepted 44 or more cycles before the command's write handshake and
@@ -427,7 +442,9 @@ Control timing
 A write to CONTROL, BUSDATE, PRESCALE or SEQ_LAST takes effect in the cycle after its write
 handshake. The global kill and the business date are sampled in an order's job cycle
 (anchor + 3). A SEQ_LAST write applies to every message whose anchor is at least 2 cycles after
-the handshake, and is replaced by any message that passes its sequence check later.
+the handshake and is replaced by any of them that passes its sequence check. A message anchored
+within one cycle of the handshake is checked against either value, and its own update may land
+before or after the write.
 
 Counters
 ~~~~~~~~

@@ -185,6 +185,9 @@ signal                           dir   width meaning
 ``accr_notional``                out   64    j30, principal + accrued
 ================================ ===== ===== ==============================================
 
+The datapath, its widths, its stage map and the error bound that makes one correction enough
+are described in the pricing datapath note.
+
 sptr_expo
 ~~~~~~~~~
 
