@@ -443,8 +443,8 @@ A write to CONTROL, BUSDATE, PRESCALE or SEQ_LAST takes effect in the cycle afte
 handshake. The global kill and the business date are sampled in an order's job cycle
 (anchor + 3). A SEQ_LAST write applies to every message whose anchor is at least 2 cycles after
 the handshake and is replaced by any of them that passes its sequence check. A message anchored
-within one cycle of the handshake is checked against either value, and its own update may land
-before or after the write.
+earlier than that is checked against the old value and is ordered before the write, so the
+written value stands.
 
 Counters
 ~~~~~~~~
