@@ -191,14 +191,14 @@ are described in the pricing datapath note.
 sptr_expo
 ~~~~~~~~~
 
-Parameters ``ACCT_AW``, ``ISSUER_AW``.
+Parameters ``INSTR_AW``, ``ACCT_AW``, ``ISSUER_AW``.
 
 ================================ ===== ===== ==============================================
 signal                           dir   width meaning
 ================================ ===== ===== ==============================================
 ``expo_sweep_done``              out   1
 ``rx_job_valid``, ``_acct``,     in          j0
-``_side``
+``_instr``, ``_side``
 ``ins_issuer``                   in    10    j0
 ``acc_buy_limit``,               in    64    j0
 ``acc_sell_limit``

@@ -1,0 +1,35 @@
+// Binds the exposure checker into every sptr_expo.
+bind sptr_expo sptr_expo_checker #(
+    .ACCT_AW  (ACCT_AW),
+    .ISSUER_AW(ISSUER_AW)
+) u_expo_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .expo_sweep_done(expo_sweep_done),
+    .rx_job_valid   (rx_job_valid),
+    .accr_valid     (accr_valid),
+    .chk_other_ok   (chk_other_ok),
+    .expo_acct_ok   (expo_acct_ok),
+    .expo_iss_ok    (expo_iss_ok),
+    .expo_perr      (expo_perr),
+    .csr_xacc_req   (csr_xacc_req),
+    .csr_xacc_op    (csr_xacc_op),
+    .csr_xacc_target(csr_xacc_target),
+    .csr_xacc_index (csr_xacc_index),
+    .csr_xacc_a     (csr_xacc_a),
+    .csr_xacc_b     (csr_xacc_b),
+    .csr_xacc_inject(csr_xacc_inject),
+    .expo_xacc_done (expo_xacc_done),
+    .expo_perr_valid(expo_perr_valid),
+    .expo_perr_table(expo_perr_table),
+    .expo_perr_index(expo_perr_index),
+    .job_stage      (job_stage),
+    .xacc_go        (xacc_go),
+    .job_commit     (job_commit),
+    .acct_ram_en    (acct_ram_en),
+    .acct_ram_we    (acct_ram_we),
+    .iss_ram_en     (iss_ram_en),
+    .iss_ram_we     (iss_ram_we),
+    .acct_wr        (acct_wr),
+    .iss_wr         (iss_wr)
+);

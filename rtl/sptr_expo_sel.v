@@ -1,0 +1,112 @@
+// Exposure select stage: add, limit test and access arithmetic, registered.
+module sptr_expo_sel (
+    input  wire         clk,
+    input  wire         sel_access,
+    input  wire [  1:0] sel_op,
+    input  wire         sel_target,
+    input  wire         sel_side,
+    input  wire         sel_bad,
+    input  wire [127:0] sel_acct_word,
+    input  wire [ 63:0] sel_iss_word,
+    input  wire [ 63:0] sel_notional,
+    input  wire [ 63:0] sel_acct_room,
+    input  wire         sel_acct_under,
+    input  wire [ 63:0] sel_iss_room,
+    input  wire         sel_iss_under,
+    input  wire [ 63:0] sel_a,
+    input  wire [ 63:0] sel_b,
+    output reg          sel_acct_ok,
+    output reg          sel_iss_ok,
+    output reg  [127:0] sel_acct_new,
+    output reg  [ 63:0] sel_iss_new,
+    output reg  [ 63:0] sel_ra,
+    output reg  [ 63:0] sel_rb
+);
+
+  // The include files describe every format, and this unit uses only part of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sptr_msg.vh"
+  `include "sptr_tbl.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // STORED WORDS
+  wire [AMOUNT_W-1:0] buy_old;
+  wire [AMOUNT_W-1:0] sell_old;
+  wire [AMOUNT_W-1:0] side_old;
+
+  assign buy_old  = sel_acct_word[AEXPO_BUY_LSB+:AMOUNT_W];
+  assign sell_old = sel_acct_word[AEXPO_SELL_LSB+:AMOUNT_W];
+  assign side_old = sel_side ? sell_old : buy_old;
+
+  // ORDER ADD AND LIMIT TEST
+  // The add and the compare sit side by side in this stage, which is the one stated timing
+  // exception of the exposure loop. Limit minus notional was formed a stage earlier.
+  wire [AMOUNT_W-1:0] side_sum;
+  wire [AMOUNT_W-1:0] iss_sum;
+  wire                acct_fits;
+  wire                iss_fits;
+
+  assign side_sum  = side_old + sel_notional;
+  assign iss_sum   = sel_iss_word + sel_notional;
+  assign acct_fits = !sel_acct_under && (side_old <= sel_acct_room);
+  assign iss_fits  = !sel_iss_under && (sel_iss_word <= sel_iss_room);
+
+  // SATURATING ADJUST
+  function [AMOUNT_W-1:0] sat_add;
+    input [AMOUNT_W-1:0] base;
+    input [AMOUNT_W-1:0] delta;
+    reg [AMOUNT_W+1:0] wide;
+    begin
+      wide = {2'b00, base} + {{2{delta[AMOUNT_W-1]}}, delta};
+      if (wide[AMOUNT_W+1]) begin
+        sat_add = {AMOUNT_W{1'b0}};
+      end else if (wide[AMOUNT_W]) begin
+        sat_add = {AMOUNT_W{1'b1}};
+      end else begin
+        sat_add = wide[AMOUNT_W-1:0];
+      end
+    end
+  endfunction
+
+  wire [AMOUNT_W-1:0] buy_adj;
+  wire [AMOUNT_W-1:0] sell_adj;
+  wire [AMOUNT_W-1:0] iss_adj;
+
+  assign buy_adj  = sat_add(buy_old, sel_a);
+  assign sell_adj = sat_add(sell_old, sel_b);
+  assign iss_adj  = sat_add(sel_iss_word, sel_a);
+
+  // RESULTS
+  always @(posedge clk) begin
+    sel_acct_ok <= acct_fits;
+    sel_iss_ok  <= iss_fits;
+    if (!sel_access) begin
+      sel_acct_new <= sel_side ? {side_sum, buy_old} : {sell_old, side_sum};
+      sel_iss_new  <= iss_sum;
+      sel_ra       <= {AMOUNT_W{1'b0}};
+      sel_rb       <= {AMOUNT_W{1'b0}};
+    end else if (sel_op == XOP_SET && !sel_bad) begin
+      sel_acct_new <= {sel_b, sel_a};
+      sel_iss_new  <= sel_a;
+      sel_ra       <= sel_a;
+      sel_rb       <= sel_target ? {AMOUNT_W{1'b0}} : sel_b;
+    end else if (sel_op == XOP_SET) begin
+      // A set repairs a corrupt word but returns what was stored.
+      sel_acct_new <= {sel_b, sel_a};
+      sel_iss_new  <= sel_a;
+      sel_ra       <= sel_target ? sel_iss_word : buy_old;
+      sel_rb       <= sel_target ? {AMOUNT_W{1'b0}} : sell_old;
+    end else if (sel_op == XOP_ADJUST && !sel_bad) begin
+      sel_acct_new <= {sell_adj, buy_adj};
+      sel_iss_new  <= iss_adj;
+      sel_ra       <= sel_target ? iss_adj : buy_adj;
+      sel_rb       <= sel_target ? {AMOUNT_W{1'b0}} : sell_adj;
+    end else begin
+      sel_acct_new <= sel_acct_word;
+      sel_iss_new  <= sel_iss_word;
+      sel_ra       <= sel_target ? sel_iss_word : buy_old;
+      sel_rb       <= sel_target ? {AMOUNT_W{1'b0}} : sell_old;
+    end
+  end
+
+endmodule
