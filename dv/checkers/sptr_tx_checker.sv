@@ -1,0 +1,184 @@
+// Assertions bound into sptr_tx.
+module sptr_tx_checker #(
+    parameter LQ_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         m_pass_tvalid,
+    input logic         m_pass_tready,
+    input logic [ 63:0] m_pass_tdata,
+    input logic [  7:0] m_pass_tkeep,
+    input logic         m_pass_tlast,
+    input logic         m_rej_tvalid,
+    input logic         m_rej_tready,
+    input logic [255:0] m_rej_tdata,
+    input logic [ 31:0] m_rej_tkeep,
+    input logic         m_rej_tlast,
+
+    input logic       rx_desc_valid,
+    input logic       rx_desc_job,
+    input logic       tx_desc_pop,
+    input logic       rx_due,
+    input logic       tx_ring_release,
+    input logic [3:0] tx_ring_release_beats,
+    input logic       chk_dec_valid,
+    input logic       tx_cnt_valid,
+    input logic [4:0] tx_cnt_code,
+
+    input logic [3:0] dec_count,
+    input logic       dec_pop,
+    input logic [2:0] lq_count,
+    input logic [2:0] rq_count,
+    input logic       rq_push,
+    input logic       rq_pop,
+    input logic [1:0] buf_count,
+    input logic       buf_push,
+    input logic       buf_pop,
+    input logic [7:0] due_count,
+    input logic       due_ready,
+    input logic       launch,
+    input logic       launch_pass,
+    input logic       launch_rej,
+    input logic       src_first,
+    input logic       final_accept
+);
+
+  // Shared localparam files, of which the checker uses a part.
+  `include "sptr_msg.vh"
+  `include "sptr_reason.vh"
+  `include "sptr_stage.vh"
+
+  // The assertions sample the reset through disable iff while the unit flops it
+  // asynchronously, which lint reports on the unit's reset port.
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // PASS STREAM
+  a_pass_valid_held :
+  assert property (m_pass_tvalid && !m_pass_tready |=> m_pass_tvalid);
+  logic [BEAT_W:0] pass_payload;
+  assign pass_payload = {m_pass_tdata, m_pass_tlast};
+  a_pass_payload_stable :
+  assert property (m_pass_tvalid && !m_pass_tready |=> $stable(pass_payload));
+  a_pass_keep :
+  assert property (m_pass_tkeep == {KEEP_W{1'b1}});
+  a_pass_no_gap :
+  assert property (m_pass_tvalid && m_pass_tready && !m_pass_tlast |=> m_pass_tvalid);
+
+  int pass_beat;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_beat <= 0;
+    end else if (m_pass_tvalid && m_pass_tready) begin
+      pass_beat <= m_pass_tlast ? 0 : pass_beat + 1;
+    end
+  end
+  a_pass_eight_beats :
+  assert property (m_pass_tvalid |-> m_pass_tlast == (pass_beat == ORDER_BEATS - 1));
+
+  // REJECT STREAM
+  a_rej_valid_held :
+  assert property (m_rej_tvalid && !m_rej_tready |=> m_rej_tvalid);
+  a_rej_payload_stable :
+  assert property (m_rej_tvalid && !m_rej_tready |=> $stable(m_rej_tdata));
+  a_rej_keep :
+  assert property (m_rej_tkeep == {REC_KEEP_W{1'b1}} && m_rej_tlast);
+
+  // ORDER OF RECORDS
+  // One record is offered at a time, and the next only after the last one was accepted.
+  a_one_port :
+  assert property (!(m_pass_tvalid && m_rej_tvalid));
+  logic pass_clear;
+  logic rej_clear;
+  assign pass_clear = (pass_beat == 0 && !m_pass_tvalid) ||
+      (m_pass_tvalid && m_pass_tready && m_pass_tlast);
+  assign rej_clear = !m_rej_tvalid || m_rej_tready;
+  a_rej_after_pass :
+  assert property ($rose(m_rej_tvalid) |-> $past(pass_clear));
+  a_pass_after_rej :
+  assert property ($rose(m_pass_tvalid) && pass_beat == 0 |-> $past(rej_clear));
+  a_launch_due :
+  assert property (launch |-> due_ready);
+  a_launch_pass_first :
+  assert property (launch_pass |-> src_first);
+  a_launch_one :
+  assert property (!(launch_pass && launch_rej));
+
+  // DECISION FIFO
+  a_dec_no_overflow :
+  assert property (chk_dec_valid |-> dec_count < DEC_DEPTH || dec_pop);
+  a_dec_no_underflow :
+  assert property (dec_pop |-> dec_count != 0);
+  a_dec_for_job :
+  assert property (tx_desc_pop && rx_desc_job |-> dec_pop);
+
+  // QUEUES
+  a_pop_valid :
+  assert property (tx_desc_pop |-> rx_desc_valid);
+  a_lq_no_overflow :
+  assert property (lq_count <= LQ_DEPTH);
+  a_rq_no_overflow :
+  assert property (rq_push |-> rq_count < LQ_DEPTH || rq_pop);
+  a_rq_no_underflow :
+  assert property (rq_pop |-> rq_count != 0);
+  a_buf_no_overflow :
+  assert property (buf_push |-> buf_count < 2 || buf_pop);
+  a_buf_no_underflow :
+  assert property (buf_pop |-> buf_count != 0);
+  a_due_no_underflow :
+  assert property (launch |-> due_count != 0);
+  a_due_no_overflow :
+  assert property (due_count < 8'd255);
+
+  // NOT BEFORE DUE
+  // A launch is one cycle before the offer, so its due pulse is at least TX_LEAD - 1 old.
+  int dues_seen;
+  int launches_done;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dues_seen     <= 0;
+      launches_done <= 0;
+    end else begin
+      dues_seen     <= dues_seen + int'(rx_due);
+      launches_done <= launches_done + int'(launch);
+    end
+  end
+  a_launch_not_early :
+  assert property (launch |-> launches_done < $past(dues_seen, TX_LEAD - 2));
+
+  // ONE RECORD PER DESCRIPTOR
+  int popped_minus_done;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_minus_done <= 0;
+    end else begin
+      popped_minus_done <= popped_minus_done + int'(tx_desc_pop) - int'(final_accept);
+    end
+  end
+  a_record_per_descriptor :
+  assert property (popped_minus_done >= 0 && popped_minus_done <= LQ_DEPTH + 1);
+
+  // COMPLETION
+  a_release_at_accept :
+  assert property (tx_ring_release == final_accept);
+  a_count_after_release :
+  assert property (tx_cnt_valid == $past(tx_ring_release));
+  a_pass_release_beats :
+  assert property (tx_ring_release && m_pass_tvalid |-> tx_ring_release_beats == ORDER_BEATS);
+  a_count_code :
+  assert property (tx_cnt_valid |-> (tx_cnt_code == RSN_PASS) == $past(m_pass_tvalid));
+  a_count_reason :
+  assert property (tx_cnt_valid && $past(
+      m_rej_tvalid
+  ) |-> tx_cnt_code == $past(
+      m_rej_tdata[REC_REASON_LSB+:5]
+  ));
+  a_rej_release_beats :
+  assert property (tx_ring_release && m_rej_tvalid |->
+      tx_ring_release_beats == m_rej_tdata[REC_BEATS_LSB+:4]);
+
+endmodule
