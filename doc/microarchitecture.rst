@@ -271,6 +271,9 @@ signal                           dir   width meaning
 ``tx_cnt_code``                  out   5     its reason, 0 for a pass
 ================================ ===== ===== ==============================================
 
+``tx_ring_release`` comes in the cycle of a record's last handshake, so rx counts the returned
+beats at once, and ``tx_cnt_valid`` follows one cycle later.
+
 sptr_csr
 ~~~~~~~~
 

@@ -1,0 +1,589 @@
+// Shared core of the gate: the eight units and the reset synchronizer.
+module sptr_core #(
+    parameter INSTR_AW  = 14,
+    parameter ACCT_AW   = 12,
+    parameter ISSUER_AW = 10
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+
+    input  wire         s_ord_tvalid,
+    output wire         s_ord_tready,
+    input  wire [63:0]  s_ord_tdata,
+    input  wire [7:0]   s_ord_tkeep,
+    input  wire         s_ord_tlast,
+
+    output wire         m_pass_tvalid,
+    input  wire         m_pass_tready,
+    output wire [63:0]  m_pass_tdata,
+    output wire [7:0]   m_pass_tkeep,
+    output wire         m_pass_tlast,
+
+    output wire         m_rej_tvalid,
+    input  wire         m_rej_tready,
+    output wire [255:0] m_rej_tdata,
+    output wire [31:0]  m_rej_tkeep,
+    output wire         m_rej_tlast,
+
+    input  wire [11:0]  s_axil_awaddr,
+    input  wire         s_axil_awvalid,
+    output wire         s_axil_awready,
+    input  wire [31:0]  s_axil_wdata,
+    input  wire [3:0]   s_axil_wstrb,
+    input  wire         s_axil_wvalid,
+    output wire         s_axil_wready,
+    output wire [1:0]   s_axil_bresp,
+    output wire         s_axil_bvalid,
+    input  wire         s_axil_bready,
+    input  wire [11:0]  s_axil_araddr,
+    input  wire         s_axil_arvalid,
+    output wire         s_axil_arready,
+    output wire [31:0]  s_axil_rdata,
+    output wire [1:0]   s_axil_rresp,
+    output wire         s_axil_rvalid,
+    input  wire         s_axil_rready
+);
+
+`include "sptr_msg.vh"
+`include "sptr_tbl.vh"
+
+  // RESET
+  wire core_rst_n;
+
+  sptr_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
+  // SWEEP
+  wire tbl_sweep_done;
+  wire expo_sweep_done;
+  wire chk_sweep_done;
+  wire core_ready;
+
+  assign core_ready = tbl_sweep_done & expo_sweep_done & chk_sweep_done;
+
+  // RX OUTPUTS
+  wire [SEQ_W-1:0]      rx_seq_last;
+  wire                  rx_lkp_valid;
+  wire [ID_FIELD_W-1:0] rx_lkp_acct;
+  wire [ID_FIELD_W-1:0] rx_lkp_instr;
+  // The announcement serves the report scheduler of Gate-X and the checker here.
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
+  wire                  rx_job_announce;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  rx_job_valid;
+  wire [ID_FIELD_W-1:0] rx_job_acct;
+  wire [ID_FIELD_W-1:0] rx_job_instr;
+  wire                  rx_job_side;
+  wire [QTY_W-1:0]      rx_job_qty;
+  wire [PRICE_W-1:0]    rx_job_price;
+  wire [DATE_W-1:0]     rx_job_settle;
+  wire                  rx_desc_valid;
+  wire [5:0]            rx_desc_ring;
+  wire [3:0]            rx_desc_beats;
+  wire [1:0]            rx_desc_verdict;
+  wire                  rx_desc_job;
+  wire [INGRESS_W-1:0]  rx_desc_ingress;
+  wire [SEQ_W-1:0]      rx_desc_seq;
+  wire [CLID_W-1:0]     rx_desc_clid;
+  wire                  rx_due;
+  wire [BEAT_W-1:0]     rx_ring_rd_data;
+
+  // TX OUTPUTS
+  wire                  tx_desc_pop;
+  wire                  tx_ring_rd_en;
+  wire [5:0]            tx_ring_rd_addr;
+  wire                  tx_ring_release;
+  wire [3:0]            tx_ring_release_beats;
+  wire                  tx_cnt_valid;
+  wire [4:0]            tx_cnt_code;
+
+  // TABLE OUTPUTS
+  wire [INS_W-1:0]      tbl_ins_entry;
+  wire                  tbl_ins_perr;
+  wire [ACC_W-1:0]      tbl_acc_entry;
+  wire                  tbl_acc_perr;
+  wire [ISS_W-1:0]      tbl_iss_entry;
+  wire                  tbl_iss_perr;
+  wire                  tbl_ins_done;
+  wire [INS_W-1:0]      tbl_ins_rdata;
+  wire                  tbl_ins_rperr;
+  wire                  tbl_acc_done;
+  wire [ACC_W-1:0]      tbl_acc_rdata;
+  wire                  tbl_acc_rperr;
+  wire                  tbl_iss_done;
+  wire [ISS_W-1:0]      tbl_iss_rdata;
+  wire                  tbl_iss_rperr;
+  wire                  tbl_perr_valid;
+  wire [TBL_ID_W-1:0]   tbl_perr_table;
+  wire [TBL_INDEX_W-1:0] tbl_perr_index;
+
+  // CSR OUTPUTS
+  wire                  csr_kill_global;
+  wire [DATE_W-1:0]     csr_busdate;
+  wire [TICK_W-1:0]     csr_tick;
+  wire                  csr_seq_wr;
+  wire [SEQ_W-1:0]      csr_seq_wdata;
+  wire                  csr_ins_req;
+  wire                  csr_ins_rdbk;
+  wire [TBL_INDEX_W-1:0] csr_ins_index;
+  wire [INS_W-1:0]      csr_ins_wdata;
+  wire                  csr_ins_inject;
+  wire                  csr_acc_req;
+  wire                  csr_acc_rdbk;
+  wire [TBL_INDEX_W-1:0] csr_acc_index;
+  wire [ACC_W-1:0]      csr_acc_wdata;
+  wire                  csr_acc_inject;
+  wire                  csr_iss_req;
+  wire                  csr_iss_rdbk;
+  wire [TBL_INDEX_W-1:0] csr_iss_index;
+  wire [ISS_W-1:0]      csr_iss_wdata;
+  wire                  csr_iss_inject;
+  wire                  csr_xacc_req;
+  wire [XOP_W-1:0]      csr_xacc_op;
+  wire                  csr_xacc_target;
+  wire [11:0]           csr_xacc_index;
+  wire [AMOUNT_W-1:0]   csr_xacc_a;
+  wire [AMOUNT_W-1:0]   csr_xacc_b;
+  wire                  csr_xacc_inject;
+  wire                  csr_inject_bkt;
+
+  // DATE OUTPUTS
+  wire                  date_valid;
+  wire                  date_settle_ok;
+  wire                  date_bus_ok;
+  wire                  date_table_ok;
+  wire                  date_before_dated;
+  wire                  date_before_first;
+  wire                  date_early;
+  wire                  date_late;
+  wire                  date_weekend;
+  wire                  date_matured;
+  // The day number, weekday and coupon dates are read by the unit's testbench and checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
+  wire [DAYNUM_W-1:0]   date_settle_dn;
+  wire [WEEKDAY_W-1:0]  date_settle_wd;
+  wire [DATE_W-1:0]     date_prev;
+  wire [DATE_W-1:0]     date_next;
+`pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DATE_W-1:0]     date_start;
+  wire [DATE_W-1:0]     date_settle;
+  wire [DAYNUM_W-1:0]   date_act_days;
+  wire [8:0]            date_period_days;
+
+  // ACCRUAL OUTPUTS
+  wire                  accr_valid;
+  wire [AMOUNT_W-1:0]   accr_principal;
+  wire [AMOUNT_W-1:0]   accr_accrued;
+  wire [AMOUNT_W-1:0]   accr_notional;
+
+  // EXPOSURE OUTPUTS
+  wire                  expo_acct_ok;
+  wire                  expo_iss_ok;
+  wire                  expo_perr;
+  wire                  expo_xacc_done;
+  wire [AMOUNT_W-1:0]   expo_xacc_ra;
+  wire [AMOUNT_W-1:0]   expo_xacc_rb;
+  wire                  expo_xacc_perr;
+  wire                  expo_perr_valid;
+  wire [TBL_ID_W-1:0]   expo_perr_table;
+  wire [TBL_INDEX_W-1:0] expo_perr_index;
+
+  // CHECK OUTPUTS
+  wire                  chk_inject_used;
+  wire                  chk_other_ok;
+  wire                  chk_dec_valid;
+  wire                  chk_dec_pass;
+  wire [4:0]            chk_dec_reason;
+  wire [AMOUNT_W-1:0]   chk_dec_principal;
+  wire [AMOUNT_W-1:0]   chk_dec_accrued;
+  wire                  chk_perr_valid;
+  wire [TBL_ID_W-1:0]   chk_perr_table;
+  wire [TBL_INDEX_W-1:0] chk_perr_index;
+
+  // INSTRUMENT FIELDS
+  wire [DATE_W-1:0]         ins_mat;
+  wire [DATE_W-1:0]         ins_dated;
+  wire [DATE_W-1:0]         ins_first;
+  wire [FREQ_W-1:0]         ins_freq;
+  wire                      ins_eom;
+  wire [COUPON_W-1:0]       ins_coupon;
+  wire [CONV_W-1:0]         ins_conv;
+  wire [ISSUER_FIELD_W-1:0] ins_issuer;
+  wire [AMOUNT_W-1:0]       acc_buy_limit;
+  wire [AMOUNT_W-1:0]       acc_sell_limit;
+  wire [AMOUNT_W-1:0]       iss_limit;
+
+  assign ins_mat        = tbl_ins_entry[INS_MAT_LSB+:DATE_W];
+  assign ins_dated      = tbl_ins_entry[INS_DATED_LSB+:DATE_W];
+  assign ins_first      = tbl_ins_entry[INS_FIRST_LSB+:DATE_W];
+  assign ins_freq       = tbl_ins_entry[INS_FREQ_LSB+:FREQ_W];
+  assign ins_eom        = tbl_ins_entry[INS_EOM];
+  assign ins_coupon     = tbl_ins_entry[INS_COUPON_LSB+:COUPON_W];
+  assign ins_conv       = tbl_ins_entry[INS_CONV_LSB+:CONV_W];
+  assign ins_issuer     = tbl_ins_entry[INS_ISSUER_LSB+:ISSUER_FIELD_W];
+  assign acc_buy_limit  = tbl_acc_entry[ACC_BUYLIM_LSB+:AMOUNT_W];
+  assign acc_sell_limit = tbl_acc_entry[ACC_SELLLIM_LSB+:AMOUNT_W];
+  assign iss_limit      = tbl_iss_entry[ISS_LIMIT_LSB+:AMOUNT_W];
+
+  // FRAME INPUT
+  sptr_rx u_rx (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .s_ord_tvalid         (s_ord_tvalid),
+      .s_ord_tready         (s_ord_tready),
+      .s_ord_tdata          (s_ord_tdata),
+      .s_ord_tkeep          (s_ord_tkeep),
+      .s_ord_tlast          (s_ord_tlast),
+      .core_ready           (core_ready),
+      .csr_seq_wr           (csr_seq_wr),
+      .csr_seq_wdata        (csr_seq_wdata),
+      .rx_seq_last          (rx_seq_last),
+      .rx_lkp_valid         (rx_lkp_valid),
+      .rx_lkp_acct          (rx_lkp_acct),
+      .rx_lkp_instr         (rx_lkp_instr),
+      .rx_job_announce      (rx_job_announce),
+      .rx_job_valid         (rx_job_valid),
+      .rx_job_acct          (rx_job_acct),
+      .rx_job_instr         (rx_job_instr),
+      .rx_job_side          (rx_job_side),
+      .rx_job_qty           (rx_job_qty),
+      .rx_job_price         (rx_job_price),
+      .rx_job_settle        (rx_job_settle),
+      .rx_desc_valid        (rx_desc_valid),
+      .rx_desc_ring         (rx_desc_ring),
+      .rx_desc_beats        (rx_desc_beats),
+      .rx_desc_verdict      (rx_desc_verdict),
+      .rx_desc_job          (rx_desc_job),
+      .rx_desc_ingress      (rx_desc_ingress),
+      .rx_desc_seq          (rx_desc_seq),
+      .rx_desc_clid         (rx_desc_clid),
+      .tx_desc_pop          (tx_desc_pop),
+      .rx_due               (rx_due),
+      .tx_ring_rd_en        (tx_ring_rd_en),
+      .tx_ring_rd_addr      (tx_ring_rd_addr),
+      .rx_ring_rd_data      (rx_ring_rd_data),
+      .tx_ring_release      (tx_ring_release),
+      .tx_ring_release_beats(tx_ring_release_beats)
+  );
+
+  // TABLES
+  sptr_tbl #(
+      .INSTR_AW (INSTR_AW),
+      .ACCT_AW  (ACCT_AW),
+      .ISSUER_AW(ISSUER_AW)
+  ) u_tbl (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .tbl_sweep_done(tbl_sweep_done),
+      .rx_lkp_valid  (rx_lkp_valid),
+      .rx_lkp_acct   (rx_lkp_acct),
+      .rx_lkp_instr  (rx_lkp_instr),
+      .tbl_ins_entry (tbl_ins_entry),
+      .tbl_ins_perr  (tbl_ins_perr),
+      .tbl_acc_entry (tbl_acc_entry),
+      .tbl_acc_perr  (tbl_acc_perr),
+      .tbl_iss_entry (tbl_iss_entry),
+      .tbl_iss_perr  (tbl_iss_perr),
+      .csr_ins_req   (csr_ins_req),
+      .csr_ins_rdbk  (csr_ins_rdbk),
+      .csr_ins_index (csr_ins_index),
+      .csr_ins_wdata (csr_ins_wdata),
+      .csr_ins_inject(csr_ins_inject),
+      .tbl_ins_done  (tbl_ins_done),
+      .tbl_ins_rdata (tbl_ins_rdata),
+      .tbl_ins_rperr (tbl_ins_rperr),
+      .csr_acc_req   (csr_acc_req),
+      .csr_acc_rdbk  (csr_acc_rdbk),
+      .csr_acc_index (csr_acc_index),
+      .csr_acc_wdata (csr_acc_wdata),
+      .csr_acc_inject(csr_acc_inject),
+      .tbl_acc_done  (tbl_acc_done),
+      .tbl_acc_rdata (tbl_acc_rdata),
+      .tbl_acc_rperr (tbl_acc_rperr),
+      .csr_iss_req   (csr_iss_req),
+      .csr_iss_rdbk  (csr_iss_rdbk),
+      .csr_iss_index (csr_iss_index),
+      .csr_iss_wdata (csr_iss_wdata),
+      .csr_iss_inject(csr_iss_inject),
+      .tbl_iss_done  (tbl_iss_done),
+      .tbl_iss_rdata (tbl_iss_rdata),
+      .tbl_iss_rperr (tbl_iss_rperr),
+      .tbl_perr_valid(tbl_perr_valid),
+      .tbl_perr_table(tbl_perr_table),
+      .tbl_perr_index(tbl_perr_index)
+  );
+
+  // CALENDAR
+  sptr_date u_date (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .rx_job_valid     (rx_job_valid),
+      .rx_job_settle    (rx_job_settle),
+      .csr_busdate      (csr_busdate),
+      .ins_mat          (ins_mat),
+      .ins_dated        (ins_dated),
+      .ins_first        (ins_first),
+      .ins_freq         (ins_freq),
+      .ins_eom          (ins_eom),
+      .date_valid       (date_valid),
+      .date_settle_ok   (date_settle_ok),
+      .date_bus_ok      (date_bus_ok),
+      .date_table_ok    (date_table_ok),
+      .date_before_dated(date_before_dated),
+      .date_before_first(date_before_first),
+      .date_early       (date_early),
+      .date_late        (date_late),
+      .date_weekend     (date_weekend),
+      .date_matured     (date_matured),
+      .date_settle_dn   (date_settle_dn),
+      .date_settle_wd   (date_settle_wd),
+      .date_prev        (date_prev),
+      .date_next        (date_next),
+      .date_start       (date_start),
+      .date_settle      (date_settle),
+      .date_act_days    (date_act_days),
+      .date_period_days (date_period_days)
+  );
+
+  // ACCRUAL
+  sptr_accr u_accr (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .rx_job_valid    (rx_job_valid),
+      .rx_job_qty      (rx_job_qty),
+      .rx_job_price    (rx_job_price),
+      .ins_coupon      (ins_coupon),
+      .ins_conv        (ins_conv),
+      .ins_freq        (ins_freq),
+      .date_valid      (date_valid),
+      .date_start      (date_start),
+      .date_settle     (date_settle),
+      .date_act_days   (date_act_days),
+      .date_period_days(date_period_days),
+      .accr_valid      (accr_valid),
+      .accr_principal  (accr_principal),
+      .accr_accrued    (accr_accrued),
+      .accr_notional   (accr_notional)
+  );
+
+  // EXPOSURE
+  sptr_expo #(
+      .INSTR_AW (INSTR_AW),
+      .ACCT_AW  (ACCT_AW),
+      .ISSUER_AW(ISSUER_AW)
+  ) u_expo (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .expo_sweep_done(expo_sweep_done),
+      .rx_job_valid   (rx_job_valid),
+      .rx_job_acct    (rx_job_acct),
+      .rx_job_instr   (rx_job_instr),
+      .rx_job_side    (rx_job_side),
+      .ins_issuer     (ins_issuer),
+      .acc_buy_limit  (acc_buy_limit),
+      .acc_sell_limit (acc_sell_limit),
+      .iss_limit      (iss_limit),
+      .accr_valid     (accr_valid),
+      .accr_notional  (accr_notional),
+      .chk_other_ok   (chk_other_ok),
+      .expo_acct_ok   (expo_acct_ok),
+      .expo_iss_ok    (expo_iss_ok),
+      .expo_perr      (expo_perr),
+      .csr_xacc_req   (csr_xacc_req),
+      .csr_xacc_op    (csr_xacc_op),
+      .csr_xacc_target(csr_xacc_target),
+      .csr_xacc_index (csr_xacc_index),
+      .csr_xacc_a     (csr_xacc_a),
+      .csr_xacc_b     (csr_xacc_b),
+      .csr_xacc_inject(csr_xacc_inject),
+      .expo_xacc_done (expo_xacc_done),
+      .expo_xacc_ra   (expo_xacc_ra),
+      .expo_xacc_rb   (expo_xacc_rb),
+      .expo_xacc_perr (expo_xacc_perr),
+      .expo_perr_valid(expo_perr_valid),
+      .expo_perr_table(expo_perr_table),
+      .expo_perr_index(expo_perr_index)
+  );
+
+  // DECISION
+  sptr_chk #(
+      .INSTR_AW (INSTR_AW),
+      .ACCT_AW  (ACCT_AW),
+      .ISSUER_AW(ISSUER_AW)
+  ) u_chk (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .chk_sweep_done   (chk_sweep_done),
+      .rx_job_valid     (rx_job_valid),
+      .rx_job_acct      (rx_job_acct),
+      .rx_job_instr     (rx_job_instr),
+      .rx_job_qty       (rx_job_qty),
+      .rx_job_price     (rx_job_price),
+      .tbl_ins_entry    (tbl_ins_entry),
+      .tbl_ins_perr     (tbl_ins_perr),
+      .tbl_acc_entry    (tbl_acc_entry),
+      .tbl_acc_perr     (tbl_acc_perr),
+      .tbl_iss_entry    (tbl_iss_entry),
+      .tbl_iss_perr     (tbl_iss_perr),
+      .csr_kill_global  (csr_kill_global),
+      .csr_tick         (csr_tick),
+      .csr_inject_bkt   (csr_inject_bkt),
+      .chk_inject_used  (chk_inject_used),
+      .date_valid       (date_valid),
+      .date_settle_ok   (date_settle_ok),
+      .date_bus_ok      (date_bus_ok),
+      .date_table_ok    (date_table_ok),
+      .date_before_dated(date_before_dated),
+      .date_before_first(date_before_first),
+      .date_early       (date_early),
+      .date_late        (date_late),
+      .date_weekend     (date_weekend),
+      .date_matured     (date_matured),
+      .accr_valid       (accr_valid),
+      .accr_principal   (accr_principal),
+      .accr_accrued     (accr_accrued),
+      .accr_notional    (accr_notional),
+      .chk_other_ok     (chk_other_ok),
+      .expo_acct_ok     (expo_acct_ok),
+      .expo_iss_ok      (expo_iss_ok),
+      .expo_perr        (expo_perr),
+      .chk_dec_valid    (chk_dec_valid),
+      .chk_dec_pass     (chk_dec_pass),
+      .chk_dec_reason   (chk_dec_reason),
+      .chk_dec_principal(chk_dec_principal),
+      .chk_dec_accrued  (chk_dec_accrued),
+      .chk_perr_valid   (chk_perr_valid),
+      .chk_perr_table   (chk_perr_table),
+      .chk_perr_index   (chk_perr_index)
+  );
+
+  // FRAME OUTPUT
+  sptr_tx u_tx (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .m_pass_tvalid        (m_pass_tvalid),
+      .m_pass_tready        (m_pass_tready),
+      .m_pass_tdata         (m_pass_tdata),
+      .m_pass_tkeep         (m_pass_tkeep),
+      .m_pass_tlast         (m_pass_tlast),
+      .m_rej_tvalid         (m_rej_tvalid),
+      .m_rej_tready         (m_rej_tready),
+      .m_rej_tdata          (m_rej_tdata),
+      .m_rej_tkeep          (m_rej_tkeep),
+      .m_rej_tlast          (m_rej_tlast),
+      .rx_desc_valid        (rx_desc_valid),
+      .rx_desc_ring         (rx_desc_ring),
+      .rx_desc_beats        (rx_desc_beats),
+      .rx_desc_verdict      (rx_desc_verdict),
+      .rx_desc_job          (rx_desc_job),
+      .rx_desc_ingress      (rx_desc_ingress),
+      .rx_desc_seq          (rx_desc_seq),
+      .rx_desc_clid         (rx_desc_clid),
+      .tx_desc_pop          (tx_desc_pop),
+      .rx_due               (rx_due),
+      .tx_ring_rd_en        (tx_ring_rd_en),
+      .tx_ring_rd_addr      (tx_ring_rd_addr),
+      .rx_ring_rd_data      (rx_ring_rd_data),
+      .tx_ring_release      (tx_ring_release),
+      .tx_ring_release_beats(tx_ring_release_beats),
+      .chk_dec_valid        (chk_dec_valid),
+      .chk_dec_pass         (chk_dec_pass),
+      .chk_dec_reason       (chk_dec_reason),
+      .chk_dec_principal    (chk_dec_principal),
+      .chk_dec_accrued      (chk_dec_accrued),
+      .tx_cnt_valid         (tx_cnt_valid),
+      .tx_cnt_code          (tx_cnt_code)
+  );
+
+  // REGISTERS
+  sptr_csr #(
+      .INSTR_AW (INSTR_AW),
+      .ACCT_AW  (ACCT_AW),
+      .ISSUER_AW(ISSUER_AW)
+  ) u_csr (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .core_ready     (core_ready),
+      .csr_kill_global(csr_kill_global),
+      .csr_busdate    (csr_busdate),
+      .csr_tick       (csr_tick),
+      .csr_seq_wr     (csr_seq_wr),
+      .csr_seq_wdata  (csr_seq_wdata),
+      .rx_seq_last    (rx_seq_last),
+      .csr_ins_req    (csr_ins_req),
+      .csr_ins_rdbk   (csr_ins_rdbk),
+      .csr_ins_index  (csr_ins_index),
+      .csr_ins_wdata  (csr_ins_wdata),
+      .csr_ins_inject (csr_ins_inject),
+      .tbl_ins_done   (tbl_ins_done),
+      .tbl_ins_rdata  (tbl_ins_rdata),
+      .tbl_ins_rperr  (tbl_ins_rperr),
+      .csr_acc_req    (csr_acc_req),
+      .csr_acc_rdbk   (csr_acc_rdbk),
+      .csr_acc_index  (csr_acc_index),
+      .csr_acc_wdata  (csr_acc_wdata),
+      .csr_acc_inject (csr_acc_inject),
+      .tbl_acc_done   (tbl_acc_done),
+      .tbl_acc_rdata  (tbl_acc_rdata),
+      .tbl_acc_rperr  (tbl_acc_rperr),
+      .csr_iss_req    (csr_iss_req),
+      .csr_iss_rdbk   (csr_iss_rdbk),
+      .csr_iss_index  (csr_iss_index),
+      .csr_iss_wdata  (csr_iss_wdata),
+      .csr_iss_inject (csr_iss_inject),
+      .tbl_iss_done   (tbl_iss_done),
+      .tbl_iss_rdata  (tbl_iss_rdata),
+      .tbl_iss_rperr  (tbl_iss_rperr),
+      .csr_xacc_req   (csr_xacc_req),
+      .csr_xacc_op    (csr_xacc_op),
+      .csr_xacc_target(csr_xacc_target),
+      .csr_xacc_index (csr_xacc_index),
+      .csr_xacc_a     (csr_xacc_a),
+      .csr_xacc_b     (csr_xacc_b),
+      .csr_xacc_inject(csr_xacc_inject),
+      .expo_xacc_done (expo_xacc_done),
+      .expo_xacc_ra   (expo_xacc_ra),
+      .expo_xacc_rb   (expo_xacc_rb),
+      .expo_xacc_perr (expo_xacc_perr),
+      .csr_inject_bkt (csr_inject_bkt),
+      .chk_inject_used(chk_inject_used),
+      .tbl_perr_valid (tbl_perr_valid),
+      .tbl_perr_table (tbl_perr_table),
+      .tbl_perr_index (tbl_perr_index),
+      .expo_perr_valid(expo_perr_valid),
+      .expo_perr_table(expo_perr_table),
+      .expo_perr_index(expo_perr_index),
+      .chk_perr_valid (chk_perr_valid),
+      .chk_perr_table (chk_perr_table),
+      .chk_perr_index (chk_perr_index),
+      .tx_cnt_valid   (tx_cnt_valid),
+      .tx_cnt_code    (tx_cnt_code)
+  );
+
+endmodule
