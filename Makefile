@@ -2,6 +2,9 @@
 
 include tools/tools.mk
 
+SHELL       := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
 BUILD   ?= build
 JOBS    ?= $(shell nproc)
 PYTHON  ?= python3
@@ -19,7 +22,7 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
 
-.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim synth-expo-sel clean
+.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim synth synth-expo-sel clean
 
 all: lint elab test
 
@@ -29,8 +32,12 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	verilator --lint-only -Wall -f $(RTL_F) --top-module sptr_gate
 
+# Waivers: every module includes the whole localparam files and uses a part of them, so
+# warnings located in rtl/include are suppressed; outputs left open on purpose carry a
+# Verilator waiver with its reason at the instance, so empty output connections are allowed.
 lint-slang:
-	slang --top sptr_gate -f $(RTL_F) --error-limit 20 -Weverything
+	slang --top sptr_gate -f $(RTL_F) --error-limit 20 -Weverything \
+	  --suppress-warnings 'rtl/include/*' -Wno-empty-output-connection
 
 # ELABORATION
 elab:
@@ -60,6 +67,16 @@ SLOW_LIBS := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
              $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
              $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+MACRO_LIBS := $(foreach macro,fakeram7_2048x39 fakeram7_256x34 fakeram7_256x32 fakeram7_64x256 \
+                fakeram7_128x64 fakeram7_256x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+                fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46,$(ASAP7_LIB)/$(macro).lib)
+
+# The whole Gate build at full size, macros last.
+synth:
+	mkdir -p $(BUILD)/syn
+	$(call SYNTH_CMD,sptr_gate,$(SLOW_LIBS) $(MACRO_LIBS),syn/sptr.sdc,$(JOBS),$(BUILD)/syn/sptr_gate.v,$(RTL_F)) \
+	  2>&1 | tee $(BUILD)/syn/sptr_gate.log
 
 # The exposure select stage alone, the one stated timing exception.
 synth-expo-sel:

@@ -4,48 +4,48 @@ module sptr_core #(
     parameter ACCT_AW   = 12,
     parameter ISSUER_AW = 10
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire         s_ord_tvalid,
-    output wire         s_ord_tready,
-    input  wire [63:0]  s_ord_tdata,
-    input  wire [7:0]   s_ord_tkeep,
-    input  wire         s_ord_tlast,
+    input  wire        s_ord_tvalid,
+    output wire        s_ord_tready,
+    input  wire [63:0] s_ord_tdata,
+    input  wire [ 7:0] s_ord_tkeep,
+    input  wire        s_ord_tlast,
 
-    output wire         m_pass_tvalid,
-    input  wire         m_pass_tready,
-    output wire [63:0]  m_pass_tdata,
-    output wire [7:0]   m_pass_tkeep,
-    output wire         m_pass_tlast,
+    output wire        m_pass_tvalid,
+    input  wire        m_pass_tready,
+    output wire [63:0] m_pass_tdata,
+    output wire [ 7:0] m_pass_tkeep,
+    output wire        m_pass_tlast,
 
     output wire         m_rej_tvalid,
     input  wire         m_rej_tready,
     output wire [255:0] m_rej_tdata,
-    output wire [31:0]  m_rej_tkeep,
+    output wire [ 31:0] m_rej_tkeep,
     output wire         m_rej_tlast,
 
-    input  wire [11:0]  s_axil_awaddr,
-    input  wire         s_axil_awvalid,
-    output wire         s_axil_awready,
-    input  wire [31:0]  s_axil_wdata,
-    input  wire [3:0]   s_axil_wstrb,
-    input  wire         s_axil_wvalid,
-    output wire         s_axil_wready,
-    output wire [1:0]   s_axil_bresp,
-    output wire         s_axil_bvalid,
-    input  wire         s_axil_bready,
-    input  wire [11:0]  s_axil_araddr,
-    input  wire         s_axil_arvalid,
-    output wire         s_axil_arready,
-    output wire [31:0]  s_axil_rdata,
-    output wire [1:0]   s_axil_rresp,
-    output wire         s_axil_rvalid,
-    input  wire         s_axil_rready
+    input  wire [11:0] s_axil_awaddr,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready
 );
 
-`include "sptr_msg.vh"
-`include "sptr_tbl.vh"
+  `include "sptr_msg.vh"
+  `include "sptr_tbl.vh"
 
   // RESET
   wire core_rst_n;
@@ -65,162 +65,145 @@ module sptr_core #(
   assign core_ready = tbl_sweep_done & expo_sweep_done & chk_sweep_done;
 
   // RX OUTPUTS
-  wire [SEQ_W-1:0]      rx_seq_last;
-  wire                  rx_lkp_valid;
-  wire [ID_FIELD_W-1:0] rx_lkp_acct;
-  wire [ID_FIELD_W-1:0] rx_lkp_instr;
-  // The announcement serves the report scheduler of Gate-X and the checker here.
-  /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
-  wire                  rx_job_announce;
-`pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                  rx_job_valid;
-  wire [ID_FIELD_W-1:0] rx_job_acct;
-  wire [ID_FIELD_W-1:0] rx_job_instr;
-  wire                  rx_job_side;
-  wire [QTY_W-1:0]      rx_job_qty;
-  wire [PRICE_W-1:0]    rx_job_price;
-  wire [DATE_W-1:0]     rx_job_settle;
-  wire                  rx_desc_valid;
-  wire [5:0]            rx_desc_ring;
-  wire [3:0]            rx_desc_beats;
-  wire [1:0]            rx_desc_verdict;
-  wire                  rx_desc_job;
-  wire [INGRESS_W-1:0]  rx_desc_ingress;
-  wire [SEQ_W-1:0]      rx_desc_seq;
-  wire [CLID_W-1:0]     rx_desc_clid;
-  wire                  rx_due;
-  wire [BEAT_W-1:0]     rx_ring_rd_data;
+  wire [         SEQ_W-1:0] rx_seq_last;
+  wire                      rx_lkp_valid;
+  wire [    ID_FIELD_W-1:0] rx_lkp_acct;
+  wire [    ID_FIELD_W-1:0] rx_lkp_instr;
+  wire                      rx_job_valid;
+  wire [    ID_FIELD_W-1:0] rx_job_acct;
+  wire [    ID_FIELD_W-1:0] rx_job_instr;
+  wire                      rx_job_side;
+  wire [         QTY_W-1:0] rx_job_qty;
+  wire [       PRICE_W-1:0] rx_job_price;
+  wire [        DATE_W-1:0] rx_job_settle;
+  wire                      rx_desc_valid;
+  wire [               5:0] rx_desc_ring;
+  wire [               3:0] rx_desc_beats;
+  wire [               1:0] rx_desc_verdict;
+  wire                      rx_desc_job;
+  wire [     INGRESS_W-1:0] rx_desc_ingress;
+  wire [         SEQ_W-1:0] rx_desc_seq;
+  wire [        CLID_W-1:0] rx_desc_clid;
+  wire                      rx_due;
+  wire [        BEAT_W-1:0] rx_ring_rd_data;
 
   // TX OUTPUTS
-  wire                  tx_desc_pop;
-  wire                  tx_ring_rd_en;
-  wire [5:0]            tx_ring_rd_addr;
-  wire                  tx_ring_release;
-  wire [3:0]            tx_ring_release_beats;
-  wire                  tx_cnt_valid;
-  wire [4:0]            tx_cnt_code;
+  wire                      tx_desc_pop;
+  wire                      tx_ring_rd_en;
+  wire [               5:0] tx_ring_rd_addr;
+  wire                      tx_ring_release;
+  wire [               3:0] tx_ring_release_beats;
+  wire                      tx_cnt_valid;
+  wire [               4:0] tx_cnt_code;
 
   // TABLE OUTPUTS
-  wire [INS_W-1:0]      tbl_ins_entry;
-  wire                  tbl_ins_perr;
-  wire [ACC_W-1:0]      tbl_acc_entry;
-  wire                  tbl_acc_perr;
-  wire [ISS_W-1:0]      tbl_iss_entry;
-  wire                  tbl_iss_perr;
-  wire                  tbl_ins_done;
-  wire [INS_W-1:0]      tbl_ins_rdata;
-  wire                  tbl_ins_rperr;
-  wire                  tbl_acc_done;
-  wire [ACC_W-1:0]      tbl_acc_rdata;
-  wire                  tbl_acc_rperr;
-  wire                  tbl_iss_done;
-  wire [ISS_W-1:0]      tbl_iss_rdata;
-  wire                  tbl_iss_rperr;
-  wire                  tbl_perr_valid;
-  wire [TBL_ID_W-1:0]   tbl_perr_table;
-  wire [TBL_INDEX_W-1:0] tbl_perr_index;
+  wire [         INS_W-1:0] tbl_ins_entry;
+  wire                      tbl_ins_perr;
+  wire [         ACC_W-1:0] tbl_acc_entry;
+  wire                      tbl_acc_perr;
+  wire [         ISS_W-1:0] tbl_iss_entry;
+  wire                      tbl_iss_perr;
+  wire                      tbl_ins_done;
+  wire [         INS_W-1:0] tbl_ins_rdata;
+  wire                      tbl_ins_rperr;
+  wire                      tbl_acc_done;
+  wire [         ACC_W-1:0] tbl_acc_rdata;
+  wire                      tbl_acc_rperr;
+  wire                      tbl_iss_done;
+  wire [         ISS_W-1:0] tbl_iss_rdata;
+  wire                      tbl_iss_rperr;
+  wire                      tbl_perr_valid;
+  wire [      TBL_ID_W-1:0] tbl_perr_table;
+  wire [   TBL_INDEX_W-1:0] tbl_perr_index;
 
   // CSR OUTPUTS
-  wire                  csr_kill_global;
-  wire [DATE_W-1:0]     csr_busdate;
-  wire [TICK_W-1:0]     csr_tick;
-  wire                  csr_seq_wr;
-  wire [SEQ_W-1:0]      csr_seq_wdata;
-  wire                  csr_ins_req;
-  wire                  csr_ins_rdbk;
-  wire [TBL_INDEX_W-1:0] csr_ins_index;
-  wire [INS_W-1:0]      csr_ins_wdata;
-  wire                  csr_ins_inject;
-  wire                  csr_acc_req;
-  wire                  csr_acc_rdbk;
-  wire [TBL_INDEX_W-1:0] csr_acc_index;
-  wire [ACC_W-1:0]      csr_acc_wdata;
-  wire                  csr_acc_inject;
-  wire                  csr_iss_req;
-  wire                  csr_iss_rdbk;
-  wire [TBL_INDEX_W-1:0] csr_iss_index;
-  wire [ISS_W-1:0]      csr_iss_wdata;
-  wire                  csr_iss_inject;
-  wire                  csr_xacc_req;
-  wire [XOP_W-1:0]      csr_xacc_op;
-  wire                  csr_xacc_target;
-  wire [11:0]           csr_xacc_index;
-  wire [AMOUNT_W-1:0]   csr_xacc_a;
-  wire [AMOUNT_W-1:0]   csr_xacc_b;
-  wire                  csr_xacc_inject;
-  wire                  csr_inject_bkt;
+  wire                      csr_kill_global;
+  wire [        DATE_W-1:0] csr_busdate;
+  wire [        TICK_W-1:0] csr_tick;
+  wire                      csr_seq_wr;
+  wire [         SEQ_W-1:0] csr_seq_wdata;
+  wire                      csr_ins_req;
+  wire                      csr_ins_rdbk;
+  wire [   TBL_INDEX_W-1:0] csr_ins_index;
+  wire [         INS_W-1:0] csr_ins_wdata;
+  wire                      csr_ins_inject;
+  wire                      csr_acc_req;
+  wire                      csr_acc_rdbk;
+  wire [   TBL_INDEX_W-1:0] csr_acc_index;
+  wire [         ACC_W-1:0] csr_acc_wdata;
+  wire                      csr_acc_inject;
+  wire                      csr_iss_req;
+  wire                      csr_iss_rdbk;
+  wire [   TBL_INDEX_W-1:0] csr_iss_index;
+  wire [         ISS_W-1:0] csr_iss_wdata;
+  wire                      csr_iss_inject;
+  wire                      csr_xacc_req;
+  wire [         XOP_W-1:0] csr_xacc_op;
+  wire                      csr_xacc_target;
+  wire [              11:0] csr_xacc_index;
+  wire [      AMOUNT_W-1:0] csr_xacc_a;
+  wire [      AMOUNT_W-1:0] csr_xacc_b;
+  wire                      csr_xacc_inject;
+  wire                      csr_inject_bkt;
 
   // DATE OUTPUTS
-  wire                  date_valid;
-  wire                  date_settle_ok;
-  wire                  date_bus_ok;
-  wire                  date_table_ok;
-  wire                  date_before_dated;
-  wire                  date_before_first;
-  wire                  date_early;
-  wire                  date_late;
-  wire                  date_weekend;
-  wire                  date_matured;
-  // The day number, weekday and coupon dates are read by the unit's testbench and checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-net"
-  wire [DAYNUM_W-1:0]   date_settle_dn;
-  wire [WEEKDAY_W-1:0]  date_settle_wd;
-  wire [DATE_W-1:0]     date_prev;
-  wire [DATE_W-1:0]     date_next;
-`pragma diagnostic pop
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [DATE_W-1:0]     date_start;
-  wire [DATE_W-1:0]     date_settle;
-  wire [DAYNUM_W-1:0]   date_act_days;
-  wire [8:0]            date_period_days;
+  wire                      date_valid;
+  wire                      date_settle_ok;
+  wire                      date_bus_ok;
+  wire                      date_table_ok;
+  wire                      date_before_dated;
+  wire                      date_before_first;
+  wire                      date_early;
+  wire                      date_late;
+  wire                      date_weekend;
+  wire                      date_matured;
+  wire [        DATE_W-1:0] date_start;
+  wire [        DATE_W-1:0] date_settle;
+  wire [      DAYNUM_W-1:0] date_act_days;
+  wire [               8:0] date_period_days;
 
   // ACCRUAL OUTPUTS
-  wire                  accr_valid;
-  wire [AMOUNT_W-1:0]   accr_principal;
-  wire [AMOUNT_W-1:0]   accr_accrued;
-  wire [AMOUNT_W-1:0]   accr_notional;
+  wire                      accr_valid;
+  wire [      AMOUNT_W-1:0] accr_principal;
+  wire [      AMOUNT_W-1:0] accr_accrued;
+  wire [      AMOUNT_W-1:0] accr_notional;
 
   // EXPOSURE OUTPUTS
-  wire                  expo_acct_ok;
-  wire                  expo_iss_ok;
-  wire                  expo_perr;
-  wire                  expo_xacc_done;
-  wire [AMOUNT_W-1:0]   expo_xacc_ra;
-  wire [AMOUNT_W-1:0]   expo_xacc_rb;
-  wire                  expo_xacc_perr;
-  wire                  expo_perr_valid;
-  wire [TBL_ID_W-1:0]   expo_perr_table;
-  wire [TBL_INDEX_W-1:0] expo_perr_index;
+  wire                      expo_acct_ok;
+  wire                      expo_iss_ok;
+  wire                      expo_perr;
+  wire                      expo_xacc_done;
+  wire [      AMOUNT_W-1:0] expo_xacc_ra;
+  wire [      AMOUNT_W-1:0] expo_xacc_rb;
+  wire                      expo_xacc_perr;
+  wire                      expo_perr_valid;
+  wire [      TBL_ID_W-1:0] expo_perr_table;
+  wire [   TBL_INDEX_W-1:0] expo_perr_index;
 
   // CHECK OUTPUTS
-  wire                  chk_inject_used;
-  wire                  chk_other_ok;
-  wire                  chk_dec_valid;
-  wire                  chk_dec_pass;
-  wire [4:0]            chk_dec_reason;
-  wire [AMOUNT_W-1:0]   chk_dec_principal;
-  wire [AMOUNT_W-1:0]   chk_dec_accrued;
-  wire                  chk_perr_valid;
-  wire [TBL_ID_W-1:0]   chk_perr_table;
-  wire [TBL_INDEX_W-1:0] chk_perr_index;
+  wire                      chk_inject_used;
+  wire                      chk_other_ok;
+  wire                      chk_dec_valid;
+  wire                      chk_dec_pass;
+  wire [               4:0] chk_dec_reason;
+  wire [      AMOUNT_W-1:0] chk_dec_principal;
+  wire [      AMOUNT_W-1:0] chk_dec_accrued;
+  wire                      chk_perr_valid;
+  wire [      TBL_ID_W-1:0] chk_perr_table;
+  wire [   TBL_INDEX_W-1:0] chk_perr_index;
 
   // INSTRUMENT FIELDS
-  wire [DATE_W-1:0]         ins_mat;
-  wire [DATE_W-1:0]         ins_dated;
-  wire [DATE_W-1:0]         ins_first;
-  wire [FREQ_W-1:0]         ins_freq;
+  wire [        DATE_W-1:0] ins_mat;
+  wire [        DATE_W-1:0] ins_dated;
+  wire [        DATE_W-1:0] ins_first;
+  wire [        FREQ_W-1:0] ins_freq;
   wire                      ins_eom;
-  wire [COUPON_W-1:0]       ins_coupon;
-  wire [CONV_W-1:0]         ins_conv;
+  wire [      COUPON_W-1:0] ins_coupon;
+  wire [        CONV_W-1:0] ins_conv;
   wire [ISSUER_FIELD_W-1:0] ins_issuer;
-  wire [AMOUNT_W-1:0]       acc_buy_limit;
-  wire [AMOUNT_W-1:0]       acc_sell_limit;
-  wire [AMOUNT_W-1:0]       iss_limit;
+  wire [      AMOUNT_W-1:0] acc_buy_limit;
+  wire [      AMOUNT_W-1:0] acc_sell_limit;
+  wire [      AMOUNT_W-1:0] iss_limit;
 
   assign ins_mat        = tbl_ins_entry[INS_MAT_LSB+:DATE_W];
   assign ins_dated      = tbl_ins_entry[INS_DATED_LSB+:DATE_W];
@@ -250,7 +233,10 @@ module sptr_core #(
       .rx_lkp_valid         (rx_lkp_valid),
       .rx_lkp_acct          (rx_lkp_acct),
       .rx_lkp_instr         (rx_lkp_instr),
-      .rx_job_announce      (rx_job_announce),
+      // The announcement serves the report scheduler of Gate-X and the bound checker here.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rx_job_announce      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .rx_job_valid         (rx_job_valid),
       .rx_job_acct          (rx_job_acct),
       .rx_job_instr         (rx_job_instr),
@@ -344,10 +330,13 @@ module sptr_core #(
       .date_late        (date_late),
       .date_weekend     (date_weekend),
       .date_matured     (date_matured),
-      .date_settle_dn   (date_settle_dn),
-      .date_settle_wd   (date_settle_wd),
-      .date_prev        (date_prev),
-      .date_next        (date_next),
+      // The day number, weekday and coupon dates serve the unit testbench and the checker.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .date_settle_dn   (),
+      .date_settle_wd   (),
+      .date_prev        (),
+      .date_next        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .date_start       (date_start),
       .date_settle      (date_settle),
       .date_act_days    (date_act_days),
