@@ -1,0 +1,4 @@
++incdir+rtl/include
++incdir+dv/model
++incdir+dv/tb
+dv/tb/sptr_tb.sv
