@@ -432,9 +432,9 @@ taken, while read and adjust change nothing. An index at or above the table size
 and the status bits as they were.
 
 An access is ordered with the orders at the exposure stage. It applies after every order
-whose first beat was accepted 44 or more cycles before the command's write handshake and
-before every order whose first beat is accepted after busy is seen clear. Orders in between
-see it or not.
+whose anchor is 28 or more cycles before the command's write handshake (first beat 35 or more
+cycles before, for an order without idle cycles) and before every order whose first beat is
+accepted after busy is seen clear. Orders in between see it or not.
 
 Control timing
 ~~~~~~~~~~~~~~
@@ -444,7 +444,8 @@ handshake. The global kill and the business date are sampled in an order's job c
 (anchor + 3). A SEQ_LAST write applies to every message whose anchor is at least 2 cycles after
 the handshake and is replaced by any of them that passes its sequence check. A message anchored
 earlier than that is checked against the old value and is ordered before the write, so the
-written value stands.
+written value stands. Bytes of a SEQ_LAST write whose strobe is clear keep the value SEQ_LAST
+had in the cycle of the write handshake.
 
 Counters
 ~~~~~~~~

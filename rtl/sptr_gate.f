@@ -7,6 +7,7 @@ rtl/sptr_rx.v
 rtl/sptr_tx.v
 rtl/sptr_tbl_bank.v
 rtl/sptr_tbl.v
+rtl/sptr_csr_cmd.v
 rtl/sptr_csr.v
 rtl/sptr_date_delay.v
 rtl/sptr_date_daynum.v
