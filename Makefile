@@ -22,7 +22,7 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
 
-.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim synth synth-expo-sel clean
+.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim coverage synth synth-expo-sel clean
 
 all: lint elab test
 
@@ -58,6 +58,16 @@ test-model:
 test-sim:
 	$(PYTHON) scripts/run_tests.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \
 	  --known dv/known_failures.list --build $(BUILD)/tests --jobs $(JOBS)
+
+# COVERAGE
+# Line and branch coverage of the RTL in Verilator over every test list, with the test plan's
+# cover points; fails below 90 % or on a cover point never hit.
+COVER_F := dv/coverage/sptr_cover.f
+
+coverage:
+	$(PYTHON) scripts/coverage.py --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
+	  --cover-f top=$(COVER_F) --known dv/known_failures.list --build $(BUILD)/coverage \
+	  --jobs $(JOBS) $(SUITES)
 
 # SYNTHESIS
 FLOW_HOME ?= /opt/orfs/flow

@@ -1,0 +1,287 @@
+Test plan
+=========
+
+We verify the gate at two levels. The top-level testbench drives the whole gate through its
+three ports and compares every output record with the reference model. Two unit benches check
+the calendar unit and the accrual unit alone, because their input space is too large to reach
+through orders. Every test runs in the simulator with the bound checkers' assertions on, and
+again under Verilator for coverage (``make coverage``).
+
+Checks common to every top-level test
+--------------------------------------
+
+The testbench scoreboard applies these checks to every message of every test, so the tables
+below list only what a test adds:
+
+* one record per input message, in input order, on exactly one port
+* every pass byte-identical to its input message, and every reject field equal to the model's
+  (client order ID, principal, accrued, sequence number, ingress count, stored beats, reason)
+* the first output beat in the exact due cycle, or as soon as backpressure allows
+* after each pass, the model's open notional of the order's account side and issuer within
+  their limits
+* a cycle watchdog, and the assertions of the bound checkers
+
+Register writes are mirrored into the model where the specification says they take effect.
+Many tests end by reading the per-reason counters and comparing them with the records seen
+(``check_counters``), and by reading every exposure word and comparing it with the model's
+running sums (``check_exposure``).
+
+Top-level tests
+---------------
+
+The design review column names the rows of the design review table whose fix the test shows,
+as that table lists them. Row R9 is also checked by the scoreboard in every test, row R4 is
+shown by synthesis rather than by a test, and rows R1, R6, S1 and S4 concern Gate-X, which is
+not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 12
+
+   * - test
+     - scenario
+     - design review
+   * - smoke
+     - Two passes, a zero-quantity reject and a runt against the basic tables.
+     -
+   * - registers
+     - ID and reset values, unmapped and read-only accesses, byte strobes, command writes with
+       partial strobes, the tick and prescaler, read-back of entries before and after a
+       commit, an out-of-range commit.
+     -
+   * - framing
+     - Runts of 1 to 7 beats, ``tlast`` missing on the eighth beat with a long tail,
+       ``tkeep`` cleared on each beat, bad type, length and side, FRAMING taking precedence
+       over a bad CRC.
+     -
+   * - crc_seq
+     - CRC errors in the CRC field and the payload, repeated, backward and forward sequence
+       numbers, sequence state advanced by a rejected order, ``SEQ_LAST`` written near the
+       32-bit wrap.
+     -
+   * - seq_traffic
+     - ``SEQ_LAST`` moved up and down by software beside back-to-back orders and runts.
+     -
+   * - trunc_next
+     - A truncated message followed in the very next cycle by a valid order, for every
+       length, and long messages without ``tlast``.
+     -
+   * - commit_race
+     - A commit of each table between two orders that read the same entry, and commands to one
+       table back to back (the second stalls until the first is written).
+     - S3
+   * - commit_window
+     - An order that reads an instrument in the free window of its commit must carry the
+       amounts of the whole old or the whole new entry.
+     -
+   * - parity
+     - Parity injected into each of the six tables in turn, read by an order or an exposure
+       access, then repaired. Also two bad tables in one order, and INJECT taken by an out-of-range
+       commit.
+     - R7
+   * - reset_mid
+     - Reset in mid-traffic with the pass port free, held off and in mid-message, and in the
+       middle of register accesses.
+     -
+   * - reset_first
+     - Reset with an order waiting, a commit issued during the sweep, a second reset during the
+       sweep.
+     - S3
+   * - flow_runt
+     - One-beat runts in every cycle with the reject port held off, until ``s_ord_tready``
+       falls and recovers.
+     - R5
+   * - flow_pass
+     - The pass port held off until ``s_ord_tready`` falls, then pulsed.
+     - R5
+   * - flow_random_bp
+     - Random backpressure on both output ports over mixed traffic.
+     -
+   * - latency
+     - Line-rate orders, runts in every cycle and commits in traffic. The latency spread must
+       be zero and ``s_ord_tready`` must never fall.
+     - R10, R11
+   * - latency_gaps
+     - Idle cycles inside messages move the due cycle.
+     - R3, R11
+   * - limit_exact
+     - Two back-to-back orders of one account where the first takes the open notional exactly
+       to its limit, on both sides and under each convention, and limits at the top of the
+       64-bit range.
+     -
+   * - issuer_limit
+     - The issuer limit across accounts, released by software.
+     -
+   * - limit_reasons
+     - Every reason code from KILL_GLOBAL to ISSUER_LIMIT, each at and beyond its bound.
+     - R9
+   * - limit_commit
+     - An account limit commit landing between two orders of the same account.
+     -
+   * - xacc_mixed
+     - Exposure reads, sets and saturating adjusts, issued next to orders of the same account
+       and issuer at every cycle offset after the order's decision.
+     - R2
+   * - bucket
+     - Token buckets drained, refilled over ticks, capped by the burst, across tick edges, and
+       with rates whose refill needs more than 16 bits.
+     - R8
+   * - bucket_idle
+     - An account idle for exactly 65,536 ticks (the elapsed count saturates) and a corrupt
+       bucket repaired as empty.
+     - R8
+   * - kill
+     - Global and account kill switches and business date changes in mid-traffic.
+     -
+   * - random (two seeds)
+     - Random tables, traffic, commits, exposure accesses, kill toggling and backpressure.
+     -
+   * - ingress_wrap
+     - More than 65,536 messages, so the ingress count wraps.
+     -
+   * - full_sizes
+     - The full table sizes (16,384, 4,096, 1,024), with the top entry of each table.
+     -
+   * - pricing_conv
+     - Every convention, frequency and end-of-month flag with wide amounts, back to back.
+     -
+   * - pricing_feb29
+     - 29 February 2000 (valid) and 2100 (invalid) as settlement and table dates.
+     -
+   * - pricing_on_coupon
+     - Settlement on a coupon date and on the days either side.
+     -
+   * - pricing_eom
+     - End-of-month bonds against clamped ones, settled around every month end.
+     -
+   * - pricing_before_first
+     - Settlement before the first coupon date under every convention.
+     -
+   * - pricing_long_first
+     - First periods far above 2,047 days, including 30/360 over exactly 2,160 days, and spans
+       of the whole date range.
+     - R10, S2
+   * - pricing_30e
+     - 30/360 bond basis against 30E/360 on the same dates.
+     -
+   * - pricing_random
+     - Random instruments and settlements over the whole date range.
+     -
+   * - mut_launch
+     - Output queues without register traffic, so a record never offered ends at the watchdog.
+     -
+   * - mut_status_busy
+     - STATUS busy bits and command busy bits read while commands wait for the sweep.
+     -
+   * - mut_inject_rw
+     - INJECT written and read back bit by bit.
+     -
+
+Unit benches
+------------
+
+The calendar bench (``tb_sptr_date``) runs every settlement date from 1900 to 2299, invalid
+dates, the settlement window, maturity, coupon dates around every period end, resets in
+traffic and random jobs, and compares every output with the model. The accrual bench
+(``tb_sptr_accr``) runs random jobs, inputs at their maxima, long spans, every day basis,
+30/360 corners, remainders next to the rounding boundary and the reciprocal error bound.
+Both benches print their own cover counts in the log. The coverage target does not read those
+counts.
+
+Cover points
+------------
+
+The cover points sit in a coverage-only module bound to the gate. It watches only the gate's
+ports, so the points describe what a test did at the ports rather than inside a unit.
+``make coverage`` reads their hit counts from the Verilator coverage data and fails if any
+point is never hit.
+
+To tie an output record to its input, the module keeps the account, instrument, settlement
+date and framing faults of each message, indexed by the ingress count that the reject record
+carries (a pass takes the index after the previous record). It also keeps the convention,
+frequency and end-of-month flag of each committed instrument, taken when the commit's write
+completes. An order that races a commit may therefore be counted under the other entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - cover point
+     - hit when
+     - tests that hit it
+   * - ``cp_reason`` (19 bins)
+     - a record of each reason code from 0 (pass) to ISSUER_LIMIT leaves (NO_HANDLE exists
+       only in Gate-X)
+     - limit_reasons, parity, random
+   * - ``cp_framing`` (6 bins)
+     - a FRAMING reject whose message has exactly one fault: short, ``tlast`` missing on the
+       eighth beat, ``tkeep``, type, length or side
+     - framing, trunc_next
+   * - ``c_trunc_then_pass``
+     - an order that starts in the cycle after a runt's last beat passes
+     - trunc_next, framing
+   * - ``c_pass_held``, ``c_rej_held``
+     - a port holds ``tvalid`` for 16 cycles without ``tready``
+     - flow_pass, flow_runt, flow_random_bp
+   * - ``c_tready_fell``, ``c_tready_recovered``
+     - ``s_ord_tready`` falls after the sweep, and rises again
+     - flow_runt, flow_pass, reset_mid
+   * - ``c_commit_between_instrument``, ``_account``, ``_issuer``
+     - a commit of that table completes between two orders of the same instrument (account
+       for the account table)
+     - commit_race, limit_commit, limit_reasons
+   * - ``cp_table`` (6 bins)
+     - a PARITY register read shows a valid error in each table
+     - parity
+   * - ``c_reset_mid_message``, ``c_reset_in_flight``, ``c_reset_mid_pass``
+     - reset falls in the middle of an input message, with records still owed, and in the
+       middle of a pass
+     - reset_mid
+   * - ``c_reset_in_sweep``
+     - reset falls again before the sweep has ended
+     - reset_first
+   * - ``c_order_first_cycle``, ``c_register_first_cycle``
+     - an order or a register access is offered at the first clock edge after reset ends
+     - reset_first (register port only, see below)
+   * - ``c_bucket_empty``, ``c_bucket_refill``
+     - a RATE reject, and a later pass of the same account
+     - bucket, limit_reasons
+   * - ``c_bucket_saturated``
+     - an order's bucket refill sees more than 65,535 ticks since that account's previous
+       refill (the tick is mirrored from ``PRESCALE``)
+     - bucket_idle
+   * - ``cp_convention`` (5 bins), ``c_convention_undefined``
+     - a priced record (a pass or a reason from SETTLE_WINDOW on) of each convention, and an
+       UNSUPPORTED reject of an undefined one
+     - pricing_conv, limit_reasons
+   * - ``x_frequency_eom`` (8 bins)
+     - a priced record of each frequency with and without the end-of-month flag
+     - pricing_conv, pricing_eom
+   * - ``c_feb29_2000_priced``, ``c_feb29_2100_rejected``
+     - settlement on 29 February 2000 is priced, and on 29 February 2100 is rejected as
+       DATE_QTY
+     - pricing_feb29
+
+Known holes
+-----------
+
+``c_order_first_cycle`` is never hit. The testbench driver clears ``s_ord_tvalid`` while reset
+is asserted and raises it one cycle after the first edge out of reset, so no order is offered
+in the first cycle after a reset ends. ``make coverage`` fails on this point until the driver
+keeps a waiting order on the port through the end of reset.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench (once per set of table sizes in the test
+list) and both unit benches under Verilator with line and branch coverage, runs every line of
+the three test lists with its seed and a random start state, and merges the results. It
+reports lines and branches per RTL file and in total, and fails below 90% of either, on any
+failed run, or on a cover point never hit. Branches are the arms of ``if``, ``case`` and
+``?:``. Exclusions are listed with a reason each in ``dv/coverage/exclusions.txt``. The
+script fails if an exclusion matches nothing.
+
+Code that the simulation build does not compile has no coverage points and is outside the
+measure. This is the ``SYNTHESIS`` branch of the RAM wrappers, which picks and tiles the
+macros. The wrappers' power-up initial blocks are compiled and run, so they need no
+exclusion.
