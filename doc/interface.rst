@@ -421,7 +421,8 @@ Exposure access
 
 A write to XACC_CMD takes bits 11:0 as the index, bit 16 as the target (0 account, 1 issuer)
 and bits 18:17 as the operation (0 read, 1 set, 2 adjust). Operation 3 is ignored like an
-index out of range. The operands are copied when the
+index out of range. A read of XACC_CMD returns bit 0 busy and bit 1 the parity error of
+the last access, as XACC_STATUS does. The operands are copied when the
 command is accepted, and a further command is stalled until the access has completed. For an
 account, A is the open buy and B the open sell notional, and for an issuer A alone is used.
 Read returns the word in RA and RB. Set writes A and B and returns them. Adjust adds A and B

@@ -30,6 +30,8 @@ bind sptr_expo sptr_expo_checker #(
     .acct_ram_we    (acct_ram_we),
     .iss_ram_en     (iss_ram_en),
     .iss_ram_we     (iss_ram_we),
+    .acct_rd        (acct_rd),
+    .iss_rd         (iss_rd),
     .acct_wr        (acct_wr),
     .iss_wr         (iss_wr)
 );

@@ -30,6 +30,8 @@ module sptr_expo_checker #(
     input logic        acct_ram_we,
     input logic        iss_ram_en,
     input logic        iss_ram_we,
+    input logic        acct_rd,
+    input logic        iss_rd,
     input logic        acct_wr,
     input logic        iss_wr
 );
@@ -103,6 +105,12 @@ module sptr_expo_checker #(
                    !expo_sweep_done |-> (!acct_ram_en || acct_ram_we) &&
                                         (!iss_ram_en || iss_ram_we));
 
+  // one use of each exposure RAM port a cycle
+  a_acct_port_one_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acct_rd && acct_wr));
+  a_iss_port_one_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !(iss_rd && iss_wr));
+
   a_sweep_done_sticks :
   assert property (@(posedge clk) disable iff (!rst_n) expo_sweep_done |=> expo_sweep_done);
 
@@ -133,6 +141,11 @@ module sptr_expo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       csr_xacc_req
   ) && expo_sweep_done |-> ##[0:XACC_WAIT_MAX] expo_xacc_done);
+
+  // The formal bound: done within 10 cycles of a pending request once the sweep has ended.
+  a_xacc_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   csr_xacc_req && expo_sweep_done && !xacc_done_seen |-> ##[0:10] expo_xacc_done);
 
   a_xacc_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)

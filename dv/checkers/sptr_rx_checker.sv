@@ -111,6 +111,15 @@ module sptr_rx_checker #(
   assert property (ring_held >= 0);
   a_ring_within_credit :
   assert property (ring_held <= RING_DEPTH - int'(ring_free));
+  // Credits match the messages and beats they cover.
+  a_desc_credit :
+  assert property (DESC_DEPTH - int'(desc_free) ==
+      int'(port_in_msg && port_count < ORDER_BEATS) + int'(msg_end) + int'(push_valid) +
+      int'(desc_stored) + int'(rx_desc_valid));
+  a_ring_credit_exact :
+  assert property (RING_DEPTH - int'(ring_free) ==
+      (port_in_msg ? ORDER_BEATS - int'(port_count) : 0) + int'(beat_stored) + ring_held);
+
   a_release_beats :
   assert property (tx_ring_release |->
       tx_ring_release_beats >= 1 && tx_ring_release_beats <= ORDER_BEATS);
@@ -155,6 +164,22 @@ module sptr_rx_checker #(
   // Dues are strictly increasing, so an injected pulse never meets one already in the line.
   a_due_no_collision :
   assert property (msg_end |-> ((due_line >> 1) & due_inject) == 0);
+  // Due pulse TX_LEAD cycles before due = anchor + DUE_BASE - min(beats, 8), from the port.
+  logic [DUE_BASE-2:0] port_due_line;
+  logic                port_anchor;
+  assign port_anchor = s_ord_tvalid && s_ord_tready && port_count < ORDER_BEATS &&
+      (s_ord_tlast || port_count == ORDER_BEATS - 1);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_due_line <= '0;
+    end else begin
+      port_due_line <= (port_due_line >> 1) |
+          (port_anchor ? ({{(DUE_BASE - 2) {1'b0}}, 1'b1} << (DUE_BASE - 2 - port_count)) : '0);
+    end
+  end
+  a_due_pulse :
+  assert property (rx_due == port_due_line[TX_LEAD]);
+
   int pushes_minus_dues;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

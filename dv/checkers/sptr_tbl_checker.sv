@@ -21,16 +21,19 @@ module sptr_tbl_checker #(
     input logic             csr_ins_rdbk,
     input logic [     15:0] csr_ins_index,
     input logic [INS_W-1:0] csr_ins_wdata,
+    input logic             csr_ins_inject,
     input logic             tbl_ins_done,
     input logic             csr_acc_req,
     input logic             csr_acc_rdbk,
     input logic [     15:0] csr_acc_index,
     input logic [ACC_W-1:0] csr_acc_wdata,
+    input logic             csr_acc_inject,
     input logic             tbl_acc_done,
     input logic             csr_iss_req,
     input logic             csr_iss_rdbk,
     input logic [     15:0] csr_iss_index,
     input logic [ISS_W-1:0] csr_iss_wdata,
+    input logic             csr_iss_inject,
     input logic             tbl_iss_done,
     input logic             tbl_perr_valid,
     input logic [      3:0] tbl_perr_table,
@@ -128,6 +131,8 @@ module sptr_tbl_checker #(
       csr_ins_index
   ) && $stable(
       csr_ins_wdata
+  ) && $stable(
+      csr_ins_inject
   ));
   a_acc_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,6 +142,8 @@ module sptr_tbl_checker #(
       csr_acc_index
   ) && $stable(
       csr_acc_wdata
+  ) && $stable(
+      csr_acc_inject
   ));
   a_iss_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,7 +153,20 @@ module sptr_tbl_checker #(
       csr_iss_index
   ) && $stable(
       csr_iss_wdata
+  ) && $stable(
+      csr_iss_inject
   ));
+
+  // Proved bounds from a pending request to its done once the sweep has ended.
+  a_ins_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_ins_req && tbl_sweep_done |-> ##[0:4] tbl_ins_done);
+  a_acc_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_acc_req && tbl_sweep_done |-> ##[0:4] tbl_acc_done);
+  a_iss_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_iss_req && tbl_sweep_done |-> ##[0:6] tbl_iss_done);
 
   a_ins_index_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -162,6 +162,41 @@ module sptr_tx_checker #(
   a_record_per_descriptor :
   assert property (popped_minus_done >= 0 && popped_minus_done <= LQ_DEPTH + 1);
 
+  // Records leave in message order, so a reject carries the count of records before it.
+  int unsigned records_done;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_done <= 0;
+    end else begin
+      records_done <= records_done + int'(final_accept);
+    end
+  end
+  a_rej_in_order :
+  assert property (m_rej_tvalid |-> m_rej_tdata[REC_INGR_LSB+:INGRESS_W] == records_done[15:0]);
+
+  // With both output ports ready since reset, a record is offered exactly in its due cycle.
+  logic ports_always_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_always_ready <= 1'b1;
+    end else if (!m_pass_tready || !m_rej_tready) begin
+      ports_always_ready <= 1'b0;
+    end
+  end
+  // The due pulses are kept in a line of our own, cleared by reset, because $past would
+  // reach back before the reset and see the start state.
+  logic [TX_LEAD-1:0] due_history;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_history <= '0;
+    end else begin
+      due_history <= {due_history[TX_LEAD-2:0], rx_due};
+    end
+  end
+  a_offer_at_due :
+  assert property (ports_always_ready |->
+      (m_rej_tvalid || (m_pass_tvalid && pass_beat == 0)) == due_history[TX_LEAD-1]);
+
   // COMPLETION
   a_release_at_accept :
   assert property (tx_ring_release == final_accept);

@@ -27,6 +27,7 @@ class sptr_in_rec;
   bit [7:0]    keep[8];
   bit          last[8];
   longint      tick;
+  bit          ticked;    // tick taken at the job cycle
   int          reason;
 endclass
 
@@ -78,6 +79,10 @@ localparam ACT_INJ_BKT = 5;
 localparam KEY_B0 = 0;
 localparam KEY_B1 = 1;
 localparam KEY_ANCHOR = 2;
+
+// A message goes to the model in the cycle before its bucket write (j32), so that an INJECT
+// write that the bucket write takes is already known. Its tick is taken at the job cycle.
+localparam MODEL_LAG = JOB_OFS + J_DECIDE - 1;
 
 // TESTBENCH STATE
 
@@ -357,18 +362,27 @@ endtask
 
 task automatic sequencer_step();
   apply_ready_actions();
-  while (in_q.size() > 0 && in_q[0].anchored && in_q[0].anchor + 3 <= cyc) begin
+  foreach (in_q[i]) begin
+    if (in_q[i].anchored && !in_q[i].ticked && in_q[i].anchor + JOB_OFS <= cyc) begin
+      if (in_q[i].anchor + JOB_OFS < cyc) begin
+        $error("testbench: message %0d job cycle missed", in_q[i].id);
+        n_err++;
+      end
+      if (!tick_cal) begin
+        $error("testbench: message %0d before tick calibration", in_q[i].id);
+        n_err++;
+      end
+      in_q[i].tick = m_tick;
+      in_q[i].ticked = 1;
+    end
+  end
+  while (in_q.size() > 0 && in_q[0].anchored && in_q[0].anchor + MODEL_LAG <= cyc) begin
     sptr_in_rec m;
-    if (in_q[0].anchor + 3 < cyc) begin
+    if (in_q[0].anchor + MODEL_LAG < cyc) begin
       $error("testbench: message %0d reached the model late", in_q[0].id);
       n_err++;
     end
     m = in_q.pop_front();
-    m.tick = m_tick;
-    if (!tick_cal) begin
-      $error("testbench: message %0d before tick calibration", m.id);
-      n_err++;
-    end
     model_message(m);
     apply_ready_actions();
   end
@@ -743,6 +757,7 @@ end
 // INPUT DRIVER
 
 sptr_msg drv_q[$];
+bit      drv_keep_in_reset;  // present the head message through reset instead of dropping it
 
 task automatic send(sptr_msg m);
   drv_q.push_back(m);
@@ -759,6 +774,17 @@ initial begin : driver
   s_ord_tlast  = 0;
   forever begin
     @(posedge clk);
+
+    // The first beat waits on the port with tvalid high until the gate takes it after the
+    // sweep, and the loop below goes on holding it once reset ends.
+    if (!rst_n && drv_keep_in_reset && drv_q.size() > 0) begin
+      drv_busy = 1;
+      s_ord_tvalid <= 1;
+      s_ord_tdata  <= drv_q[0].data[0];
+      s_ord_tkeep  <= drv_q[0].keep[0];
+      s_ord_tlast  <= drv_q[0].last[0];
+      continue;
+    end
     if (drv_q.size() == 0 || !rst_n) begin
       drv_busy = 0;
       if (!rst_n) begin
@@ -1003,7 +1029,7 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
         a = new();
         a.kind = ACT_INJ_BKT;
         a.key = KEY_ANCHOR;
-        a.thr = h - 30;
+        a.thr = h + 1 - JOB_OFS - J_DECIDE;
         push_action(a);
       end
     end
@@ -1027,9 +1053,11 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
     end
     12'h300: begin
       a = new();
+      // after every order anchored 28 or more cycles before the handshake, and before
+      // the later ones, which may see it either way
       a.kind = ACT_XACC;
-      a.key = KEY_B0;
-      a.thr = h - 43;
+      a.key = KEY_ANCHOR;
+      a.thr = h - 27;
       a.hcyc = h;
       a.index = data[11:0];
       a.target = data[16];

@@ -495,6 +495,49 @@ task automatic pulse_reset(int hold);
   rst_n = 1;
 endtask
 
+// The same, with an order offered on the input port from inside reset
+task automatic pulse_reset_order(int hold, int acct, int instr);
+  sptr_msg m;
+  #3;
+  rst_n = 0;
+  s_axil_awvalid <= 0;
+  s_axil_wvalid  <= 0;
+  s_axil_arvalid <= 0;
+  flush_tb_state();
+  drv_pending = drv_pending - drv_q.size();
+  drv_q.delete();
+  m = order_ok(acct, instr);
+  m.gap[0] = 0;
+  drv_keep_in_reset = 1;
+  send(m);
+  repeat (hold) @(posedge clk);
+  #7;
+  if (s_ord_tvalid !== 1'b1) begin
+    $error("testbench: order not on the input port when reset ends");
+    n_err++;
+  end
+  rst_n = 1;
+  drv_keep_in_reset = 0;
+endtask
+
+// The order offered through reset is taken in the cycle the sweep ends, as its first beat
+task automatic check_order_at_sweep();
+  sptr_in_rec first;
+  while (!sweep_seen) @(posedge clk);
+  @(posedge clk);
+  first = null;
+  foreach (hist_q[i]) if (hist_q[i].id == 0) first = hist_q[i];
+  foreach (in_q[i]) if (in_q[i].id == 0) first = in_q[i];
+  if (first == null) begin
+    $error("order offered through reset not taken when the sweep ended");
+    n_err++;
+  end else if (first.b0 != sweep_cyc) begin
+    $error("order offered through reset taken at cycle %0d, sweep ended at %0d", first.b0,
+           sweep_cyc);
+    n_err++;
+  end
+endtask
+
 // After reset: calibrate the tick mirror with the first register access, then wait the sweep
 task automatic after_reset();
   int unsigned d;

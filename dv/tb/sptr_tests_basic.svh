@@ -20,6 +20,94 @@ endtask
 
 // REGISTERS
 
+// Bits of a staging word that hold a field, from the staging word tables
+function automatic int unsigned stage_field_mask(int t, int w);
+  /* verilator no_inline_task */
+  case (t)
+    0: begin
+      if (w == 0) return 32'h03FF_007F;
+      if (w == 6) return 32'h0000_FFFF;
+      return 32'hFFFF_FFFF;
+    end
+    1: begin
+      if (w == 0) return 32'h0000_0003;
+      if (w == 2) return 32'h0000_00FF;
+      if (w == 9 || w == 10) return 32'h0000_FFFF;
+      return 32'hFFFF_FFFF;
+    end
+    default: begin
+      if (w == 0) return 32'h0000_0001;
+      return 32'hFFFF_FFFF;
+    end
+  endcase
+endfunction
+
+// Write a register, then read it back: bits under mask hold the value, the rest read zero
+task automatic rw_check(bit [11:0] addr, int unsigned mask, int unsigned zeros,
+                        int unsigned value, string what);
+  int unsigned d;
+  reg_wr(addr, value);
+  reg_rd(addr, d);
+  if ((d & (mask | zeros)) !== (value & mask)) begin
+    $error("%s: register %03h reads %h after writing %h, expected %h under mask %h", what, addr,
+           d, value, value & mask, mask | zeros);
+    n_err++;
+  end
+endtask
+
+// Every read-write register against the written value, three patterns each
+task automatic rw_readback_all();
+  int unsigned pat[3];
+  int unsigned d;
+  bit [1:0] resp;
+  bit [31:0] rd;
+  longint c, s;
+  pat = '{32'hFFFF_FFFF, $urandom, 32'h0000_0000};
+  foreach (pat[p]) begin
+    for (int w = 0; w < 7; w++)
+      rw_check(12'h100 + 4 * w, stage_field_mask(0, w), ~stage_field_mask(0, w), pat[p] ^ w,
+               $sformatf("INS_STAGE word %0d", w));
+    for (int w = 0; w < 11; w++)
+      rw_check(12'h140 + 4 * w, stage_field_mask(1, w), ~stage_field_mask(1, w), pat[p] ^ w,
+               $sformatf("ACC_STAGE word %0d", w));
+    for (int w = 0; w < 3; w++)
+      rw_check(12'h180 + 4 * w, stage_field_mask(2, w), ~stage_field_mask(2, w), pat[p] ^ w,
+               $sformatf("ISS_STAGE word %0d", w));
+    for (int w = 0; w < 4; w++)
+      rw_check(12'h310 + 4 * w, 32'hFFFF_FFFF, 0, pat[p] ^ (w << 8),
+               $sformatf("XACC operand word %0d", w));
+    rw_check(12'h008, 32'h1, 0, pat[p], "CONTROL");
+    rw_check(12'h018, 32'hFFFF_FFFF, 0, pat[p], "BUSDATE");
+    rw_check(12'h01C, 32'hFFFF_FFFF, 0, pat[p], "SEQ_LAST");
+    rw_check(12'h020, 32'hFFFF_FFFF, 0, pat[p], "PRESCALE");
+
+    // bit 5 stays clear: a pending bucket injection cannot be withdrawn from the model
+    rw_check(12'h014, 32'h1F, 0, pat[p] & 32'h1F, "INJECT");
+  end
+  reg_wr(12'h014, 0);
+  reg_wr(12'h008, 1);
+  reg_wr(12'h020, 0);
+  reg_wr(12'h01C, 0);
+  reg_wr(12'h018, 0);
+
+  // Command registers: the table ones read busy and the read-back parity bit. XACC_CMD has no
+  // stated read value, so only its response is checked.
+  for (int t = 0; t < 3; t++)
+    reg_check(12'h1C0 + 4 * t, 32'h3, 32'h0, $sformatf("command register of table %0d idle", t));
+  reg_wr(12'h300, (0 << 17) | (1 << 16) | 2);
+  axil_read(12'h300, rd, resp, c);
+  if (resp !== 2'b00) begin
+    $error("XACC_CMD read: response %b", resp);
+    n_err++;
+  end
+  wait_cmd_clear(12'h304, 0, s);
+  reg_rd(12'h300, d);
+  reg_wr(12'h310, 0);
+  reg_wr(12'h314, 0);
+  reg_wr(12'h318, 0);
+  reg_wr(12'h31C, 0);
+endtask
+
 task automatic t_registers();
   bit [1:0] resp;
   bit [31:0] d;
@@ -33,6 +121,11 @@ task automatic t_registers();
   reg_check(12'h020, 32'hFFFF_FFFF, 32'h0, "PRESCALE after reset");
   reg_check(12'h01C, 32'hFFFF_FFFF, 32'h0, "SEQ_LAST after reset");
   reg_check(12'h010, 32'h1, 32'h0, "PARITY after reset");
+  reg_check(12'h014, 32'h3F, 32'h0, "INJECT after reset");
+  for (int w = 0; w < 7; w++) reg_check(12'h100 + 4 * w, 32'hFFFF_FFFF, 0, "INS_STAGE after reset");
+  for (int w = 0; w < 11; w++) reg_check(12'h140 + 4 * w, 32'hFFFF_FFFF, 0, "ACC_STAGE after reset");
+  for (int w = 0; w < 3; w++) reg_check(12'h180 + 4 * w, 32'hFFFF_FFFF, 0, "ISS_STAGE after reset");
+  rw_readback_all();
 
   // unmapped and read-only
   axil_read(12'h030, d, resp, c);
@@ -440,6 +533,32 @@ task automatic t_parity();
   wait_quiet();
   check_parity_reg(0, 0, 0);
 
+  // account exposure 3 and issuer exposure 3 both bad for one order of instrument 7: the
+  // account word is recorded, then the issuer word once the account word is repaired
+  reg_wr(12'h014, 32'h08);
+  xacc(1, 0, 3, 64'd300, 64'd400, ra, rb, perr);
+  reg_wr(12'h014, 32'h10);
+  xacc(1, 1, 3, 64'd500, 64'd0, ra, rb, perr);
+  reg_check(12'h014, 32'h3F, 32'h00, "INJECT after two exposure sets");
+  check_parity_reg(0, 0, 0);
+  send(order_ok(3, 7));
+  wait_quiet();
+  check_parity_reg(1, 3, 3);
+  clear_parity_reg();
+  xacc(1, 0, 3, 64'd0, 64'd0, ra, rb, perr);
+  check_parity_reg(1, 3, 3);
+  clear_parity_reg();
+  send(order_ok(3, 7));
+  wait_quiet();
+  check_parity_reg(1, 4, 3);
+  clear_parity_reg();
+  xacc(1, 1, 3, 64'd0, 64'd0, ra, rb, perr);
+  check_parity_reg(1, 4, 3);
+  clear_parity_reg();
+  send(order_ok(3, 7));
+  wait_quiet();
+  check_parity_reg(0, 0, 0);
+
   // two tables bad in one order: the lowest table ID is recorded
   reg_wr(12'h014, 32'h01);
   commit_ins_default(9);
@@ -516,15 +635,15 @@ task automatic t_reset_mid();
       while (!(m_pass_tvalid && m_pass_tready)) @(posedge clk);
       wait_cycles(2);
     end
-    pulse_reset(2 + k);
+    // an order waits at the input port from inside reset through the sweep, and a register
+    // access follows at once
+    pulse_reset_order(2 + k, 1, 1);
     wait_cycles(2);
     disable fork;
     axil_abort();
     bp_mode_pass = 0;
-
-    // an order and a register access wait at the port through the sweep
-    send(order_ok(1, 1));
     after_reset();
+    check_order_at_sweep();
     wait_quiet();
   end
   setup_basic();
@@ -546,8 +665,7 @@ task automatic t_reset_first();
   wait_quiet();
 
   // order queued while reset is asserted, so tvalid is high from the first cycle
-  pulse_reset(4);
-  send(order_ok(1, 1));
+  pulse_reset_order(4, 1, 1);
   tick_calibrate();
 
   // a commit issued during the sweep completes after it
@@ -569,6 +687,7 @@ task automatic t_reset_first();
   end
   reg_rd(12'h00C, d);
   reg_check(12'h000, 32'hFFFF_FFFF, 32'h5350_5452, "ID after the sweep");
+  check_order_at_sweep();
   wait_quiet();
   check_readback(2, 0);
   tick_check();
@@ -576,9 +695,9 @@ task automatic t_reset_first();
   // a reset that hits during the sweep
   pulse_reset(3);
   wait_cycles(sweep_cycles() / 2);
-  pulse_reset(3);
-  send(order_ok(2, 2));
+  pulse_reset_order(3, 2, 2);
   after_reset();
+  check_order_at_sweep();
   setup_basic();
   for (int i = 0; i < 10; i++) send(rand_order());
   wait_quiet();
