@@ -22,7 +22,7 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
 
-.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim coverage synth synth-expo-sel clean
+.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim coverage mutants synth synth-expo-sel clean
 
 all: lint elab test
 
@@ -68,6 +68,15 @@ coverage:
 	$(PYTHON) scripts/coverage.py --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
 	  --cover-f top=$(COVER_F) --known dv/known_failures.list --build $(BUILD)/coverage \
 	  --jobs $(JOBS) $(SUITES)
+
+# MUTANTS
+# The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/ and run
+# against its test; the units listed here have joined CI.
+MUTANT_UNITS ?= rx,tx,tbl,csr,date,accr,expo,chk
+
+mutants:
+	$(PYTHON) scripts/run_mutants.py --sim-cmd '$(SIM_CMD)' $(SUITES) \
+	  --ci-units $(MUTANT_UNITS) --build $(BUILD)/mutants --jobs $(JOBS)
 
 # SYNTHESIS
 FLOW_HOME ?= /opt/orfs/flow

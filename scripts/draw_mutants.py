@@ -361,12 +361,13 @@ def main():
     seeds = read_seeds(args.tests)
     rows = read_table(args.table)
     taken = {(row["file"], int(row["line"])) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "data": []}
     info = {}
     for path in unit_files(args.rtl):
         rel = os.path.relpath(path)
         for number, code, statement, kind, applicable in candidates(path):
-            if (rel, number) in taken:
+            if (rel, number) in taken or (rel, code.strip()) in taken_text:
                 continue
             key = f"{rel}:{number}"
             pools[kind].append(key)
