@@ -32,6 +32,7 @@ module sptr_accr (
   localparam SCALE = 15625;
   localparam DAYS_W = DAYNUM_W;  // N
   localparam BASIS_W = 9;  // D
+  localparam PERIOD_W = 9;  // days from the previous to the next coupon date
   localparam BASIS_FULL_W = 13;  // f x period before the range check
   localparam NUMER_W = PROD_W + DAYS_W;  // qty x coupon x N
   localparam DIVIDEND_W = NUMER_W - SCALE_SHIFT;
@@ -54,6 +55,14 @@ module sptr_accr (
   localparam PRIN_DIV_W = 14;
   localparam PRIN_TEST_W = 17;
   localparam HALF_W = AMOUNT_W / 2;
+
+  // DAY COUNT CONSTANTS
+  localparam [DAY_W-1:0] DAY_30 = 8'd30;
+  localparam [DAY_W-1:0] DAY_31 = 8'd31;
+  localparam [BASIS_FULL_W-1:0] BASIS_360 = 13'd360;
+  localparam [BASIS_FULL_W-1:0] BASIS_365 = 13'd365;
+  localparam [BASIS_FULL_W-1:0] BASIS_MIN = 13'd336;  // first word of the reciprocal table
+  localparam [BASIS_FULL_W-1:0] BASIS_MAX = 13'd372;  // last word of the reciprocal table
 
   // STAGES
   // Each name is the job stage in which a registered result is first seen.
@@ -231,16 +240,16 @@ module sptr_accr (
   // DATE CAPTURE
   wire [CONV_W-1:0] conv_j10;
   wire [FREQ_W-1:0] freq_j10;
-  reg  [CONV_W-1:0] conv_j11;
-  reg  [FREQ_W-1:0] freq_j11;
-  reg  [      15:0] start_year_j11;
-  reg  [       7:0] start_month_j11;
-  reg  [       7:0] start_day_j11;
-  reg  [      15:0] settle_year_j11;
-  reg  [       7:0] settle_month_j11;
-  reg  [       7:0] settle_day_j11;
-  reg  [DAYS_W-1:0] act_days_j11;
-  reg  [       8:0] period_days_j11;
+  reg [CONV_W-1:0] conv_j11;
+  reg [FREQ_W-1:0] freq_j11;
+  reg [YEAR_W-1:0] start_year_j11;
+  reg [MONTH_W-1:0] start_month_j11;
+  reg [DAY_W-1:0] start_day_j11;
+  reg [YEAR_W-1:0] settle_year_j11;
+  reg [MONTH_W-1:0] settle_month_j11;
+  reg [DAY_W-1:0] settle_day_j11;
+  reg [DAYS_W-1:0] act_days_j11;
+  reg [PERIOD_W-1:0] period_days_j11;
 
   sptr_accr_delay #(
       .WIDTH(CONV_W + FREQ_W),
@@ -255,12 +264,12 @@ module sptr_accr (
     if (date_valid) begin
       conv_j11         <= conv_j10;
       freq_j11         <= freq_j10;
-      start_year_j11   <= date_start[31:16];
-      start_month_j11  <= date_start[15:8];
-      start_day_j11    <= date_start[7:0];
-      settle_year_j11  <= date_settle[31:16];
-      settle_month_j11 <= date_settle[15:8];
-      settle_day_j11   <= date_settle[7:0];
+      start_year_j11   <= date_start[DATE_YEAR_LSB+:YEAR_W];
+      start_month_j11  <= date_start[DATE_MONTH_LSB+:MONTH_W];
+      start_day_j11    <= date_start[DATE_DAY_LSB+:DAY_W];
+      settle_year_j11  <= date_settle[DATE_YEAR_LSB+:YEAR_W];
+      settle_month_j11 <= date_settle[DATE_MONTH_LSB+:MONTH_W];
+      settle_day_j11   <= date_settle[DATE_DAY_LSB+:DAY_W];
       act_days_j11     <= date_act_days;
       period_days_j11  <= date_period_days;
     end
@@ -269,11 +278,12 @@ module sptr_accr (
   // 30/360 DAY DIFFERENCES AND DAY BASIS
   // Differences are kept modulo 2^18, the width of N, because N itself is never negative.
   wire bond_basis_j11 = (conv_j11 == CONV_30_360);
-  wire day1_cut_j11 = (start_day_j11 == 8'd31);
-  wire [7:0] day1_j11 = day1_cut_j11 ? 8'd30 : start_day_j11;
-  wire day2_cut_j11 = (settle_day_j11 == 8'd31) && (!bond_basis_j11 || (day1_j11 == 8'd30));
-  wire [7:0] day2_j11 = day2_cut_j11 ? 8'd30 : settle_day_j11;
-  wire [11:0] period_x12_j11 = {period_days_j11, 3'b000} + {1'b0, period_days_j11, 2'b00};
+  wire day1_cut_j11 = (start_day_j11 == DAY_31);
+  wire [DAY_W-1:0] day1_j11 = day1_cut_j11 ? DAY_30 : start_day_j11;
+  wire day2_cut_j11 = (settle_day_j11 == DAY_31) && (!bond_basis_j11 || (day1_j11 == DAY_30));
+  wire [DAY_W-1:0] day2_j11 = day2_cut_j11 ? DAY_30 : settle_day_j11;
+  wire [BASIS_FULL_W-1:0] period_x12_j11 = {1'b0, period_days_j11, 3'b000} +
+      {2'b00, period_days_j11, 2'b00};
   reg [BASIS_FULL_W-1:0] basis_full_j11;
   // Only the bits that reach 360 y + 30 m modulo 2^18 are used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -290,22 +300,24 @@ module sptr_accr (
       FREQ_1:  basis_full_j11 = {4'd0, period_days_j11};
       FREQ_2:  basis_full_j11 = {3'd0, period_days_j11, 1'b0};
       FREQ_4:  basis_full_j11 = {2'd0, period_days_j11, 2'b00};
-      default: basis_full_j11 = {1'b0, period_x12_j11};
+      default: basis_full_j11 = period_x12_j11;
     endcase
     if (conv_j11 == CONV_ACT_365) begin
-      basis_full_j11 = 13'd365;
+      basis_full_j11 = BASIS_365;
     end else if (conv_j11 != CONV_ACT_ACT) begin
-      basis_full_j11 = 13'd360;
+      basis_full_j11 = BASIS_360;
     end
   end
 
   always @(posedge clk) begin
-    diff_years_j12  <= {2'b00, settle_year_j11} - {2'b00, start_year_j11};
-    diff_months_j12 <= {10'd0, settle_month_j11} - {10'd0, start_month_j11};
-    diff_days_j12   <= {10'd0, day2_j11} - {10'd0, day1_j11};
-    basis_full_j12  <= basis_full_j11;
-    actual_j12      <= (conv_j11 != CONV_30_360) && (conv_j11 != CONV_30E_360);
-    act_days_j12    <= act_days_j11;
+    diff_years_j12  <= {{(DAYS_W - YEAR_W) {1'b0}}, settle_year_j11} -
+        {{(DAYS_W - YEAR_W) {1'b0}}, start_year_j11};
+    diff_months_j12 <= {{(DAYS_W - MONTH_W) {1'b0}}, settle_month_j11} -
+        {{(DAYS_W - MONTH_W) {1'b0}}, start_month_j11};
+    diff_days_j12 <= {{(DAYS_W - DAY_W) {1'b0}}, day2_j11} - {{(DAYS_W - DAY_W) {1'b0}}, day1_j11};
+    basis_full_j12 <= basis_full_j11;
+    actual_j12 <= (conv_j11 != CONV_30_360) && (conv_j11 != CONV_30E_360);
+    act_days_j12 <= act_days_j11;
   end
 
   // 30/360 DAY COUNT, CARRY-SAVE
@@ -355,8 +367,9 @@ module sptr_accr (
 
   // RECIPROCAL
   // A basis outside 336 to 372 can come only from a rejected order and reads the 360 word.
-  wire basis_in_range_j12 = (basis_full_j12 >= 13'd336) && (basis_full_j12 <= 13'd372);
-  wire [BASIS_W-1:0] basis_j12 = basis_in_range_j12 ? basis_full_j12[BASIS_W-1:0] : 9'd360;
+  wire basis_in_range_j12 = (basis_full_j12 >= BASIS_MIN) && (basis_full_j12 <= BASIS_MAX);
+  wire [BASIS_W-1:0] basis_j12 = basis_in_range_j12 ? basis_full_j12[BASIS_W-1:0] :
+      BASIS_360[BASIS_W-1:0];
   wire [RECIP_W-1:0] recip_j12;
   wire [DIVISOR_W-1:0] divisor_j12;
   reg [RECIP_W-1:0] recip_j13;

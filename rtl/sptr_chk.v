@@ -60,7 +60,8 @@ module sptr_chk #(
 
   localparam BKT_DEPTH = 1 << ACCT_AW;
   localparam BWORD_W = BKT_W + 1;  // parity on top
-  localparam J_BKT_RD = 26;  // bucket read
+  localparam J_BKT_RD = 25;  // bucket read
+  localparam J_BKT_WORD = J_BKT_RD + 2;  // read word registered
   localparam CTX_DEPTH = 4;
   localparam CTX_AW = 2;
   localparam CTX_W = ACCT_AW + 1 + TICK_W + 2 * TOKEN_W + AMOUNT_W;
@@ -130,9 +131,9 @@ module sptr_chk #(
   wire instr_in_range;
   wire issuer_in_range;
 
-  assign acct_in_range   = (s1_acct >> ACCT_AW) == 16'd0;
-  assign instr_in_range  = (s1_instr >> INSTR_AW) == 16'd0;
-  assign issuer_in_range = ({1'b0, s1_issuer} >> ISSUER_AW) == 11'd0;
+  assign acct_in_range   = (s1_acct >> ACCT_AW) == {ID_FIELD_W{1'b0}};
+  assign instr_in_range  = (s1_instr >> INSTR_AW) == {ID_FIELD_W{1'b0}};
+  assign issuer_in_range = ({1'b0, s1_issuer} >> ISSUER_AW) == {(ISSUER_FIELD_W + 1) {1'b0}};
 
   reg                s2_kill;
   reg                s2_parity;
@@ -295,7 +296,7 @@ module sptr_chk #(
     if (rx_job_valid) begin
       ctx_mem[ctx_wr_ptr] <= {
         rx_job_acct[ACCT_AW-1:0],
-        (rx_job_acct >> ACCT_AW) == 16'd0,
+        (rx_job_acct >> ACCT_AW) == {ID_FIELD_W{1'b0}},
         csr_tick,
         tbl_acc_entry[ACC_RATE_LSB+:TOKEN_W],
         tbl_acc_entry[ACC_BURST_LSB+:TOKEN_W],
@@ -328,9 +329,9 @@ module sptr_chk #(
   assign {ctx_acct, ctx_acct_in_range, ctx_tick, ctx_rate, ctx_burst, ctx_max_notional} =
       ctx_mem[ctx_rd_ptr];
 
-  // BUCKET READ, j26
+  // BUCKET READ, j25
   // The previous job of an account wrote its bucket at its j32, at least 8 cycles earlier,
-  // which is at or before this job's j24. The read at j26 therefore sees that write and no
+  // which is at or before this job's j24. The read at j25 therefore sees that write and no
   // forwarding is needed.
   reg [ ACCT_AW-1:0] bkt_acct;
   reg                bkt_in_range;
@@ -394,6 +395,17 @@ module sptr_chk #(
       .rdata(ram_rdata)
   );
 
+  // READ WORD, j26
+  // The RAM output is registered before the tick subtract, which keeps the macro's access
+  // time out of the 49-bit subtract.
+  reg [BWORD_W-1:0] bkt_word;
+
+  always @(posedge clk) begin
+    if (job_stage[J_BKT_RD+1]) begin
+      bkt_word <= ram_rdata;
+    end
+  end
+
   // REFILL, j27 to j31
   reg               r28_bad;
   reg [ TICK_W-1:0] r28_elapsed;
@@ -401,17 +413,17 @@ module sptr_chk #(
   reg [TOKEN_W-1:0] r28_level;
 
   always @(posedge clk) begin
-    if (job_stage[J_BKT_RD+1]) begin
-      r28_bad <= bkt_in_range && (^ram_rdata);
-      {r28_behind, r28_elapsed} <= {1'b0, bkt_tick} - {1'b0, ram_rdata[BKT_TICK_LSB+:TICK_W]};
-      r28_level <= ram_rdata[BKT_LEVEL_LSB+:TOKEN_W];
+    if (job_stage[J_BKT_WORD]) begin
+      r28_bad <= bkt_in_range && (^bkt_word);
+      {r28_behind, r28_elapsed} <= {1'b0, bkt_tick} - {1'b0, bkt_word[BKT_TICK_LSB+:TICK_W]};
+      r28_level <= bkt_word[BKT_LEVEL_LSB+:TOKEN_W];
     end
   end
 
   reg [TOKEN_W-1:0] r29_elapsed;
 
   always @(posedge clk) begin
-    if (job_stage[J_BKT_RD+2]) begin
+    if (job_stage[J_BKT_WORD+1]) begin
       if (r28_behind) begin
         r29_elapsed <= {TOKEN_W{1'b0}};
       end else if (|r28_elapsed[TICK_W-1:TOKEN_W]) begin
@@ -425,7 +437,7 @@ module sptr_chk #(
   reg [2*TOKEN_W-1:0] r30_refill;
 
   always @(posedge clk) begin
-    if (job_stage[J_BKT_RD+3]) begin
+    if (job_stage[J_BKT_WORD+2]) begin
       r30_refill <= r29_elapsed * bkt_rate;
     end
   end
@@ -433,7 +445,7 @@ module sptr_chk #(
   reg [LEVEL_SUM_W-1:0] r31_level_sum;
 
   always @(posedge clk) begin
-    if (job_stage[J_BKT_RD+4]) begin
+    if (job_stage[J_BKT_WORD+3]) begin
       r31_level_sum <= {{(TOKEN_W + 1) {1'b0}}, r28_level} + {1'b0, r30_refill};
     end
   end
@@ -550,7 +562,7 @@ module sptr_chk #(
       chk_perr_table <= TID_BUCKET;
       chk_perr_index <= {TBL_INDEX_W{1'b0}};
     end else begin
-      chk_perr_valid <= job_stage[J_BKT_RD+1] && bkt_in_range && (^ram_rdata);
+      chk_perr_valid <= job_stage[J_BKT_WORD] && bkt_in_range && (^bkt_word);
       chk_perr_table <= TID_BUCKET;
       chk_perr_index <= {{(TBL_INDEX_W - ACCT_AW) {1'b0}}, bkt_acct};
     end

@@ -1,4 +1,4 @@
-// Register port of the gate, with the table commands, exposure access, tick and counters.
+// Register port of the gate with its register file, tick, parity status and counters.
 module sptr_csr (
     clk,
     rst_n,
@@ -92,6 +92,12 @@ module sptr_csr (
   localparam XACC_INDEX_W = 12;
   localparam INJECT_W = 6;
   localparam PRESCALE_W = 32;
+  localparam TICK_HI_W = TICK_W - AXIL_DW;
+  localparam RESP_W = 2;
+  localparam CONTROL_KILL_BIT = 0;
+  localparam PARITY_VALID_BIT = 0;
+  localparam PARITY_TABLE_LSB = 4;
+  localparam PARITY_INDEX_LSB = 16;
   localparam [2:0] INJ_INSTR = TID_INSTR[2:0];
   localparam [2:0] INJ_ACCT = TID_ACCT[2:0];
   localparam [2:0] INJ_ISSUER = TID_ISSUER[2:0];
@@ -142,10 +148,11 @@ module sptr_csr (
   localparam [WORD_AW-1:0] A_ISS_RDBK_END = A_ISS_RDBK + ISS_WORDS[WORD_AW-1:0];
   localparam [WORD_AW-1:0] A_COUNT_END = A_COUNT + RSN_COUNT[WORD_AW-1:0];
   // ADDRESS CLASSES
-  localparam [1:0] CLS_NONE = 2'd0;
-  localparam [1:0] CLS_RW = 2'd1;
-  localparam [1:0] CLS_RO = 2'd2;
-  localparam [1:0] CLS_CMD = 2'd3;
+  localparam CLS_W = 2;
+  localparam [CLS_W-1:0] CLS_NONE = 2'd0;
+  localparam [CLS_W-1:0] CLS_RW = 2'd1;
+  localparam [CLS_W-1:0] CLS_RO = 2'd2;
+  localparam [CLS_W-1:0] CLS_CMD = 2'd3;
 
   // STAGING BITS KEPT, word 0 in the low 32 bits
   localparam [INS_WORDS*AXIL_DW-1:0] INS_KEEP = {32'h0000_FFFF, {5{32'hFFFF_FFFF}}, 32'h03FF_007F};
@@ -167,7 +174,7 @@ module sptr_csr (
   input wire [AXIL_DW/8-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output reg [1:0] s_axil_bresp;
+  output reg [RESP_W-1:0] s_axil_bresp;
   output reg s_axil_bvalid;
   input wire s_axil_bready;
   input wire [AXIL_AW-1:0] s_axil_araddr;
@@ -175,7 +182,7 @@ module sptr_csr (
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output reg [AXIL_DW-1:0] s_axil_rdata;
-  output reg [1:0] s_axil_rresp;
+  output reg [RESP_W-1:0] s_axil_rresp;
   output reg s_axil_rvalid;
   input wire s_axil_rready;
 
@@ -189,39 +196,39 @@ module sptr_csr (
   input wire [SEQ_W-1:0] rx_seq_last;
 
   // TABLE COMMANDS
-  output reg csr_ins_req;
-  output reg csr_ins_rdbk;
-  output reg [TBL_INDEX_W-1:0] csr_ins_index;
-  output reg [INS_W-1:0] csr_ins_wdata;
-  output reg csr_ins_inject;
+  output wire csr_ins_req;
+  output wire csr_ins_rdbk;
+  output wire [TBL_INDEX_W-1:0] csr_ins_index;
+  output wire [INS_W-1:0] csr_ins_wdata;
+  output wire csr_ins_inject;
   input wire tbl_ins_done;
   input wire [INS_W-1:0] tbl_ins_rdata;
   input wire tbl_ins_rperr;
-  output reg csr_acc_req;
-  output reg csr_acc_rdbk;
-  output reg [TBL_INDEX_W-1:0] csr_acc_index;
-  output reg [ACC_W-1:0] csr_acc_wdata;
-  output reg csr_acc_inject;
+  output wire csr_acc_req;
+  output wire csr_acc_rdbk;
+  output wire [TBL_INDEX_W-1:0] csr_acc_index;
+  output wire [ACC_W-1:0] csr_acc_wdata;
+  output wire csr_acc_inject;
   input wire tbl_acc_done;
   input wire [ACC_W-1:0] tbl_acc_rdata;
   input wire tbl_acc_rperr;
-  output reg csr_iss_req;
-  output reg csr_iss_rdbk;
-  output reg [TBL_INDEX_W-1:0] csr_iss_index;
-  output reg [ISS_W-1:0] csr_iss_wdata;
-  output reg csr_iss_inject;
+  output wire csr_iss_req;
+  output wire csr_iss_rdbk;
+  output wire [TBL_INDEX_W-1:0] csr_iss_index;
+  output wire [ISS_W-1:0] csr_iss_wdata;
+  output wire csr_iss_inject;
   input wire tbl_iss_done;
   input wire [ISS_W-1:0] tbl_iss_rdata;
   input wire tbl_iss_rperr;
 
   // EXPOSURE ACCESS
-  output reg csr_xacc_req;
-  output reg [XOP_W-1:0] csr_xacc_op;
-  output reg csr_xacc_target;
-  output reg [XACC_INDEX_W-1:0] csr_xacc_index;
-  output reg [AMOUNT_W-1:0] csr_xacc_a;
-  output reg [AMOUNT_W-1:0] csr_xacc_b;
-  output reg csr_xacc_inject;
+  output wire csr_xacc_req;
+  output wire [XOP_W-1:0] csr_xacc_op;
+  output wire csr_xacc_target;
+  output wire [XACC_INDEX_W-1:0] csr_xacc_index;
+  output wire [AMOUNT_W-1:0] csr_xacc_a;
+  output wire [AMOUNT_W-1:0] csr_xacc_b;
+  output wire csr_xacc_inject;
   input wire expo_xacc_done;
   input wire [AMOUNT_W-1:0] expo_xacc_ra;
   input wire [AMOUNT_W-1:0] expo_xacc_rb;
@@ -246,7 +253,7 @@ module sptr_csr (
   input wire tx_cnt_valid;
   input wire [REASON_W-1:0] tx_cnt_code;
 
-  function [1:0] addr_class;
+  function [CLS_W-1:0] addr_class;
     input [WORD_AW-1:0] word;
     begin
       addr_class = CLS_NONE;
@@ -277,95 +284,6 @@ module sptr_csr (
     end
   endfunction
 
-  // ENTRY FORMATS
-  // Staging bits outside the entry are held at zero, so the packers leave them unread.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [INS_W-1:0] ins_pack;
-    input [INS_WORDS*AXIL_DW-1:0] stage;
-    begin
-      ins_pack                                 = {INS_W{1'b0}};
-      ins_pack[INS_EN]                         = stage[0];
-      ins_pack[INS_CONV_LSB+:CONV_W]           = stage[3:1];
-      ins_pack[INS_FREQ_LSB+:FREQ_W]           = stage[5:4];
-      ins_pack[INS_EOM]                        = stage[6];
-      ins_pack[INS_ISSUER_LSB+:ISSUER_FIELD_W] = stage[25:16];
-      ins_pack[INS_COUPON_LSB+:COUPON_W]       = stage[1*AXIL_DW+:AXIL_DW];
-      ins_pack[INS_MAT_LSB+:DATE_W]            = stage[2*AXIL_DW+:AXIL_DW];
-      ins_pack[INS_DATED_LSB+:DATE_W]          = stage[3*AXIL_DW+:AXIL_DW];
-      ins_pack[INS_FIRST_LSB+:DATE_W]          = stage[4*AXIL_DW+:AXIL_DW];
-      ins_pack[INS_REFPX_LSB+:PRICE_W]         = stage[5*AXIL_DW+:AXIL_DW];
-      ins_pack[INS_COLLAR_LSB+:COLLAR_W]       = stage[6*AXIL_DW+:COLLAR_W];
-    end
-  endfunction
-
-  function [INS_WORDS*AXIL_DW-1:0] ins_unpack;
-    input [INS_W-1:0] entry;
-    begin
-      ins_unpack                      = {(INS_WORDS * AXIL_DW) {1'b0}};
-      ins_unpack[0]                   = entry[INS_EN];
-      ins_unpack[3:1]                 = entry[INS_CONV_LSB+:CONV_W];
-      ins_unpack[5:4]                 = entry[INS_FREQ_LSB+:FREQ_W];
-      ins_unpack[6]                   = entry[INS_EOM];
-      ins_unpack[25:16]               = entry[INS_ISSUER_LSB+:ISSUER_FIELD_W];
-      ins_unpack[1*AXIL_DW+:AXIL_DW]  = entry[INS_COUPON_LSB+:COUPON_W];
-      ins_unpack[2*AXIL_DW+:AXIL_DW]  = entry[INS_MAT_LSB+:DATE_W];
-      ins_unpack[3*AXIL_DW+:AXIL_DW]  = entry[INS_DATED_LSB+:DATE_W];
-      ins_unpack[4*AXIL_DW+:AXIL_DW]  = entry[INS_FIRST_LSB+:DATE_W];
-      ins_unpack[5*AXIL_DW+:AXIL_DW]  = entry[INS_REFPX_LSB+:PRICE_W];
-      ins_unpack[6*AXIL_DW+:COLLAR_W] = entry[INS_COLLAR_LSB+:COLLAR_W];
-    end
-  endfunction
-
-  function [ACC_W-1:0] acc_pack;
-    input [ACC_WORDS*AXIL_DW-1:0] stage;
-    begin
-      acc_pack                            = {ACC_W{1'b0}};
-      acc_pack[ACC_EN]                    = stage[0];
-      acc_pack[ACC_KILL]                  = stage[1];
-      acc_pack[ACC_MAXFACE_LSB+:QTY_W]    = stage[1*AXIL_DW+:QTY_W];
-      acc_pack[ACC_MAXNOT_LSB+:AMOUNT_W]  = stage[3*AXIL_DW+:AMOUNT_W];
-      acc_pack[ACC_BUYLIM_LSB+:AMOUNT_W]  = stage[5*AXIL_DW+:AMOUNT_W];
-      acc_pack[ACC_SELLLIM_LSB+:AMOUNT_W] = stage[7*AXIL_DW+:AMOUNT_W];
-      acc_pack[ACC_RATE_LSB+:TOKEN_W]     = stage[9*AXIL_DW+:TOKEN_W];
-      acc_pack[ACC_BURST_LSB+:TOKEN_W]    = stage[10*AXIL_DW+:TOKEN_W];
-    end
-  endfunction
-
-  function [ACC_WORDS*AXIL_DW-1:0] acc_unpack;
-    input [ACC_W-1:0] entry;
-    begin
-      acc_unpack                      = {(ACC_WORDS * AXIL_DW) {1'b0}};
-      acc_unpack[0]                   = entry[ACC_EN];
-      acc_unpack[1]                   = entry[ACC_KILL];
-      acc_unpack[1*AXIL_DW+:QTY_W]    = entry[ACC_MAXFACE_LSB+:QTY_W];
-      acc_unpack[3*AXIL_DW+:AMOUNT_W] = entry[ACC_MAXNOT_LSB+:AMOUNT_W];
-      acc_unpack[5*AXIL_DW+:AMOUNT_W] = entry[ACC_BUYLIM_LSB+:AMOUNT_W];
-      acc_unpack[7*AXIL_DW+:AMOUNT_W] = entry[ACC_SELLLIM_LSB+:AMOUNT_W];
-      acc_unpack[9*AXIL_DW+:TOKEN_W]  = entry[ACC_RATE_LSB+:TOKEN_W];
-      acc_unpack[10*AXIL_DW+:TOKEN_W] = entry[ACC_BURST_LSB+:TOKEN_W];
-    end
-  endfunction
-
-  function [ISS_W-1:0] iss_pack;
-    input [ISS_WORDS*AXIL_DW-1:0] stage;
-    begin
-      iss_pack                          = {ISS_W{1'b0}};
-      iss_pack[ISS_EN]                  = stage[0];
-      iss_pack[ISS_LIMIT_LSB+:AMOUNT_W] = stage[1*AXIL_DW+:AMOUNT_W];
-    end
-  endfunction
-
-  function [ISS_WORDS*AXIL_DW-1:0] iss_unpack;
-    input [ISS_W-1:0] entry;
-    begin
-      iss_unpack                      = {(ISS_WORDS * AXIL_DW) {1'b0}};
-      iss_unpack[0]                   = entry[ISS_EN];
-      iss_unpack[1*AXIL_DW+:AMOUNT_W] = entry[ISS_LIMIT_LSB+:AMOUNT_W];
-    end
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // WRITE CHANNEL
   // The address is taken first and the data only when the write can be done at once, so a
   // command to a busy table is held off at its data phase.
@@ -374,7 +292,7 @@ module sptr_csr (
   wire               aw_fire;
   wire               wr_fire;
   wire               wr_stall;
-  wire [        1:0] aw_class;
+  wire [  CLS_W-1:0] aw_class;
   wire               wr_full_strobe;
   wire [AXIL_DW-1:0] wr_mask;
 
@@ -454,7 +372,7 @@ module sptr_csr (
       csr_seq_wdata   <= {SEQ_W{1'b0}};
     end else begin
       if (wr_control && s_axil_wstrb[0]) begin
-        csr_kill_global <= s_axil_wdata[0];
+        csr_kill_global <= s_axil_wdata[CONTROL_KILL_BIT];
       end
       if (wr_busdate) begin
         csr_busdate <= (csr_busdate & ~wr_mask) | (s_axil_wdata & wr_mask);
@@ -520,6 +438,7 @@ module sptr_csr (
   // PARITY INJECTION
   reg  [INJECT_W-1:0] inject;
   reg  [INJECT_W-1:0] inject_next;
+  reg                 inject_fresh;  // INJECT written in the previous cycle
   wire                ins_in_range;
   wire                acc_in_range;
   wire                iss_in_range;
@@ -551,7 +470,9 @@ module sptr_csr (
   // A commit or a set or adjust takes its bit when accepted, even if it then writes nothing.
   always @(*) begin
     inject_next = inject;
-    if (chk_inject_used) begin
+    // The bucket write is reported a cycle late, so it must not clear a bit that software
+    // wrote in the cycle of that write.
+    if (chk_inject_used && !inject_fresh) begin
       inject_next[INJ_BUCKET] = 1'b0;
     end
     if (cmd_ins && !s_axil_wdata[CMD_OP_BIT]) begin
@@ -577,9 +498,11 @@ module sptr_csr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject <= {INJECT_W{1'b0}};
+      inject       <= {INJECT_W{1'b0}};
+      inject_fresh <= 1'b0;
     end else begin
-      inject <= inject_next;
+      inject       <= inject_next;
+      inject_fresh <= wr_inject & s_axil_wstrb[0];
     end
   end
 
@@ -619,107 +542,9 @@ module sptr_csr (
     end
   end
 
-  // ENTRY PACKING
-  wire [INS_W-1:0] ins_packed;
-  wire [ACC_W-1:0] acc_packed;
-  wire [ISS_W-1:0] iss_packed;
-
-  assign ins_packed = ins_pack(ins_stage);
-  assign acc_packed = acc_pack(acc_stage);
-  assign iss_packed = iss_pack(iss_stage);
-
-  // TABLE COMMANDS
-  reg [INS_W-1:0] ins_rdbk_entry;
-  reg             ins_rperr;
-  reg [ACC_W-1:0] acc_rdbk_entry;
-  reg             acc_rperr;
-  reg [ISS_W-1:0] iss_rdbk_entry;
-  reg             iss_rperr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_ins_req    <= 1'b0;
-      csr_ins_rdbk   <= 1'b0;
-      csr_ins_index  <= {TBL_INDEX_W{1'b0}};
-      csr_ins_wdata  <= {INS_W{1'b0}};
-      csr_ins_inject <= 1'b0;
-      ins_rdbk_entry <= {INS_W{1'b0}};
-      ins_rperr      <= 1'b0;
-    end else begin
-      if (ins_go) begin
-        csr_ins_req    <= 1'b1;
-        csr_ins_rdbk   <= s_axil_wdata[CMD_OP_BIT];
-        csr_ins_index  <= s_axil_wdata[TBL_INDEX_W-1:0];
-        csr_ins_wdata  <= ins_packed;
-        csr_ins_inject <= inject[INJ_INSTR] & ~s_axil_wdata[CMD_OP_BIT];
-      end else if (tbl_ins_done) begin
-        csr_ins_req <= 1'b0;
-      end
-      if (tbl_ins_done && csr_ins_rdbk) begin
-        ins_rdbk_entry <= tbl_ins_rdata;
-        ins_rperr      <= tbl_ins_rperr;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_acc_req    <= 1'b0;
-      csr_acc_rdbk   <= 1'b0;
-      csr_acc_index  <= {TBL_INDEX_W{1'b0}};
-      csr_acc_wdata  <= {ACC_W{1'b0}};
-      csr_acc_inject <= 1'b0;
-      acc_rdbk_entry <= {ACC_W{1'b0}};
-      acc_rperr      <= 1'b0;
-    end else begin
-      if (acc_go) begin
-        csr_acc_req    <= 1'b1;
-        csr_acc_rdbk   <= s_axil_wdata[CMD_OP_BIT];
-        csr_acc_index  <= s_axil_wdata[TBL_INDEX_W-1:0];
-        csr_acc_wdata  <= acc_packed;
-        csr_acc_inject <= inject[INJ_ACCT] & ~s_axil_wdata[CMD_OP_BIT];
-      end else if (tbl_acc_done) begin
-        csr_acc_req <= 1'b0;
-      end
-      if (tbl_acc_done && csr_acc_rdbk) begin
-        acc_rdbk_entry <= tbl_acc_rdata;
-        acc_rperr      <= tbl_acc_rperr;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_iss_req    <= 1'b0;
-      csr_iss_rdbk   <= 1'b0;
-      csr_iss_index  <= {TBL_INDEX_W{1'b0}};
-      csr_iss_wdata  <= {ISS_W{1'b0}};
-      csr_iss_inject <= 1'b0;
-      iss_rdbk_entry <= {ISS_W{1'b0}};
-      iss_rperr      <= 1'b0;
-    end else begin
-      if (iss_go) begin
-        csr_iss_req    <= 1'b1;
-        csr_iss_rdbk   <= s_axil_wdata[CMD_OP_BIT];
-        csr_iss_index  <= s_axil_wdata[TBL_INDEX_W-1:0];
-        csr_iss_wdata  <= iss_packed;
-        csr_iss_inject <= inject[INJ_ISSUER] & ~s_axil_wdata[CMD_OP_BIT];
-      end else if (tbl_iss_done) begin
-        csr_iss_req <= 1'b0;
-      end
-      if (tbl_iss_done && csr_iss_rdbk) begin
-        iss_rdbk_entry <= tbl_iss_rdata;
-        iss_rperr      <= tbl_iss_rperr;
-      end
-    end
-  end
-
-  // EXPOSURE ACCESS
+  // EXPOSURE OPERANDS
   reg [AMOUNT_W-1:0] xacc_a;
   reg [AMOUNT_W-1:0] xacc_b;
-  reg [AMOUNT_W-1:0] xacc_ra;
-  reg [AMOUNT_W-1:0] xacc_rb;
-  reg                xacc_perr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -727,50 +552,96 @@ module sptr_csr (
       xacc_b <= {AMOUNT_W{1'b0}};
     end else if (wr_fire) begin
       if (aw_word == A_XACC_A_LO) begin
-        xacc_a[31:0] <= (xacc_a[31:0] & ~wr_mask) | (s_axil_wdata & wr_mask);
+        xacc_a[0+:AXIL_DW] <= (xacc_a[0+:AXIL_DW] & ~wr_mask) | (s_axil_wdata & wr_mask);
       end
       if (aw_word == A_XACC_A_HI) begin
-        xacc_a[63:32] <= (xacc_a[63:32] & ~wr_mask) | (s_axil_wdata & wr_mask);
+        xacc_a[AXIL_DW+:AXIL_DW] <=
+            (xacc_a[AXIL_DW+:AXIL_DW] & ~wr_mask) | (s_axil_wdata & wr_mask);
       end
       if (aw_word == A_XACC_B_LO) begin
-        xacc_b[31:0] <= (xacc_b[31:0] & ~wr_mask) | (s_axil_wdata & wr_mask);
+        xacc_b[0+:AXIL_DW] <= (xacc_b[0+:AXIL_DW] & ~wr_mask) | (s_axil_wdata & wr_mask);
       end
       if (aw_word == A_XACC_B_HI) begin
-        xacc_b[63:32] <= (xacc_b[63:32] & ~wr_mask) | (s_axil_wdata & wr_mask);
+        xacc_b[AXIL_DW+:AXIL_DW] <=
+            (xacc_b[AXIL_DW+:AXIL_DW] & ~wr_mask) | (s_axil_wdata & wr_mask);
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_xacc_req    <= 1'b0;
-      csr_xacc_op     <= XOP_READ;
-      csr_xacc_target <= 1'b0;
-      csr_xacc_index  <= {XACC_INDEX_W{1'b0}};
-      csr_xacc_a      <= {AMOUNT_W{1'b0}};
-      csr_xacc_b      <= {AMOUNT_W{1'b0}};
-      csr_xacc_inject <= 1'b0;
-      xacc_ra         <= {AMOUNT_W{1'b0}};
-      xacc_rb         <= {AMOUNT_W{1'b0}};
-      xacc_perr       <= 1'b0;
-    end else begin
-      if (xacc_go) begin
-        csr_xacc_req <= 1'b1;
-        csr_xacc_op <= s_axil_wdata[XCMD_OP_LSB+:XOP_W];
-        csr_xacc_target <= s_axil_wdata[XCMD_TARGET_BIT];
-        csr_xacc_index <= s_axil_wdata[XACC_INDEX_W-1:0];
-        csr_xacc_a <= xacc_a;
-        csr_xacc_b <= xacc_b;
-        csr_xacc_inject <= xacc_writes &
-            (s_axil_wdata[XCMD_TARGET_BIT] ? inject[INJ_IEXPO] : inject[INJ_AEXPO]);
-      end else if (expo_xacc_done) begin
-        csr_xacc_req <= 1'b0;
-        xacc_ra      <= expo_xacc_ra;
-        xacc_rb      <= expo_xacc_rb;
-        xacc_perr    <= expo_xacc_perr;
-      end
-    end
-  end
+  // COMMAND COPIES
+  wire [INS_WORDS*AXIL_DW-1:0] ins_rdbk_words;
+  wire [ACC_WORDS*AXIL_DW-1:0] acc_rdbk_words;
+  wire [ISS_WORDS*AXIL_DW-1:0] iss_rdbk_words;
+  wire                         ins_rperr;
+  wire                         acc_rperr;
+  wire                         iss_rperr;
+  wire [         AMOUNT_W-1:0] xacc_ra;
+  wire [         AMOUNT_W-1:0] xacc_rb;
+  wire                         xacc_perr;
+
+  sptr_csr_cmd u_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_wdata(s_axil_wdata),
+      .ins_go(ins_go),
+      .acc_go(acc_go),
+      .iss_go(iss_go),
+      .xacc_go(xacc_go),
+      .ins_inject(inject[INJ_INSTR] & ~s_axil_wdata[CMD_OP_BIT]),
+      .acc_inject(inject[INJ_ACCT] & ~s_axil_wdata[CMD_OP_BIT]),
+      .iss_inject(inject[INJ_ISSUER] & ~s_axil_wdata[CMD_OP_BIT]),
+      .xacc_inject    (xacc_writes &
+                       (s_axil_wdata[XCMD_TARGET_BIT] ? inject[INJ_IEXPO] : inject[INJ_AEXPO])),
+      .ins_stage(ins_stage),
+      .acc_stage(acc_stage),
+      .iss_stage(iss_stage),
+      .xacc_a(xacc_a),
+      .xacc_b(xacc_b),
+      .csr_ins_req(csr_ins_req),
+      .csr_ins_rdbk(csr_ins_rdbk),
+      .csr_ins_index(csr_ins_index),
+      .csr_ins_wdata(csr_ins_wdata),
+      .csr_ins_inject(csr_ins_inject),
+      .tbl_ins_done(tbl_ins_done),
+      .tbl_ins_rdata(tbl_ins_rdata),
+      .tbl_ins_rperr(tbl_ins_rperr),
+      .csr_acc_req(csr_acc_req),
+      .csr_acc_rdbk(csr_acc_rdbk),
+      .csr_acc_index(csr_acc_index),
+      .csr_acc_wdata(csr_acc_wdata),
+      .csr_acc_inject(csr_acc_inject),
+      .tbl_acc_done(tbl_acc_done),
+      .tbl_acc_rdata(tbl_acc_rdata),
+      .tbl_acc_rperr(tbl_acc_rperr),
+      .csr_iss_req(csr_iss_req),
+      .csr_iss_rdbk(csr_iss_rdbk),
+      .csr_iss_index(csr_iss_index),
+      .csr_iss_wdata(csr_iss_wdata),
+      .csr_iss_inject(csr_iss_inject),
+      .tbl_iss_done(tbl_iss_done),
+      .tbl_iss_rdata(tbl_iss_rdata),
+      .tbl_iss_rperr(tbl_iss_rperr),
+      .csr_xacc_req(csr_xacc_req),
+      .csr_xacc_op(csr_xacc_op),
+      .csr_xacc_target(csr_xacc_target),
+      .csr_xacc_index(csr_xacc_index),
+      .csr_xacc_a(csr_xacc_a),
+      .csr_xacc_b(csr_xacc_b),
+      .csr_xacc_inject(csr_xacc_inject),
+      .expo_xacc_done(expo_xacc_done),
+      .expo_xacc_ra(expo_xacc_ra),
+      .expo_xacc_rb(expo_xacc_rb),
+      .expo_xacc_perr(expo_xacc_perr),
+      .ins_rdbk_words(ins_rdbk_words),
+      .ins_rperr(ins_rperr),
+      .acc_rdbk_words(acc_rdbk_words),
+      .acc_rperr(acc_rperr),
+      .iss_rdbk_words(iss_rdbk_words),
+      .iss_rperr(iss_rperr),
+      .xacc_ra(xacc_ra),
+      .xacc_rb(xacc_rb),
+      .xacc_perr(xacc_perr)
+  );
 
   // COUNTERS
   reg     [RSN_COUNT*AXIL_DW-1:0] counters;
@@ -791,24 +662,21 @@ module sptr_csr (
   // READ CHANNEL
   // The address is registered before the read multiplexer, so data follow two cycles after
   // the address handshake. The tick is taken in the handshake cycle itself.
-  reg                          ar_pending;
-  reg  [          WORD_AW-1:0] ar_word;
-  reg  [               16-1:0] tick_hi_latch;
-  reg  [           TICK_W-1:0] tick_snap;  // tick in the address handshake cycle
-  reg  [          AXIL_DW-1:0] read_data;
-  wire                         ar_fire;
-  wire [                  1:0] ar_class;
-  wire [INS_WORDS*AXIL_DW-1:0] ins_rdbk_words;
-  wire [ACC_WORDS*AXIL_DW-1:0] acc_rdbk_words;
-  wire [ISS_WORDS*AXIL_DW-1:0] iss_rdbk_words;
+  reg                   ar_pending;
+  reg  [   WORD_AW-1:0] ar_word;
+  reg  [ TICK_HI_W-1:0] tick_hi_latch;
+  reg  [    TICK_W-1:0] tick_snap;  // tick in the address handshake cycle
+  reg  [   AXIL_DW-1:0] read_data;
+  wire                  ar_fire;
+  wire [     CLS_W-1:0] ar_class;
 
-  wire [        8*AXIL_DW-1:0] ins_stage_view;
-  wire [       16*AXIL_DW-1:0] acc_stage_view;
-  wire [        4*AXIL_DW-1:0] iss_stage_view;
-  wire [        8*AXIL_DW-1:0] ins_rdbk_view;
-  wire [       16*AXIL_DW-1:0] acc_rdbk_view;
-  wire [        4*AXIL_DW-1:0] iss_rdbk_view;
-  wire [       32*AXIL_DW-1:0] counters_view;
+  wire [ 8*AXIL_DW-1:0] ins_stage_view;
+  wire [16*AXIL_DW-1:0] acc_stage_view;
+  wire [ 4*AXIL_DW-1:0] iss_stage_view;
+  wire [ 8*AXIL_DW-1:0] ins_rdbk_view;
+  wire [16*AXIL_DW-1:0] acc_rdbk_view;
+  wire [ 4*AXIL_DW-1:0] iss_rdbk_view;
+  wire [32*AXIL_DW-1:0] counters_view;
 
   assign s_axil_arready = rst_n & ~ar_pending & ~s_axil_rvalid;
   assign ar_fire = s_axil_arvalid & s_axil_arready;
@@ -823,15 +691,11 @@ module sptr_csr (
   assign iss_rdbk_view = {{((4 - ISS_WORDS) * AXIL_DW) {1'b0}}, iss_rdbk_words};
   assign counters_view = {{((32 - RSN_COUNT) * AXIL_DW) {1'b0}}, counters};
 
-  assign ins_rdbk_words = ins_unpack(ins_rdbk_entry);
-  assign acc_rdbk_words = acc_unpack(acc_rdbk_entry);
-  assign iss_rdbk_words = iss_unpack(iss_rdbk_entry);
-
   always @(*) begin
     read_data = {AXIL_DW{1'b0}};
     case (ar_word)
       A_ID:          read_data = ID_VALUE;
-      A_CONTROL:     read_data[0] = csr_kill_global;
+      A_CONTROL:     read_data[CONTROL_KILL_BIT] = csr_kill_global;
       A_STATUS: begin
         read_data[ST_READY]     = core_ready;
         read_data[ST_PARITY]    = parity_valid;
@@ -840,26 +704,30 @@ module sptr_csr (
         read_data[ST_ISS_BUSY]  = csr_iss_req;
         read_data[ST_XACC_BUSY] = csr_xacc_req;
       end
-      A_PARITY:      read_data = {parity_index, 8'd0, parity_table, 3'd0, parity_valid};
+      A_PARITY: begin
+        read_data[PARITY_VALID_BIT]              = parity_valid;
+        read_data[PARITY_TABLE_LSB+:TBL_ID_W]    = parity_table;
+        read_data[PARITY_INDEX_LSB+:TBL_INDEX_W] = parity_index;
+      end
       A_INJECT:      read_data[INJECT_W-1:0] = inject;
       A_BUSDATE:     read_data = csr_busdate;
       A_SEQ_LAST:    read_data = rx_seq_last;
       A_PRESCALE:    read_data = prescale;
-      A_TICK_LO:     read_data = tick_snap[31:0];
-      A_TICK_HI:     read_data[15:0] = tick_hi_latch;
+      A_TICK_LO:     read_data = tick_snap[AXIL_DW-1:0];
+      A_TICK_HI:     read_data[TICK_HI_W-1:0] = tick_hi_latch;
       A_INS_CMD:     read_data[1:0] = {ins_rperr, csr_ins_req};
       A_ACC_CMD:     read_data[1:0] = {acc_rperr, csr_acc_req};
       A_ISS_CMD:     read_data[1:0] = {iss_rperr, csr_iss_req};
       A_XACC_CMD:    read_data[1:0] = {xacc_perr, csr_xacc_req};
       A_XACC_STATUS: read_data[1:0] = {xacc_perr, csr_xacc_req};
-      A_XACC_A_LO:   read_data = xacc_a[31:0];
-      A_XACC_A_HI:   read_data = xacc_a[63:32];
-      A_XACC_B_LO:   read_data = xacc_b[31:0];
-      A_XACC_B_HI:   read_data = xacc_b[63:32];
-      A_XACC_RA_LO:  read_data = xacc_ra[31:0];
-      A_XACC_RA_HI:  read_data = xacc_ra[63:32];
-      A_XACC_RB_LO:  read_data = xacc_rb[31:0];
-      A_XACC_RB_HI:  read_data = xacc_rb[63:32];
+      A_XACC_A_LO:   read_data = xacc_a[0+:AXIL_DW];
+      A_XACC_A_HI:   read_data = xacc_a[AXIL_DW+:AXIL_DW];
+      A_XACC_B_LO:   read_data = xacc_b[0+:AXIL_DW];
+      A_XACC_B_HI:   read_data = xacc_b[AXIL_DW+:AXIL_DW];
+      A_XACC_RA_LO:  read_data = xacc_ra[0+:AXIL_DW];
+      A_XACC_RA_HI:  read_data = xacc_ra[AXIL_DW+:AXIL_DW];
+      A_XACC_RB_LO:  read_data = xacc_rb[0+:AXIL_DW];
+      A_XACC_RB_HI:  read_data = xacc_rb[AXIL_DW+:AXIL_DW];
       default: begin
         if (ar_word >= A_INS_STAGE && ar_word < A_INS_STAGE_END) begin
           read_data = ins_stage_view[{ar_word[2:0], 5'd0}+:AXIL_DW];
@@ -890,7 +758,7 @@ module sptr_csr (
     if (!rst_n) begin
       ar_pending    <= 1'b0;
       ar_word       <= {WORD_AW{1'b0}};
-      tick_hi_latch <= 16'd0;
+      tick_hi_latch <= {TICK_HI_W{1'b0}};
       tick_snap     <= {TICK_W{1'b0}};
       s_axil_rvalid <= 1'b0;
       s_axil_rdata  <= {AXIL_DW{1'b0}};
@@ -906,7 +774,7 @@ module sptr_csr (
         s_axil_rdata  <= read_data;
         s_axil_rresp  <= (ar_class == CLS_NONE) ? RESP_DECERR : RESP_OKAY;
         if (ar_word == A_TICK_LO) begin
-          tick_hi_latch <= tick_snap[TICK_W-1:32];
+          tick_hi_latch <= tick_snap[TICK_W-1:AXIL_DW];
         end
       end else if (s_axil_rready) begin
         s_axil_rvalid <= 1'b0;

@@ -84,10 +84,10 @@ module sptr_expo #(
   wire              job_acct_in_range;
   wire              job_iss_in_range;
 
-  assign job_acct_in_range = (rx_job_acct >> ACCT_AW) == 16'd0;
+  assign job_acct_in_range = (rx_job_acct >> ACCT_AW) == {ID_FIELD_W{1'b0}};
   // The issuer index is only the order's own when the instrument field is in range.
-  assign job_iss_in_range = ((rx_job_instr >> INSTR_AW) == 16'd0) &&
-                            (({1'b0, ins_issuer} >> ISSUER_AW) == 11'd0);
+  assign job_iss_in_range = ((rx_job_instr >> INSTR_AW) == {ID_FIELD_W{1'b0}}) &&
+                            (({1'b0, ins_issuer} >> ISSUER_AW) == {(ISSUER_FIELD_W + 1) {1'b0}});
   assign ctx_wr_data = {
     rx_job_acct[ACCT_AW-1:0],
     job_acct_in_range,

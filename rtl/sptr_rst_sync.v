@@ -7,8 +7,7 @@ module sptr_rst_sync #(
     output wire rst_n_out
 );
 
-  // The last stage is the design's asynchronous reset and is also shifted as data, which is
-  // what a synchronizer does.
+  // The last stage drives the design's asynchronous reset and is also shifted as data.
   /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_q;
   /* verilator lint_on SYNCASYNCNET */

@@ -56,6 +56,7 @@ module sptr_rx (
   // DERIVED SIZES
   localparam BEATS_W = 4;  // 0 to 8
   localparam CREDIT_W = 7;  // 0 to 64
+  localparam CREDIT_PAD_W = CREDIT_W - BEATS_W;
   localparam [BEATS_W-1:0] FULL_BEATS = ORDER_BEATS;
   localparam [CREDIT_W-1:0] RING_CREDITS = RING_DEPTH;
   localparam [CREDIT_W-1:0] DESC_CREDITS = DESC_DEPTH;
@@ -63,11 +64,10 @@ module sptr_rx (
 
   // The due pulse is injected into a delay line in the cycle after the anchor, at a depth
   // that makes it leave at anchor + DUE_BASE - beats - TX_LEAD.
-  localparam DUE_LINE_LEN = DUE_BASE - TX_LEAD - 2;
+  localparam integer DUE_LINE_LEN = DUE_BASE - TX_LEAD - 2;
   localparam DUE_DEPTH_W = 6;
-  localparam integer DUE_INJECT_BASE = DUE_BASE - TX_LEAD - 2;
 
-  // Descriptor word
+  // DESCRIPTOR WORD
   localparam DESC_CLID_LSB = 0;
   localparam DESC_SEQ_LSB = DESC_CLID_LSB + CLID_W;
   localparam DESC_INGR_LSB = DESC_SEQ_LSB + SEQ_W;
@@ -98,12 +98,12 @@ module sptr_rx (
 
   // Ring beats the ending message will not store go back at once, so a runt costs one beat.
   assign port_unused = (port_count >= FULL_BEATS - 1) ? {CREDIT_W{1'b0}} :
-      (MSG_RESERVE - 1 - {3'b000, port_count});
+      (MSG_RESERVE - 1 - {{CREDIT_PAD_W{1'b0}}, port_count});
 
   assign ring_free_next = ring_free
       - (port_first ? MSG_RESERVE : {CREDIT_W{1'b0}})
       + (port_end ? port_unused : {CREDIT_W{1'b0}})
-      + (tx_ring_release ? {3'b000, tx_ring_release_beats} : {CREDIT_W{1'b0}});
+      + (tx_ring_release ? {{CREDIT_PAD_W{1'b0}}, tx_ring_release_beats} : {CREDIT_W{1'b0}});
 
   assign desc_free_next = desc_free
       - {{(CREDIT_W - 1) {1'b0}}, port_first}
@@ -392,7 +392,7 @@ module sptr_rx (
   wire [DUE_LINE_LEN-1:0] due_line_next;
   wire [ DUE_DEPTH_W-1:0] due_depth;
 
-  assign due_depth = DUE_INJECT_BASE[DUE_DEPTH_W-1:0] - {2'b00, msg_beats};
+  assign due_depth = DUE_LINE_LEN[DUE_DEPTH_W-1:0] - {{(DUE_DEPTH_W - BEATS_W) {1'b0}}, msg_beats};
   assign due_inject = msg_end ? ({{(DUE_LINE_LEN - 1) {1'b0}}, 1'b1} << due_depth) :
       {DUE_LINE_LEN{1'b0}};
   assign due_line_next = {1'b0, due_line[DUE_LINE_LEN-1:1]} | due_inject;

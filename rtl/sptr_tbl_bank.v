@@ -69,14 +69,15 @@ module sptr_tbl_bank #(
     if (SW_DELAY == 0) begin : g_no_delay
       assign sw_aged = 1'b1;
     end else begin : g_delay
-      localparam [2:0] AGE_READY = SW_DELAY;
-      reg [2:0] sw_age;
+      localparam AGE_W = 3;
+      localparam [AGE_W-1:0] AGE_READY = SW_DELAY;
+      reg [AGE_W-1:0] sw_age;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sw_age <= 3'd0;
+          sw_age <= {AGE_W{1'b0}};
         end else if (!sw_req) begin
-          sw_age <= 3'd0;
+          sw_age <= {AGE_W{1'b0}};
         end else if (sw_age != AGE_READY) begin
           sw_age <= sw_age + 1'b1;
         end

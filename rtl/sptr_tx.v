@@ -57,7 +57,7 @@ module sptr_tx (
   localparam LQ_AW = $clog2(LQ_DEPTH);
   localparam [LQ_AW:0] LQ_FULL = LQ_DEPTH;
   localparam DUE_SKEW = TX_LEAD - 2;  // due pulse to due count, one cycle before due
-  localparam DUE_CNT_W = 8;
+  localparam DUE_CNT_W = DESC_AW + 2;  // every message in flight
   localparam DEC_W = 1 + REASON_W + 2 * AMOUNT_W;
   localparam LQ_W = 1 + REC_W;
   localparam integer LAST_INDEX = ORDER_BEATS - 1;
@@ -135,7 +135,7 @@ module sptr_tx (
   reg  [REASON_W-1:0] join_reason;
   wire [AMOUNT_W-1:0] join_principal;
   wire [AMOUNT_W-1:0] join_accrued;
-  wire [   REC_W-1:0] join_record;
+  reg  [   REC_W-1:0] join_record;
 
   assign join_go = rx_desc_valid & (~rx_desc_job | (dec_count != 0)) & (lq_count != LQ_FULL);
   assign tx_desc_pop = join_go;
@@ -155,19 +155,18 @@ module sptr_tx (
   end
 
   assign join_principal = rx_desc_job ? dec_head_principal : {AMOUNT_W{1'b0}};
-  assign join_accrued = rx_desc_job ? dec_head_accrued : {AMOUNT_W{1'b0}};
+  assign join_accrued   = rx_desc_job ? dec_head_accrued : {AMOUNT_W{1'b0}};
 
-  assign join_record = {
-    3'b000,
-    join_reason,
-    4'h0,
-    rx_desc_beats,
-    rx_desc_ingress,
-    rx_desc_seq,
-    join_accrued,
-    join_principal,
-    rx_desc_clid
-  };
+  always @(*) begin
+    join_record = {REC_W{1'b0}};
+    join_record[REC_CLID_LSB+:CLID_W] = rx_desc_clid;
+    join_record[REC_PRIN_LSB+:AMOUNT_W] = join_principal;
+    join_record[REC_ACCR_LSB+:AMOUNT_W] = join_accrued;
+    join_record[REC_SEQ_LSB+:SEQ_W] = rx_desc_seq;
+    join_record[REC_INGR_LSB+:INGRESS_W] = rx_desc_ingress;
+    join_record[REC_BEATS_LSB+:BEATS_W] = rx_desc_beats;
+    join_record[REC_REASON_LSB+:REASON_W] = join_reason;
+  end
 
   // LAUNCH QUEUE
   reg  [ LQ_W-1:0] lq_mem         [0:LQ_DEPTH-1];
