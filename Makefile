@@ -22,9 +22,13 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
 
-.PHONY: all lint lint-verilator lint-slang elab test test-generated test-model test-sim coverage mutants synth synth-expo-sel clean
+
+.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-model test-sim coverage mutants synth synth-expo-sel clean
 
 all: lint elab test
+
+# Everything CI runs.
+ci: lint elab test coverage formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -68,6 +72,21 @@ coverage:
 	$(PYTHON) scripts/coverage.py --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
 	  --cover-f top=$(COVER_F) --known dv/known_failures.list --build $(BUILD)/coverage \
 	  --jobs $(JOBS) $(SUITES)
+
+# FORMAL
+# SymbiYosys proofs at small sizes; each run is one task with its own folder, and a failed,
+# undecided or timed-out proof fails the target.
+FORMAL_RUNS := sptr_expo.prove sptr_expo.cover sptr_csr_tbl.prove sptr_csr_tbl.cover \
+               sptr_tx.prove sptr_tx.cover sptr_rxtx.rx sptr_rxtx.due sptr_rxtx.frame \
+               sptr_rxtx.cover
+
+formal:
+	$(MAKE) -j$(JOBS) $(addprefix formal-,$(FORMAL_RUNS))
+
+formal-%:
+	mkdir -p $(BUILD)/formal
+	rm -rf $(BUILD)/formal/$*
+	sby -f formal/$(basename $*).sby --prefix $(BUILD)/formal/$* $(subst .,,$(suffix $*))
 
 # MUTANTS
 # The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/ and run

@@ -632,7 +632,13 @@ task automatic t_reset_mid();
     join_none
     wait_cycles(150 + 97 * k + $urandom % 50);
     if (k == 1) begin
-      while (!(m_pass_tvalid && m_pass_tready)) @(posedge clk);
+      // the reset falls on the third beat of a pass, whose first beat follows a cycle without one
+      bit pass_before = 1'b1;
+      forever begin
+        @(posedge clk);
+        if (m_pass_tvalid && m_pass_tready && !pass_before) break;
+        pass_before = m_pass_tvalid;
+      end
       wait_cycles(2);
     end
     // an order waits at the input port from inside reset through the sweep, and a register
