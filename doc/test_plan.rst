@@ -176,6 +176,16 @@ not built yet.
    * - mut_inject_rw
      - INJECT written and read back bit by bit.
      -
+   * - inject_race
+     - An INJECT write whose handshake falls in the cycle of an order's bucket write, and the
+       same write swept across 39 cycles around it; the model decides which order takes the
+       bit.
+     - R7
+   * - commit_sweep
+     - Entries of all three tables committed during the sweep, the staging registers then
+       rewritten with other entries whose commands stall; read-back and orders show each
+       index holding its own whole entry.
+     - S3
 
 Unit benches
 ------------
@@ -262,13 +272,22 @@ completes. An order that races a commit may therefore be counted under the other
        DATE_QTY
      - pricing_feb29
 
-Known holes
------------
+Gate-X cases
+------------
 
-``c_order_first_cycle`` is never hit. The testbench driver clears ``s_ord_tvalid`` while reset
-is asserted and raises it one cycle after the first edge out of reset, so no order is offered
-in the first cycle after a reset ends. ``make coverage`` fails on this point until the driver
-keeps a waiting order on the port through the end of reset.
+Gate-X is not built. These cases from the design review are planned for its testbench, and
+their rules are already in the specification:
+
+* R1: orders with random nonzero handle fields; the scoreboard recomputes the CRC of every
+  stamped pass.
+* R6: parity injection on each exposure and reservation RAM with a cancel and a partial fill
+  in flight; the open-order update stands, the reservation is cleared and a closing report
+  frees the handle.
+* S1: after a reset alone, reports for handles issued before the reset arrive while new
+  orders reuse those handles; with the global kill held engaged as the specification requires,
+  they must change nothing.
+* S4: a closing report whose instrument read fails parity releases the whole reservation and
+  frees the handle, and a partial fill in the same case keeps its reservation.
 
 Coverage
 --------
