@@ -180,7 +180,7 @@ not built yet.
      - An INJECT write whose handshake falls in the cycle of an order's bucket write, and the
        same write swept across 39 cycles around it; the model decides which order takes the
        bit.
-     - R7
+     -
    * - commit_sweep
      - Entries of all three tables committed during the sweep, the staging registers then
        rewritten with other entries whose commands stall; read-back and orders show each
