@@ -194,7 +194,7 @@ module sptr_accr (
       .cpa_total(prin_total_j11)
   );
 
-  sptr_accr_delay #(
+  sptr_delay #(
       .WIDTH(PRIN_TEST_W),
       .DEPTH(MUL_LAT + CPA_LAT)
   ) u_prin_num_delay (
@@ -228,7 +228,7 @@ module sptr_accr (
     principal_j15 <= prin_low_j14 ? prin_inc_j14 : prin_quot_j14;
   end
 
-  sptr_accr_delay #(
+  sptr_delay #(
       .WIDTH(PRIN_Q_W),
       .DEPTH(FIXED_LAT - PRIN_LAT)
   ) u_principal_delay (
@@ -251,7 +251,7 @@ module sptr_accr (
   reg [DAYS_W-1:0] act_days_j11;
   reg [PERIOD_W-1:0] period_days_j11;
 
-  sptr_accr_delay #(
+  sptr_delay #(
       .WIDTH(CONV_W + FREQ_W),
       .DEPTH(J_DATE_OUT - 1)
   ) u_code_delay (
@@ -402,7 +402,7 @@ module sptr_accr (
   wire [NUMER_W-1:0] numer_j19;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sptr_accr_delay #(
+  sptr_delay #(
       .WIDTH(PROD_W),
       .DEPTH(DAYS_LAT - PROD_LAT)
   ) u_face_delay (
@@ -442,7 +442,7 @@ module sptr_accr (
   wire [            ACCR_W-1:0] accr_total_j24;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sptr_accr_delay #(
+  sptr_delay #(
       .WIDTH(RECIP_W),
       .DEPTH(NUMER_LAT - ROM_LAT)
   ) u_recip_delay (
@@ -479,7 +479,7 @@ module sptr_accr (
   wire [   ACCR_Q_W-1:0] accr_inc_j27;
   wire                   accr_low_j27;
 
-  sptr_accr_delay #(
+  sptr_delay #(
       .WIDTH(ACCR_TEST_W),
       .DEPTH(QUOT_LAT - NUMER_LAT)
   ) u_accr_num_delay (
@@ -488,7 +488,7 @@ module sptr_accr (
       .delay_out(accr_num_j24)
   );
 
-  sptr_accr_delay #(
+  sptr_delay #(
       .WIDTH(DIVISOR_W),
       .DEPTH(QUOT_LAT - ROM_LAT)
   ) u_divisor_delay (

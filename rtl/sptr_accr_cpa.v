@@ -29,7 +29,7 @@ module sptr_accr_cpa #(
       reg                  cout;
 
       // OPERAND SKEW
-      sptr_accr_delay #(
+      sptr_delay #(
           .WIDTH(2 * PIECE_W),
           .DEPTH(p)
       ) u_skew (
@@ -52,7 +52,7 @@ module sptr_accr_cpa #(
       assign piece_cout[p] = cout;
 
       // RESULT DESKEW
-      sptr_accr_delay #(
+      sptr_delay #(
           .WIDTH(PIECE_W),
           .DEPTH(PIECES - 1 - p)
       ) u_deskew (

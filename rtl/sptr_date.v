@@ -500,103 +500,103 @@ module sptr_date (
   wire [   DATE_W-1:0] next_j10;
   wire [   DATE_W-1:0] start_j10;
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(ORDER_FLAGS_W),
       .DEPTH(8)
   ) u_flags_delay (
-      .clk (clk),
-      .din ({settle_ok_j2, bus_ok_j2, table_ok_j2, before_dated_j2, matured_j2}),
-      .dout({settle_ok_j10, bus_ok_j10, table_ok_j10, before_dated_j10, matured_j10})
+      .clk(clk),
+      .delay_in({settle_ok_j2, bus_ok_j2, table_ok_j2, before_dated_j2, matured_j2}),
+      .delay_out({settle_ok_j10, bus_ok_j10, table_ok_j10, before_dated_j10, matured_j10})
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(1),
       .DEPTH(4)
   ) u_first_delay (
-      .clk (clk),
-      .din (before_first_j2),
-      .dout(before_first_j6)
+      .clk(clk),
+      .delay_in(before_first_j2),
+      .delay_out(before_first_j6)
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(1),
       .DEPTH(3)
   ) u_first_late_delay (
-      .clk (clk),
-      .din (before_first_j6),
-      .dout(before_first_j9)
+      .clk(clk),
+      .delay_in(before_first_j6),
+      .delay_out(before_first_j9)
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(1),
       .DEPTH(1)
   ) u_first_out_delay (
-      .clk (clk),
-      .din (before_first_j9),
-      .dout(before_first_j10)
+      .clk(clk),
+      .delay_in(before_first_j9),
+      .delay_out(before_first_j10)
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(2 * DAYNUM_W),
       .DEPTH(3)
   ) u_serial_delay (
-      .clk (clk),
-      .din ({serial_settle_j6, serial_dated_j6}),
-      .dout({serial_settle_j9, serial_dated_j9})
+      .clk(clk),
+      .delay_in({serial_settle_j6, serial_dated_j6}),
+      .delay_out({serial_settle_j9, serial_dated_j9})
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(2),
       .DEPTH(4)
   ) u_window_delay (
-      .clk (clk),
-      .din ({early_j6, late_j6}),
-      .dout({early_j10, late_j10})
+      .clk(clk),
+      .delay_in({early_j6, late_j6}),
+      .delay_out({early_j10, late_j10})
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(WEEKDAY_W + 1),
       .DEPTH(3)
   ) u_weekday_delay (
-      .clk (clk),
-      .din ({weekday_j7, weekend_j7}),
-      .dout({weekday_j10, weekend_j10})
+      .clk(clk),
+      .delay_in({weekday_j7, weekend_j7}),
+      .delay_out({weekday_j10, weekend_j10})
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(DAYNUM_W),
       .DEPTH(4)
   ) u_settle_dn_delay (
-      .clk (clk),
-      .din (settle_dn_j6),
-      .dout(settle_dn_j10)
+      .clk(clk),
+      .delay_in(settle_dn_j6),
+      .delay_out(settle_dn_j10)
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(DATE_W),
       .DEPTH(5)
   ) u_settle_delay (
-      .clk (clk),
-      .din (settle_j5),
-      .dout(settle_j10)
+      .clk(clk),
+      .delay_in(settle_j5),
+      .delay_out(settle_j10)
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(2 * DATE_W),
       .DEPTH(4)
   ) u_coupon_delay (
-      .clk (clk),
-      .din ({prev_j6, next_j6}),
-      .dout({prev_j10, next_j10})
+      .clk(clk),
+      .delay_in({prev_j6, next_j6}),
+      .delay_out({prev_j10, next_j10})
   );
 
-  sptr_date_delay #(
+  sptr_delay #(
       .WIDTH(DATE_W),
       .DEPTH(3)
   ) u_start_delay (
-      .clk (clk),
-      .din (start_j7),
-      .dout(start_j10)
+      .clk(clk),
+      .delay_in(start_j7),
+      .delay_out(start_j10)
   );
 
   // OUTPUTS

@@ -9,10 +9,9 @@ rtl/sptr_tbl_bank.v
 rtl/sptr_tbl.v
 rtl/sptr_csr_cmd.v
 rtl/sptr_csr.v
-rtl/sptr_date_delay.v
 rtl/sptr_date_daynum.v
 rtl/sptr_date.v
-rtl/sptr_accr_delay.v
+rtl/sptr_delay.v
 rtl/sptr_accr_mul.v
 rtl/sptr_accr_cpa.v
 rtl/sptr_accr_fix.v

@@ -4,7 +4,7 @@ rtl/sptr_accr_recip_rom.v
 rtl/sptr_accr_mul.v
 rtl/sptr_accr_cpa.v
 rtl/sptr_accr_fix.v
-rtl/sptr_accr_delay.v
+rtl/sptr_delay.v
 rtl/sptr_accr.v
 dv/checkers/sptr_accr_checker.sv
 dv/checkers/sptr_accr_bind.sv

@@ -1,7 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/model
 rtl/sptr_date_daynum.v
-rtl/sptr_date_delay.v
+rtl/sptr_delay.v
 rtl/sptr_date.v
 dv/checkers/sptr_date_checker.sv
 dv/checkers/sptr_date_bind.sv

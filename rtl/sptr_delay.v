@@ -1,5 +1,5 @@
 // Data delay line without reset.
-module sptr_accr_delay #(
+module sptr_delay #(
     parameter WIDTH = 1,
     parameter DEPTH = 1
 ) (
