@@ -50,8 +50,9 @@ run that shows the fix; Gate-X rows wait for that build.
      - One 64-bit add and one 64-bit compare side by side in the select stage, with limit −
        notional formed a stage earlier; the select stage is its own module so that it can be
        synthesized alone.
-     - ``make synth-expo-sel``: the select stage alone meets 2,083 ps at the slow corner
-       by the synthesis estimate; ``make synth`` for the whole design.
+     - ``make synth-expo-sel``: the select stage alone meets 2,083 ps at the slow corner with
+       8 ps to spare by the synthesis estimate (2,994 cells); ``make synth`` meets the clock
+       for the whole design.
    * - R5
      - With the reject port held off and one-beat runts in every cycle, pushes lag acceptance
        and 65 descriptors enter a 64-entry queue, or the ring overflows into a held pass.
