@@ -1,5 +1,9 @@
 # Clock and port constraints for synthesis and layout, in picoseconds.
 set clock_period 2083
+# A shorter period can be given to measure the margin of a build.
+if {[info exists ::env(CLOCK_PERIOD_PS)]} {
+  set clock_period $::env(CLOCK_PERIOD_PS)
+}
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 

@@ -86,6 +86,7 @@ been placed and routed.
 | formal proofs | all pass | 10 runs pass, 2 of them bounded (depths 55 and 60) | `make formal` |
 | mutants | every one killed or resolved | 27 killed by their tests, 2 killed by new tests, 1 proved equivalent | `make mutants` |
 | clock, full Gate build at full size, slow corner | 480 MHz (2,083 ps) | met with 2 ps to spare; 86,288 cells, 24,811 of them registers, plus RAM macros | `make synth` |
+| margin of the same build | none set | also met at 1,700 ps (588 MHz); the 2 ps above is what remains after the synthesis tool trades slack for area | `CLOCK_PERIOD_PS=1700 make synth` |
 | clock, exposure select stage alone | 480 MHz | met with 8 ps to spare | `make synth-expo-sel` |
 | Gate-X report rate | one report every 4 cycles | not built | none |
 
@@ -97,9 +98,9 @@ been placed and routed.
 - The searchable write buffer is not built. Exposure arrivals are kept `EXPO_GAP` = 4 cycles
   apart instead of 2, which orders meet by their spacing; an exposure access waits for a free
   cycle, at most 10 cycles after the sweep.
-- No layout has been run (`make pnr` does not exist yet), so no routed timing, no equivalence
-  check of a routed netlist and no gate-level simulation. The full-design estimate leaves only
-  2 ps at the slow corner.
+- No layout has been run (`make pnr` does not exist yet), so there is no routed timing, no
+  equivalence check of a routed netlist and no gate-level simulation. All timing figures are
+  the synthesis tool's pre-layout estimates.
 - Several stages hold more than the stage rule's one 32-bit add: the limit − notional
   subtracts and the 64-bit notional compare at j30, the 48-bit collar compare, the 48-bit tick
   increment, the CRC compare feeding the job enables in rx, and the descriptor pop loop from
