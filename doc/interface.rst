@@ -63,9 +63,10 @@ layout may use smaller values, and every rule below holds for any size.
 Order message
 -------------
 
-An order is 64 bytes in 8 beats with ``tkeep`` all ones on every beat and ``tlast`` on the eighth beat.
-The CRC is the CRC-32 of IEEE 802.3 (the value zlib's ``crc32`` returns) over bytes 0 to 59,
-stored little-endian in bytes 60 to 63. Beats are numbered from 0 in the table below.
+An order is 64 bytes in 8 beats with ``tkeep`` all ones on every beat and ``tlast`` on the
+eighth beat. The CRC is the CRC-32 of IEEE 802.3 (the value zlib's ``crc32`` returns) over
+bytes 0 to 59, stored little-endian in bytes 60 to 63. Beats are numbered from 0 in the table
+below.
 
 ======= ====== ===== ======================================================================
 bytes   beat   bits  field
@@ -120,12 +121,13 @@ Message rules
 A message is every beat up to and including the first beat with ``tlast`` set. Only its first
 8 beats are stored. Its verdict at the input is the first of these that applies:
 
-* FRAMING: fewer than 8 beats, ``tlast`` clear on the eighth beat, ``tkeep`` not all ones on any of the
-  first 8 beats, type not 0x01, length not 64, or side above 1. Beats after the eighth beat of a message
-  without ``tlast`` on it are accepted and dropped, up to and including its ``tlast``.
+* FRAMING: fewer than 8 beats, ``tlast`` clear on the eighth beat, ``tkeep`` not all ones on
+  any of the first 8 beats, type not 0x01, length not 64, or side above 1. Beats after the
+  eighth beat of a message without ``tlast`` on it are accepted and dropped, up to and
+  including its ``tlast``.
 * CRC: the CRC-32 of bytes 0 to 59 differs from bytes 60 to 63.
-* SEQUENCE: the sequence number is not strictly greater than the last accepted one, as
-  unsigned 32-bit numbers.
+* SEQUENCE: the sequence number is not strictly greater than the last accepted one, as unsigned
+  32-bit numbers.
 
 The last accepted sequence number is zero after reset, so sequence numbers start at 1. It is
 replaced by the sequence number of every message that passes all three checks, whatever that
@@ -393,9 +395,9 @@ fills the table's read-back registers with the entry as stored and sets the pari
 its word fails parity. An index at or above the table size is ignored and completes at once,
 leaving the read-back registers as they were. Staging registers are zero after reset.
 
-A commit of table t takes effect for every order whose second beat is accepted after busy is seen
-clear. An order whose table lookup precedes the command's write handshake sees the old entry.
-In between, the order sees either the whole old or the whole new entry.
+A commit of table t takes effect for every order whose second beat is accepted after busy is
+seen clear. An order whose table lookup precedes the command's write handshake sees the old
+entry. In between, the order sees either the whole old or the whole new entry.
 
 Parity injection
 ~~~~~~~~~~~~~~~~
@@ -420,17 +422,17 @@ Exposure access
 ~~~~~~~~~~~~~~~
 
 A write to XACC_CMD takes bits 11:0 as the index, bit 16 as the target (0 account, 1 issuer)
-and bits 18:17 as the operation (0 read, 1 set, 2 adjust). Operation 3 is ignored like an
-index out of range. A read of XACC_CMD returns bit 0 busy and bit 1 the parity error of
-the last access, as XACC_STATUS does. The operands are copied when the
-command is accepted, and a further command is stalled until the access has completed. For an
-account, A is the open buy and B the open sell notional, and for an issuer A alone is used.
-Read returns the word in RA and RB. Set writes A and B and returns them. Adjust adds A and B
-as signed values with saturation and returns the new values. RB is zero for an issuer. An
-access to a word with bad parity sets the parity bit in XACC_STATUS and PARITY and returns the
-stored data; a set still writes A and B, with good parity unless its injection bit was
-taken, while read and adjust change nothing. An index at or above the table size is ignored and completes at once, leaving RA, RB
-and the status bits as they were.
+and bits 18:17 as the operation (0 read, 1 set, 2 adjust). Operation 3 is ignored like an index
+out of range. A read of XACC_CMD returns bit 0 busy and bit 1 the parity error of the last
+access, as XACC_STATUS does. The operands are copied when the command is accepted, and a
+further command is stalled until the access has completed. For an account, A is the open buy
+and B the open sell notional, and for an issuer A alone is used. Read returns the word in RA
+and RB. Set writes A and B and returns them. Adjust adds A and B as signed values with
+saturation and returns the new values. RB is zero for an issuer. An access to a word with bad
+parity sets the parity bit in XACC_STATUS and PARITY and returns the stored data; a set still
+writes A and B, with good parity unless its injection bit was taken, while read and adjust
+change nothing. An index at or above the table size is ignored and completes at once, leaving
+RA, RB and the status bits as they were.
 
 An access is ordered with the orders at the exposure stage. It applies after every order
 whose anchor is 28 or more cycles before the command's write handshake (first beat 35 or more
