@@ -23,7 +23,7 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
 
 
-.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-model test-sim coverage mutants synth synth-expo-sel clean
+.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim coverage mutants synth synth-expo-sel clean
 
 all: lint elab test
 
@@ -48,7 +48,11 @@ elab:
 	$(call ELAB_CMD,sptr_gate,$(MACROS_V),$(RTL_F))
 
 # TESTS
-test: test-generated test-model test-sim
+test: test-generated test-regs test-model test-sim
+
+# The C register header must give every register its address in the register map.
+test-regs:
+	$(PYTHON) scripts/check_regs.py $(BUILD)/regs
 
 # The reciprocal ROM must match its generator.
 test-generated:
