@@ -23,7 +23,7 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
 
 
-.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim coverage mutants synth synth-expo-sel clean
+.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim test-sim-x coverage mutants synth synth-expo-sel clean
 
 all: lint elab test
 
@@ -48,7 +48,7 @@ elab:
 	$(call ELAB_CMD,sptr_gate,$(MACROS_V),$(RTL_F))
 
 # TESTS
-test: test-generated test-regs test-model test-sim
+test: test-generated test-regs test-model test-sim test-sim-x
 
 # The C register header must give every register its address in the register map.
 test-regs:
@@ -66,6 +66,12 @@ test-model:
 test-sim:
 	$(PYTHON) scripts/run_tests.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \
 	  --known dv/known_failures.list --build $(BUILD)/tests --jobs $(JOBS)
+
+# A few top-level runs that start from unknown values instead of a random two-state value.
+test-sim-x:
+	$(PYTHON) scripts/run_tests.py --sim-cmd '$(SIM_X_CMD)' --param-fmt='$(SIM_PARAM)' \
+	  --suite "topx|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests_x.list" \
+	  --known dv/known_failures.list --build $(BUILD)/tests_x --jobs $(JOBS)
 
 # COVERAGE
 # Line and branch coverage of the RTL in Verilator over every test list, with the test plan's

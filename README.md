@@ -62,7 +62,7 @@ It runs these targets, each of which can also be run alone:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on the Gate build, waivers in the Makefile and at the lines they cover, each with its reason |
 | `make elab` | the elaboration check: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | the ROM against its generator, the C register header against the register map, the model's self-checks against zlib and the Python calendar, and every run of `dv/tb/tests.list` and the unit lists, in parallel, from a random start state with assertions on |
+| `make test` | the ROM against its generator, the C register header against the register map, the model's self-checks against zlib and the Python calendar, every run of `dv/tb/tests.list` and the unit lists in parallel from a random start state with assertions on, and a few top-level runs from unknown values (`dv/tb/tests_x.list`) |
 | `make coverage` | the same runs under Verilator with line and branch coverage and the test plan's cover points |
 | `make formal` | the SymbiYosys proofs of `formal/` |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
