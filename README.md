@@ -82,7 +82,7 @@ been placed and routed.
 | latency of every message, gap-free input, ports ready | 48 cycles, spread 0 | 48 cycles for all 15,000 records, spread 0 | `make test` (test `latency`) |
 | `s_ord_tready` at line rate | never falls | never fell over 10,000 gap-free messages (30 % malformed) with 300 table commits, then 5,000 runts and orders | `make test` (test `latency`) |
 | reference model self-checks | no mismatch | 844,037 checks, 0 mismatches | `make test` |
-| line and branch coverage of the RTL | 90 % | lines 1,577 of 1,577, branches 699 of 699, with 4 exclusions | `make coverage` |
+| line and branch coverage of the RTL | 90 % | lines 1,572 of 1,572, branches 699 of 699, with 4 exclusions | `make coverage` |
 | formal proofs | all pass | 10 runs pass, 2 of them bounded (depths 55 and 60) | `make formal` |
 | mutants | every one killed or resolved | 27 killed by their tests, 2 killed by new tests, 1 proved equivalent | `make mutants` |
 | clock, full Gate build at full size, slow corner | 480 MHz (2,083 ps) | met with 2 ps to spare; 86,288 cells, 24,811 of them registers, plus RAM macros | `make synth` |
