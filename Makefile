@@ -104,7 +104,7 @@ formal-%:
 MUTANT_UNITS ?= rx,tx,tbl,csr,date,accr,expo,chk
 
 mutants:
-	$(PYTHON) scripts/run_mutants.py --sim-cmd '$(SIM_CMD)' $(SUITES) \
+	$(PYTHON) scripts/run_mutants.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \
 	  --ci-units $(MUTANT_UNITS) --build $(BUILD)/mutants --jobs $(JOBS)
 
 # SYNTHESIS

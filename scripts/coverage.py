@@ -10,21 +10,12 @@ import subprocess
 import sys
 import time
 
+from testlist import read_list
+
 TARGET = 90.0  # percent of lines and of branches, from the requirements
 COVER_FILE = "dv/coverage/sptr_cover.sv"
 PASS_PATTERN = re.compile(r"^TEST PASSED", re.M)
 BRANCH_LINE_POINTS = ("if", "else", "elsif", "case")
-
-
-def read_list(path):
-    runs = []
-    with open(path) as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if line:
-                words = line.split()
-                runs.append((words[0], words[1], tuple(words[2:])))
-    return runs
 
 
 def read_f(path, seen=None):

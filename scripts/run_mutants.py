@@ -12,6 +12,8 @@ import sys
 import threading
 import time
 
+from testlist import plusargs, read_list
+
 HEADER = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 PASS_PATTERN = r"^TEST PASSED$|^sptr_\w+: PASS$"
 SEARCH_WINDOW = 400
@@ -30,16 +32,6 @@ def read_tsv(path, header):
                     continue
                 rows.append(dict(zip(header, fields)))
     return rows
-
-
-def read_list(path):
-    extra = {}
-    with open(path) as handle:
-        for line in handle:
-            words = line.split("#", 1)[0].split()
-            if len(words) >= 2:
-                extra[(words[0], words[1])] = words[2:]
-    return extra
 
 
 def locate(lines, number, old):
@@ -172,10 +164,10 @@ def run_capped(command, work, log_path, timeout, log_limit):
 
 
 def simulate(sim_cmd, suites, tests_extra, test, root, work, copy_rtl, timeout, tag,
-             log_limit=LOG_LIMIT):
+             param_fmt, log_limit=LOG_LIMIT):
     suite_name, name, seed = test.split(":")
     files, top, dut, list_path = suites[suite_name]
-    args = " ".join([f"+test={name}"] + tests_extra.get((suite_name, name, seed), []))
+    args = plusargs(name, tests_extra.get((suite_name, name, seed), ()), param_fmt)
     command = sim_cmd.format(files=build_files(files, root, copy_rtl, work), top=top, seed=seed,
                              dut=dut, args=args)
     log_path = os.path.join(work, f"{tag}_{suite_name}_{name}_{seed}.log")
@@ -205,6 +197,7 @@ def simulate(sim_cmd, suites, tests_extra, test, root, work, copy_rtl, timeout, 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim-cmd", required=True)
+    parser.add_argument("--param-fmt", default="", help="format of a NAME=VALUE word")
     parser.add_argument("--suite", action="append", required=True,
                         help="name|files|top|dut|list")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -225,7 +218,7 @@ def main():
         name, files, top, dut, list_path = suite.split("|")
         suites[name] = (files, top, dut, list_path)
         if os.path.exists(list_path):
-            for (test, seed), extra in read_list(list_path).items():
+            for test, seed, extra in read_list(list_path):
                 tests_extra[(name, test, seed)] = extra
     rows = read_tsv(args.table, HEADER)
     if args.only:
@@ -247,19 +240,19 @@ def main():
         tag = "baseline_" + test.replace(":", "_")
         work, copy_rtl, _ = prepare({"id": tag}, root, build)
         return test, simulate(args.sim_cmd, suites, tests_extra, test, root, work, copy_rtl,
-                              args.timeout, "base")
+                              args.timeout, "base", args.param_fmt)
 
     def run_row(row):
         work, copy_rtl, error = prepare(row, root, build)
         if error:
             return row, (error, 0.0, "", ""), None
         result = simulate(args.sim_cmd, suites, tests_extra, row["test"], root, work, copy_rtl,
-                          args.timeout, row["id"])
+                          args.timeout, row["id"], args.param_fmt)
         extra = None
         entry = resolved.get(row["id"])
         if result[0] in ("survived", "timeout") and entry and entry["fate"] == "test":
             extra = simulate(args.sim_cmd, suites, tests_extra, entry["detail"], root, work,
-                             copy_rtl, args.timeout, row["id"] + "_new")
+                             copy_rtl, args.timeout, row["id"] + "_new", args.param_fmt)
         return row, result, extra
 
     start = time.time()

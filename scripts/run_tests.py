@@ -9,16 +9,7 @@ import subprocess
 import sys
 import time
 
-
-def read_list(path):
-    runs = []
-    with open(path) as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if line:
-                words = line.split()
-                runs.append((words[0], words[1], words[2:]))
-    return runs
+from testlist import plusargs, read_list
 
 
 def read_known(path):
@@ -70,15 +61,7 @@ def main():
         name, files, top, dut, list_path = suite.split("|")
         for test, seed, extra in read_list(list_path):
             key = f"{name}:{test}:{seed}"
-            words = [f"+test={test}"]
-            for word in extra:
-                if "=" in word and not word.startswith("+"):
-                    param, value = word.split("=", 1)
-                    words.append(args.param_fmt.format(name=param, value=value))
-                else:
-                    words.append(word)
-            plusargs = " ".join(words)
-            command = args.sim_cmd.format(files=files, top=top, seed=seed, dut=dut, args=plusargs)
+            command = args.sim_cmd.format(files=files, top=top, seed=seed, dut=dut, args=plusargs(test, extra, args.param_fmt))
             log_path = os.path.join(args.build, f"{name}_{test}_{seed}.log")
             jobs.append((key, command, log_path, args.pass_pattern, args.timeout))
 
