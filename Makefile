@@ -6,6 +6,7 @@ SHELL       := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 
 BUILD   ?= build
+ONLY    ?=
 JOBS    ?= $(shell nproc)
 PYTHON  ?= python3
 
@@ -59,19 +60,21 @@ test-generated:
 	mkdir -p $(BUILD)
 	$(PYTHON) scripts/gen_recip_rom.py -o $(BUILD)/sptr_accr_recip_rom.v
 	cmp $(BUILD)/sptr_accr_recip_rom.v rtl/sptr_accr_recip_rom.v
+	@echo "generated: 1 passed, 0 failed, 0 known failures"
 
 test-model:
 	$(PYTHON) dv/model/selfcheck.py $(BUILD)/model
 
 test-sim:
 	$(PYTHON) scripts/run_tests.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \
-	  --known dv/known_failures.list --build $(BUILD)/tests --jobs $(JOBS)
+	  --known dv/known_failures.list --build $(BUILD)/tests --jobs $(JOBS) --only '$(ONLY)'
 
 # A few top-level runs that start from unknown values instead of a random two-state value.
 test-sim-x:
 	$(PYTHON) scripts/run_tests.py --sim-cmd '$(SIM_X_CMD)' --param-fmt='$(SIM_PARAM)' \
 	  --suite "topx|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests_x.list" \
-	  --known dv/known_failures.list --build $(BUILD)/tests_x --jobs $(JOBS)
+	  --known dv/known_failures.list --build $(BUILD)/tests_x --jobs $(JOBS) --only '$(ONLY)' \
+	  --label test-x
 
 # COVERAGE
 # Line and branch coverage of the RTL in Verilator over every test list, with the test plan's
@@ -91,7 +94,8 @@ FORMAL_RUNS := sptr_expo.prove sptr_expo.cover sptr_csr_tbl.prove sptr_csr_tbl.c
                sptr_rxtx.cover
 
 formal:
-	$(MAKE) -j$(JOBS) $(addprefix formal-,$(FORMAL_RUNS))
+	$(MAKE) -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUNS)) || true
+	$(PYTHON) scripts/formal_summary.py $(BUILD)/formal $(FORMAL_RUNS)
 
 formal-%:
 	mkdir -p $(BUILD)/formal

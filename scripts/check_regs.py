@@ -46,6 +46,7 @@ def main():
                 print(f"{name}: header 0x{int(value):03X}, register map 0x{registers[name]:03X}")
                 mismatches += 1
     print(f"{seen} register addresses compared, {mismatches} mismatches")
+    print(f"registers: {seen - mismatches} passed, {mismatches} failed, 0 known failures")
     return 1 if mismatches or seen != len(registers) else 0
 
 

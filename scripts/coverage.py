@@ -266,15 +266,19 @@ def main():
                              os.path.join(args.build, "data", base + ".dat"),
                              os.path.join(args.build, "logs", base + ".log"), args.timeout))
 
+    tally = [0, 0, 0]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for key, passed, code, elapsed, log in pool.map(run_test, jobs):
             if passed:
                 state = "PASS"
+                tally[0] += 1
             elif key in known:
                 state = f"KNOWN FAILURE ({known[key]})"
+                tally[2] += 1
             else:
                 state = f"FAIL (exit {code})"
                 failures.append(key)
+                tally[1] += 1
             print(f"{state:<24} {key:<40} {elapsed:7.1f} s  {log}", flush=True)
 
     # MERGE
@@ -368,7 +372,8 @@ def main():
     print(f"{len(jobs)} runs in {time.time() - start:.0f} s")
     for failure in failures:
         print(f"FAIL: {failure}")
-    return 1 if failures else 0
+    print(f"coverage: {tally[0]} passed, {len(failures)} failed, {tally[2]} known failures")
+    return 1 if failures or not jobs else 0
 
 
 if __name__ == "__main__":

@@ -319,6 +319,7 @@ def main():
         print(f"{unit:<10} {total:>5} " + " ".join(f"{counts.get(s, 0):>9}" for s in states[:4])
               + f"  {in_ci:<5} {extra_text}")
     print(f"{len(results)} mutants in {time.time() - start:.0f} s, {failures} unresolved in CI units")
+    print(f"mutants: {len(results) - failures} passed, {failures} failed, 0 known failures")
     return 1 if failures or not results else 0
 
 

@@ -52,6 +52,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--pass-pattern", default=r"^TEST PASSED")
     parser.add_argument("--param-fmt", default="", help="format of a NAME=VALUE word")
+    parser.add_argument("--only", default="", help="regular expression on suite:test:seed")
+    parser.add_argument("--label", default="test", help="name on the summary line")
     args = parser.parse_args()
 
     os.makedirs(args.build, exist_ok=True)
@@ -61,25 +63,38 @@ def main():
         name, files, top, dut, list_path = suite.split("|")
         for test, seed, extra in read_list(list_path):
             key = f"{name}:{test}:{seed}"
+            if args.only and not re.search(args.only, key):
+                continue
             command = args.sim_cmd.format(files=files, top=top, seed=seed, dut=dut, args=plusargs(test, extra, args.param_fmt))
             log_path = os.path.join(args.build, f"{name}_{test}_{seed}.log")
             jobs.append((key, command, log_path, args.pass_pattern, args.timeout))
 
     failures = 0
+    counts = {}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(run_one, jobs):
             results.append(result)
     for key, passed, code, elapsed, log_path in results:
+        suite = key.split(":", 1)[0]
+        tally = counts.setdefault(suite, [0, 0, 0])
         if passed:
             state = "PASS" if key not in known else "PASS (listed as a known failure)"
+            tally[0] += 1
         elif key in known:
             state = f"KNOWN FAILURE ({known[key]})"
+            tally[2] += 1
         else:
             state = f"FAIL (exit {code})"
+            tally[1] += 1
             failures += 1
         print(f"{state:<40} {key:<48} {elapsed:7.1f} s  {log_path}")
-    print(f"{len(results)} runs, {failures} unexpected failures")
+    for suite, (passed, failed, listed) in sorted(counts.items()):
+        print(f"{args.label} {suite}: {passed} passed, {failed} failed, {listed} known failures")
+    total = [sum(tally[i] for tally in counts.values()) for i in range(3)]
+    print(f"{args.label}: {total[0]} passed, {total[1]} failed, {total[2]} known failures")
+    if not results:
+        print(f"{args.label}: no run selected", file=sys.stderr)
     return 1 if failures or not results else 0
 
 

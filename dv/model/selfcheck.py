@@ -1097,9 +1097,11 @@ def main():
     check_random_orders(lib, chk, rng, args.orders)
 
     failures = chk.report()
-    print(f"total {sum(chk.counts.values())} checks, {failures} mismatches, "
+    total = sum(chk.counts.values())
+    print(f"total {total} checks, {failures} mismatches, "
           f"{time.time() - started:.1f} s, seed {args.seed}")
-    return 1 if failures else 0
+    print(f"model: {total - failures} passed, {failures} failed, 0 known failures")
+    return 1 if failures or total == 0 else 0
 
 
 if __name__ == "__main__":
