@@ -340,7 +340,7 @@ The register port answers from the first cycle after reset. A read of an unmappe
 returns zero with DECERR. A write to an unmapped address is ignored with DECERR, and a write to
 a read-only register is ignored with SLVERR. Writes honour ``wstrb`` byte by byte, except that
 a command register acts only on a write with all four strobes set and answers SLVERR to any
-other.
+other. Address bits 1:0 are ignored, so an unaligned address reaches the word that contains it.
 
 ============ ============== ==== ===================================================
 address      name           type description
