@@ -99,7 +99,7 @@ formal:
 
 formal-%:
 	mkdir -p $(BUILD)/formal
-	rm -rf $(BUILD)/formal/$*
+	rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_$(subst .,,$(suffix $*))
 	sby -f formal/$(basename $*).sby --prefix $(BUILD)/formal/$* $(subst .,,$(suffix $*))
 
 # MUTANTS

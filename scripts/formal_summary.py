@@ -8,7 +8,8 @@ def main():
     build, runs = sys.argv[1], sys.argv[2:]
     passed = failed = 0
     for run in runs:
-        path = os.path.join(build, run, "status")
+        task = run.rsplit(".", 1)[-1]
+        path = os.path.join(build, f"{run}_{task}", "status")
         try:
             with open(path) as handle:
                 words = handle.read().split()
