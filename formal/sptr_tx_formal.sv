@@ -190,9 +190,10 @@ module sptr_tx_formal (
       ap_one_port : assert (!(m_pass_tvalid && m_rej_tvalid));
       ap_pass_last : assert (!m_pass_tvalid || m_pass_tlast == (pass_beat == 3'd7));
 
-      // every record completes a popped descriptor, and at most the queues' worth are open
+      // every record completes a popped descriptor, and at most the head register, the
+      // launch queue and the output register are open
       ap_record_per_desc : assert (!record_done || popped_open != 4'd0);
-      ap_open_records : assert (popped_open <= LQ_DEPTH + 1);
+      ap_open_records : assert (popped_open <= LQ_DEPTH + 2);
 
       // a record is never offered before its due cycle
       ap_not_before_due : assert (!offer_start || due_credit != 8'd0 || due_delay[0]);
@@ -204,7 +205,11 @@ module sptr_tx_formal (
       ap_rej_order : assert (!m_rej_tvalid ||
           m_rej_tdata[REC_INGR_LSB+:TAG_W] == records_done[TAG_W-1:0]);
       ap_pops : assert (pops[TAG_W-1:0] == records_done[TAG_W-1:0] +
-          {{(TAG_W - 1) {1'b0}}, u_dut.out_busy} + {{(TAG_W - 3) {1'b0}}, u_dut.lq_count});
+          {{(TAG_W - 1) {1'b0}}, u_dut.out_busy} + {{(TAG_W - 3) {1'b0}}, u_dut.lq_count} +
+          {{(TAG_W - 1) {1'b0}}, u_dut.desc_valid});
+      ap_head_order : assert (!u_dut.desc_valid || u_dut.desc_ingress[TAG_W-1:0] ==
+          records_done[TAG_W-1:0] + {{(TAG_W - 1) {1'b0}}, u_dut.out_busy} +
+          {{(TAG_W - 3) {1'b0}}, u_dut.lq_count});
       ap_lq_order_0 : assert (u_dut.lq_count <= 3'd0 || lq_tag(0) == records_done[TAG_W-1:0] +
           {{(TAG_W - 1) {1'b0}}, u_dut.out_busy} + TAG_W'(0));
       ap_lq_order_1 : assert (u_dut.lq_count <= 3'd1 || lq_tag(1) == records_done[TAG_W-1:0] +

@@ -127,26 +127,62 @@ module sptr_tx (
     end
   end
 
+  // DESCRIPTOR HEAD
+  // The descriptor queue output is registered before the join looks at it. The pop then
+  // depends on registers only, which keeps the queue's RAM read data out of its own read
+  // enable.
+  reg                  desc_valid;
+  reg  [  RING_AW-1:0] desc_ring;
+  reg  [  BEATS_W-1:0] desc_beats;
+  reg  [    RXV_W-1:0] desc_verdict;
+  reg                  desc_job;
+  reg  [INGRESS_W-1:0] desc_ingress;
+  reg  [    SEQ_W-1:0] desc_seq;
+  reg  [   CLID_W-1:0] desc_clid;
+  wire                 join_go;
+
+  assign tx_desc_pop = rx_desc_valid & (~desc_valid | join_go);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid <= 1'b0;
+    end else if (tx_desc_pop) begin
+      desc_valid <= 1'b1;
+    end else if (join_go) begin
+      desc_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tx_desc_pop) begin
+      desc_ring    <= rx_desc_ring;
+      desc_beats   <= rx_desc_beats;
+      desc_verdict <= rx_desc_verdict;
+      desc_job     <= rx_desc_job;
+      desc_ingress <= rx_desc_ingress;
+      desc_seq     <= rx_desc_seq;
+      desc_clid    <= rx_desc_clid;
+    end
+  end
+
   // JOIN
   reg  [     LQ_AW:0] lq_count;
   reg  [     LQ_AW:0] rq_count;
-  wire                join_go;
   wire                join_pass;
   reg  [REASON_W-1:0] join_reason;
   wire [AMOUNT_W-1:0] join_principal;
   wire [AMOUNT_W-1:0] join_accrued;
   reg  [   REC_W-1:0] join_record;
 
-  assign join_go = rx_desc_valid & (~rx_desc_job | (dec_count != 0)) & (lq_count != LQ_FULL);
-  assign tx_desc_pop = join_go;
-  assign dec_pop = join_go & rx_desc_job;
-  assign join_pass = rx_desc_job & dec_head_pass;
+  assign join_go   = desc_valid & (~desc_job | (dec_count != 0)) & (lq_count != LQ_FULL);
+  assign dec_pop   = join_go & desc_job;
+  assign join_pass = desc_job & dec_head_pass;
 
   always @(*) begin
-    if (rx_desc_job) begin
+    if (desc_job) begin
       join_reason = dec_head_reason;
     end else begin
-      case (rx_desc_verdict)
+      case (desc_verdict)
         RXV_FRAMING: join_reason = RSN_FRAMING;
         RXV_CRC:     join_reason = RSN_CRC;
         default:     join_reason = RSN_SEQUENCE;
@@ -154,17 +190,17 @@ module sptr_tx (
     end
   end
 
-  assign join_principal = rx_desc_job ? dec_head_principal : {AMOUNT_W{1'b0}};
-  assign join_accrued   = rx_desc_job ? dec_head_accrued : {AMOUNT_W{1'b0}};
+  assign join_principal = desc_job ? dec_head_principal : {AMOUNT_W{1'b0}};
+  assign join_accrued   = desc_job ? dec_head_accrued : {AMOUNT_W{1'b0}};
 
   always @(*) begin
     join_record = {REC_W{1'b0}};
-    join_record[REC_CLID_LSB+:CLID_W] = rx_desc_clid;
+    join_record[REC_CLID_LSB+:CLID_W] = desc_clid;
     join_record[REC_PRIN_LSB+:AMOUNT_W] = join_principal;
     join_record[REC_ACCR_LSB+:AMOUNT_W] = join_accrued;
-    join_record[REC_SEQ_LSB+:SEQ_W] = rx_desc_seq;
-    join_record[REC_INGR_LSB+:INGRESS_W] = rx_desc_ingress;
-    join_record[REC_BEATS_LSB+:BEATS_W] = rx_desc_beats;
+    join_record[REC_SEQ_LSB+:SEQ_W] = desc_seq;
+    join_record[REC_INGR_LSB+:INGRESS_W] = desc_ingress;
+    join_record[REC_BEATS_LSB+:BEATS_W] = desc_beats;
     join_record[REC_REASON_LSB+:REASON_W] = join_reason;
   end
 
@@ -229,7 +265,7 @@ module sptr_tx (
 
   always @(posedge clk) begin
     if (rq_push) begin
-      rq_mem[rq_wr_ptr] <= rx_desc_ring;
+      rq_mem[rq_wr_ptr] <= desc_ring;
     end
   end
 

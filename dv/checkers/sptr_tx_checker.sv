@@ -113,8 +113,22 @@ module sptr_tx_checker #(
   assert property (chk_dec_valid |-> dec_count < DEC_DEPTH || dec_pop);
   a_dec_no_underflow :
   assert property (dec_pop |-> dec_count != 0);
-  a_dec_for_job :
-  assert property (tx_desc_pop && rx_desc_job |-> dec_pop);
+
+  // A popped descriptor waits in the head register until its join, so at most one popped
+  // job is still without its decision.
+  int jobs_popped;
+  int decisions_taken;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_popped     <= 0;
+      decisions_taken <= 0;
+    end else begin
+      jobs_popped     <= jobs_popped + int'(tx_desc_pop && rx_desc_job);
+      decisions_taken <= decisions_taken + int'(dec_pop);
+    end
+  end
+  a_dec_per_job :
+  assert property (jobs_popped - decisions_taken inside {0, 1});
 
   // QUEUES
   a_pop_valid :
@@ -159,8 +173,9 @@ module sptr_tx_checker #(
       popped_minus_done <= popped_minus_done + int'(tx_desc_pop) - int'(final_accept);
     end
   end
+  // Open records sit in the head register, the launch queue or the output register.
   a_record_per_descriptor :
-  assert property (popped_minus_done >= 0 && popped_minus_done <= LQ_DEPTH + 1);
+  assert property (popped_minus_done >= 0 && popped_minus_done <= LQ_DEPTH + 2);
 
   // Records leave in message order, so a reject carries the count of records before it.
   int unsigned records_done;
