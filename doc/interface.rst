@@ -413,7 +413,9 @@ INJECT bit t makes the next write of a word of table t store inverted parity, an
 clears. For tables 0 to 2 the bit is taken by the next commit command of that table, and for 3
 and 4 by the next exposure-access set or adjust command of that target, when the command is
 accepted, even if the command then writes nothing. For 5 it is taken by the next bucket write
-of any order, including the rewrite of a corrupt bucket. Every read of a word whose
+of any order, including the rewrite of a corrupt bucket. A write that clears bit t before it
+has been taken withdraws the injection, and a command or bucket write in the cycle of that
+write's handshake still takes it. Every read of a word whose
 parity fails sets PARITY if it is not already valid. A word with bad parity is never written
 back as valid except by its repair: a commit for table entries, an exposure-access set for
 exposure words, and the empty bucket for bucket words.
@@ -434,10 +436,17 @@ writes A and B, with good parity unless its injection bit was taken, while read 
 change nothing. An index at or above the table size is ignored and completes at once, leaving
 RA, RB and the status bits as they were.
 
-An access is ordered with the orders at the exposure stage. It applies after every order
-whose anchor is 28 or more cycles before the command's write handshake (first beat 35 or more
-cycles before, for an order without idle cycles) and before every order whose first beat is
-accepted after busy is seen clear. Orders in between see it or not.
+An access is ordered with the orders at the exposure stage. It applies after every order whose
+anchor is 30 or more cycles before the command's write handshake (first beat 37 or more cycles
+before, for an order without idle cycles) and before every later order. Once the sweep has
+ended, busy clears at most 8 cycles after the write handshake, whatever the order traffic.
+
+An order anchored 29 to 33 cycles before the handshake can reach the exposure stage only 2
+cycles before or after the access. Such an access and an order of the same account or issuer
+both apply, in the order given above, and the later one sees the result of the earlier. An
+order checks its limit against the word that the access set or adjusted before it, and an
+access reads or adjusts the word with the notional of an order that passed before it already
+added.
 
 Control timing
 ~~~~~~~~~~~~~~
@@ -471,18 +480,420 @@ sweep wait for its end, and status bit 0 rises when it ends.
 Gate-X
 ------
 
-Gate-X is not built yet. The rules that are already settled are listed here.
+The Gate-X build (``sptr_gate_x``) adds an execution-report port to the Gate. Every order that
+passes is stamped with a 14-bit handle, and the gate keeps an open-order entry and a
+reservation for that handle until a report from the venue closes it. Reports release reserved
+notional from the account's open side and from the issuer, and book filled notional to the
+account. Everything specified above for the Gate build also holds in Gate-X unless this section
+says otherwise. Gate-X is not built yet.
 
-* A passed order is stamped with a 14-bit handle in its handle field, and its CRC is patched
-  with the CRC's linear map of the input field XOR the stamped field, so the pass is byte
-  identical to its input except the handle field and a CRC correct for the new bytes.
-* An execution report is 32 bytes: type (0x11 fill, 0x12 partial fill, 0x13 cancel, 0x14
-  venue reject), length 32, handle, execution quantity, execution price and a CRC-32 of bytes 0
-  to 27 in bytes 28 to 31.
-* After a reset the gate knows no open order, while the venue may still report on handles
-  issued before it. The global kill therefore stays engaged after reset until software has
-  confirmed that every order passed before the reset is closed at the venue and its reports
-  have drained; only then may it release the kill.
-* A closing report whose instrument read fails parity still reaches the exposure stage, with
-  its pricing marked invalid. It releases the whole reservation and frees the handle. A partial
-  fill in that case keeps its reservation, and the unbooked fill is counted for software.
+Ports and parameters
+~~~~~~~~~~~~~~~~~~~~
+
+Gate-X has every port of the Gate build and one more input stream:
+
+============================ ===== ====== ==============================================
+port                         dir   width  description
+============================ ===== ====== ==============================================
+``s_exe_tvalid``             in    1      execution reports, 4 beats each
+``s_exe_tready``             out   1
+``s_exe_tdata``              in    64
+``s_exe_tkeep``              in    8
+``s_exe_tlast``              in    1
+============================ ===== ====== ==============================================
+
+A fourth parameter, ``HANDLE_AW`` (14), sets the number of handles to 2\ :sup:`HANDLE_AW`. The
+open-order table, the reservations and the free-handle list all have that many entries. Tests
+use a small value to empty the free list.
+
+``s_exe_tready`` is low during reset and until the sweep has ended, and high from then on. It
+never falls, under any mix of reports, malformed reports and one-beat reports in every cycle,
+with orders at one every 8 cycles and with both output ports ready.
+
+Execution report
+~~~~~~~~~~~~~~~~
+
+A report is 32 bytes in 4 beats with ``tkeep`` all ones and ``tlast`` on the fourth beat.
+
+======= ====== ===== ======================================================================
+bytes   beat   bits  field
+======= ====== ===== ======================================================================
+0       0      8     type: 0x11 fill, 0x12 partial fill, 0x13 cancel, 0x14 venue reject
+1       0      8     length, 32
+2-3     0      16    handle field, the handle in bits 13:0
+4-7     0      32    execution price, in the units of the order price
+8-12    1      40    execution quantity, face in currency units
+13-27   1-3    120   reserved
+28-31   3      32    CRC-32 of bytes 0 to 27
+======= ====== ===== ======================================================================
+
+A report is every beat up to and including the first beat with ``tlast``. Its verdict at the
+input is the first of these that applies:
+
+* FRAMING: fewer than 4 beats, ``tlast`` clear on the fourth beat, ``tkeep`` not all ones on
+  any of the first 4 beats, a type outside 0x11 to 0x14, or a length other than 32. Beats
+  after the fourth beat of a report without ``tlast`` on it are accepted and dropped, up to and
+  including its ``tlast``.
+* CRC: the CRC-32 of bytes 0 to 27 differs from bytes 28 to 31.
+
+Reserved bytes are not checked. A report carries no sequence number. The anchor of a report
+is the cycle in which its last beat is accepted, or its fourth beat if it has more than 4.
+A handle field at or above 2\ :sup:`HANDLE_AW` names no handle and is treated as a handle that
+is not open. At the full size that is any field with bit 14 or 15 set.
+
+Handles and stamping
+~~~~~~~~~~~~~~~~~~~~
+
+After the sweep the free-handle list holds every handle in ascending order, handle 0 at the
+head. An order that passes takes the handle at the head, and a report that closes an order
+appends its handle at the tail. The list is first in, first out, so the handle of every pass
+follows from the order of these events.
+
+A pass carries its handle in bytes 40 and 41, with the handle in bits 13:0 of the
+little-endian field and bits 15:14 zero, and its bytes 60 to 63 hold the CRC-32 of the new
+bytes 0 to 59. Every other byte is identical to the input. The input's handle field may hold
+any value and takes no part in the checks. The gate forms the new CRC from the input CRC and
+the XOR of the input and stamped handle fields, through the CRC's constant linear map, and
+never computes a CRC over the outgoing message. Reject records are the same as in the Gate.
+
+Open orders and reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When an order passes, its notional is added to its account side and its issuer as in the Gate,
+one token is taken from its bucket, and in addition:
+
+* it takes the handle at the head of the free list;
+* the handle's open-order entry is written: open, side, account, instrument, the issuer read
+  from the instrument entry by this order, remaining quantity equal to the order quantity,
+  order price and settlement date;
+* the handle's reservation is set to the order's notional.
+
+An order that passes every other check while the free list is empty is rejected with
+NO_HANDLE. An order that passes every other check while the handle at the head fails parity is
+rejected with PARITY, and that handle is discarded (see the parity rules below). These two
+checks apply only to an order that passes every other check, so an order rejected for any
+other reason neither takes nor loses a handle. A rejected order changes no state, as in the
+Gate.
+
+A report that passes framing and CRC reads its handle's open-order entry. When the entry is
+open, the report applies to it and issues two jobs into the pricing pipeline, with the
+instrument and settlement date of the entry and the instrument entry as the report's lookup
+reads it:
+
+* A prices the execution quantity Q at the execution price. For a cancel or a venue reject Q is
+  taken as 0.
+* B prices the remaining quantity after the report at the order price. B is 0 for a report that
+  closes the order.
+
+Each is principal plus accrued in cents, as for an order. The filled net notional of the
+entry's account is a signed 64-bit value, buy positive: A is added for a buy order and
+subtracted for a sell order, saturating at −2\ :sup:`63` and 2\ :sup:`63` − 1.
+
+With R the handle's reservation and d = R − B, the reservation becomes B and d is released when
+d ≥ 0. Otherwise the reservation stays R and nothing is released. A release is subtracted from
+the open notional of the entry's side in the entry's account and from the open notional of the
+entry's issuer, each saturating at zero. Because B is 0 for a closing report, a closed order
+releases exactly its remaining reservation, and the reservations it released over its life add
+up to its notional at the pass. The handle returns to the tail of the free list after the
+report's exposure commit.
+
+The pricing of a report is invalid when its instrument word fails parity or the entry's
+instrument is at or above the table size, or when the entry's
+settlement date or the instrument's maturity, dated or first coupon date is invalid, the
+settlement is before the dated date, or a condition of UNSUPPORTED holds. Enable flags, kills,
+the business date and limits are not checked for reports.
+
+Report table
+~~~~~~~~~~~~
+
+Q is the execution quantity and M the entry's remaining quantity. A report that applies
+changes its entry once, at its classification. A closed entry has the open flag clear and
+remaining quantity zero, and keeps its other fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 17 12 15 10 10 16
+
+   * - report and handle state
+     - open-order entry
+     - reservation
+     - account side and issuer
+     - filled net
+     - handle
+     - counted as
+   * - FRAMING verdict, any handle
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - stays
+     - FRAMING
+   * - CRC verdict, any handle
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - stays
+     - CRC
+   * - any type, handle field out of range, or entry not open (never opened, free, or closed
+       by an earlier report)
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - stays
+     - NOT_OPEN
+   * - any type, entry fails parity
+     - unchanged
+     - unchanged
+     - unchanged
+     - unchanged
+     - stays
+     - ENTRY_PARITY
+   * - fill, open, Q ≤ M
+     - closed
+     - 0
+     - R released
+     - ± A
+     - returned
+     - FILL
+   * - partial fill, open, Q < M
+     - remaining M − Q
+     - min(R, B)
+     - R − min(R, B) released
+     - ± A
+     - stays
+     - PARTIAL
+   * - partial fill, open, Q = M
+     - closed
+     - 0
+     - R released
+     - ± A
+     - returned
+     - PARTIAL
+   * - fill or partial fill, open, Q > M (overfill)
+     - closed
+     - 0
+     - R released
+     - ± A, priced at Q as reported
+     - returned
+     - OVERFILL
+   * - cancel, open
+     - closed
+     - 0
+     - R released
+     - unchanged
+     - returned
+     - CANCEL
+   * - venue reject, open
+     - closed
+     - 0
+     - R released
+     - unchanged
+     - returned
+     - VENUE_REJECT
+
+A rejected order takes no handle, so "order rejected" is not a state the gate can see. A
+report that names the handle field of a rejected order is classified by the state of the
+handle it names, which is normally not open. If that handle is open for another order, the
+report applies to that order, because nothing in a report tells the two apart.
+
+Each report is counted once, under the first outcome that applies in this order: FRAMING, CRC,
+NOT_OPEN for a handle field out of range, ENTRY_PARITY, NOT_OPEN, EXPO_PARITY, UNPRICED, and
+then the outcome of the table. A report's counter has advanced 48 cycles after its anchor.
+
+Report parity
+~~~~~~~~~~~~~
+
+An open-order entry that fails parity drops the report and changes nothing, sets PARITY with
+table 6 and the handle as index, and is counted as ENTRY_PARITY. Software repairs the entry by
+a commit. A dropped report of a closing type (fill, cancel or venue reject) also adds one to
+XLOST, because its handle, whose order the venue has closed, does not return to the free list
+before the next reset. A dropped partial fill adds nothing. XLOST counts such reports, not handles, so
+a second closing report on the same corrupt entry, or one on a corrupt entry whose handle is
+free, adds one again.
+
+A report whose pricing is invalid still reaches the exposure stage, with its open-order update
+made and its pricing marked invalid. Nothing is booked to the filled net. A closing report
+releases its whole reservation, sets it to zero and returns its handle. A partial fill keeps
+its reservation and releases nothing. The report is counted as UNPRICED, so software knows of
+the unbooked fill, and an instrument parity error also sets PARITY with table 0.
+
+At the exposure stage a report uses four words: the reservation, the account word, the issuer
+word and the account's filled net. When the reservation word is good, the reservation is
+updated and the release is applied to the account word and to the issuer word, each only if
+its parity is good. A word that fails parity is left as stored and software sets it through
+the exposure access. The filled net is booked only if its word is good. When the reservation
+word fails parity, nothing is released, and the reservation is rewritten with good parity as B
+(0 for a closing report), which is its repair. A partial fill whose pricing is also invalid
+has no B, so it leaves the corrupt reservation word as stored. In every case the open-order
+update stands and a closing report returns its handle. The notional that a corrupt
+reservation word held stays booked on the account side and the issuer, and software removes
+it with an exposure-access adjust, taking the handle from PARITY. A report with any of the four words failing is counted as
+EXPO_PARITY, and each failing word sets PARITY (tables 3, 4, 7 and 8).
+
+A report's exposure stage uses the values that its own classification produced (side,
+account, issuer, closing or not), even when a later report or commit has changed the entry
+since.
+
+When the handle at the head of the free list fails parity, the order that would take it is
+rejected with PARITY, PARITY records table 9 with the list position as index, and the handle
+is discarded. It is lost until the next reset, and XLOST counts it. This is a stated
+limitation.
+
+Registers
+~~~~~~~~~
+
+These addresses are mapped only in Gate-X. In the Gate build they are unmapped and answer
+DECERR. Address rules and command behaviour are those of the register map above.
+
+============ ============== ==== ===================================================
+address      name           type description
+============ ============== ==== ===================================================
+0x004        BUILD          RO   bit 0 set, bits 12:8 ``HANDLE_AW``
+0x030        XSTATUS        RO   bits 14:0 handles in the free list, bit 16 open-order
+                                 command busy, bit 17 a handle was pushed to a full list
+                                 (sticky until reset)
+0x034        XLOST          RO   bits 14:0 handles lost to parity since reset, wrapping
+0x1A0-0x1B4  OOT_STAGE      RW   open-order staging words 0 to 5
+0x1CC        OOT_CMD        CMD  open-order command
+0x2C0-0x2D4  OOT_RDBK       RO   open-order read-back words 0 to 5
+0x480-0x4A8  XCOUNT         RO   one 32-bit counter per report outcome, code 0 first
+============ ============== ==== ===================================================
+
+Report outcomes, which are also the counter index:
+
+====== ================ ====================================================================
+code   outcome          report
+====== ================ ====================================================================
+0      FILL             fill on an open handle, Q ≤ M
+1      PARTIAL          partial fill on an open handle, Q ≤ M
+2      CANCEL           cancel on an open handle
+3      VENUE_REJECT     venue reject on an open handle
+4      OVERFILL         fill or partial fill on an open handle, Q > M
+5      NOT_OPEN         handle out of range or entry not open
+6      FRAMING          see the report rules
+7      CRC              see the report rules
+8      ENTRY_PARITY     open-order entry failed parity, report dropped
+9      UNPRICED         applied with invalid pricing
+10     EXPO_PARITY      applied with a reservation, exposure or filled-net word failing
+====== ================ ====================================================================
+
+Report counters advance as described under the report table, wrap, and are cleared by reset
+only.
+
+Open-order staging words, also the read-back layout:
+
+====== ======= =============================================================
+word   bits    field
+====== ======= =============================================================
+0      0       open
+0      1       side, 1 for sell
+0      25:16   issuer
+1      11:0    account
+1      29:16   instrument
+2-3    39:0    remaining quantity (word 2 low 32 bits, word 3 bits 7:0)
+4      31:0    order price
+5      31:0    settlement date word
+====== ======= =============================================================
+
+Bits not listed are ignored on commit and read back as zero, as in the table staging words.
+
+OOT_CMD works as a table command, with the handle as index. A commit writes the whole entry,
+and a read-back returns the newest entry and sets the command's parity bit when it fails
+parity. An index at or above
+2\ :sup:`HANDLE_AW` is ignored and completes at once. A commit never adds a handle to the
+free list or removes one. Software must commit an entry as open only for a handle whose order
+is open at the venue. A commit that opens a handle that is in the free list can later put that
+handle into the list twice; a push into a full list is discarded, does not take INJECT bit 9
+and sets XSTATUS bit 17. Once the sweep has ended, OOT_CMD busy clears at most 12 cycles after
+the command's write handshake, whatever the order and report traffic.
+
+Table IDs 6 to 9 extend PARITY and INJECT: 6 open-order entry, 7 reservation, 8 filled net,
+9 free-handle word. INJECT bit 6 is taken by the next OOT_CMD commit, bits 7 and 8 by the next
+exposure-access set or adjust of that target, and bit 9 by the next handle pushed to the free
+list, which is stored with inverted parity. Bit 6 is taken by a commit even when its index is
+out of range, as for tables 0 to 2. A push in the cycle of an INJECT write's handshake takes
+bit 9 as a bucket write takes bit 5.
+
+The exposure access gains two targets. The target is bit 19 and bit 16 of XACC_CMD taken as a
+two-bit number (bit 19 high): 0 account, 1 issuer, 2 reservation, 3 filled net. For the
+reservation the index is bits 13:0, the handle, and A is the unsigned reservation. For the
+filled net the index is bits 11:0, the account, and A is the signed value, with adjust
+saturating at −2\ :sup:`63` and 2\ :sup:`63` − 1. RB is zero for both. Every other rule of the
+exposure access holds. For targets 0 and 1, bits 13:12 of the index are ignored.
+
+Reset
+~~~~~
+
+Reset and the sweep do in Gate-X what they do in the Gate, and the sweep also closes every
+open-order entry, zeroes every reservation and filled net, and fills the free list with every
+handle in ascending order. It takes 2\ :sup:`max(INSTR_AW, ACCT_AW, ISSUER_AW, HANDLE_AW)`
+cycles plus a few. ``s_exe_tready`` stays low until it ends.
+
+After a reset the gate knows no open order, while the venue may still report on handles it
+issued before the reset. The global kill is engaged by reset, and software must release it
+only once every order passed before the reset is closed at the venue and its reports have
+drained. Until then no order passes, so no handle is open, and every such report is counted as
+NOT_OPEN and changes nothing. Releasing the kill earlier would let a new order take a handle
+that an old report then closes.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+Effects on exposure, reservations and filled net take place in the order in which orders,
+reports and exposure accesses reach the exposure stage. Cycles below are counted from the
+anchor of the report (a) and of the order (o). For messages without idle cycles, the order's
+first beat is o − 7 and the report's a − 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requests
+     - outcome
+   * - report and order of one account or one issuer
+     - The order sees the report's release and booking when o ≥ a + 12, and does not when
+       o ≤ a + 6. In between either happens, and the model accepts both. The report releases
+       only its own reservation, so its own effects do not depend on the window except
+       where a release saturates at zero.
+   * - report and table commit
+     - A report reads only the instrument table, at its lookup. It prices with the old entry
+       when a is 7 or more cycles before the commit's write handshake, and with the new entry
+       when its first beat is accepted after busy is seen clear. In between it sees one whole
+       entry, old or new. Account and issuer commits do not touch reports. A closing report
+       releases its whole reservation whatever the entry it priced with.
+   * - report and exposure access
+     - The access applies after every report with a 13 or more cycles before the command's
+       write handshake and before every report whose first beat is accepted after busy is seen
+       clear. In Gate-X the access also applies after every order with o 2 or more cycles
+       before the handshake and before every order whose first beat is accepted after busy is
+       seen clear. Once the sweep has ended, busy clears at most 46 cycles after the
+       handshake. In Gate-X these rules replace the ordering rule and the busy bound of the
+       Exposure access section.
+   * - two reports of one handle
+     - Reports are at least 4 cycles apart. The later one always sees the entry and the
+       reservation left by the earlier one, with no window.
+   * - report on a handle whose order has passed its decision
+     - The entry is written at the order's decision. It is open for every report with
+       a ≥ o + 32 and has its previous state for every report with a ≤ o + 31. The pass
+       leaves 48 cycles after the order's first beat, so a report can find the handle open
+       before the venue has seen it.
+   * - report and open-order commit on one handle
+     - The commit applies after every report with a 6 or more cycles before the command's
+       write handshake and before every report whose first beat is accepted after busy is
+       seen clear. A report in between either sees the committed entry, or has written its
+       own update before the commit, or drops its update because the commit was made after
+       the report had taken its entry. In every case the committed entry stands, and the report is
+       counted and has its exposure effects as it was classified. The commit also applies
+       after the entry write of every order with o 34 or more cycles before the handshake.
+   * - closing report and order when the free list is empty
+     - The order takes the returned handle when o ≥ a + 15 and is rejected with NO_HANDLE
+       when o ≤ a + 10. In between either happens.
+
+Throughput
+~~~~~~~~~~
+
+With both output ports ready, Gate-X takes one report every 4 cycles alongside one order every
+8 cycles indefinitely, and neither ``s_exe_tready`` nor ``s_ord_tready`` falls. The latency of
+every order message stays exactly 48 cycles on gap-free input.

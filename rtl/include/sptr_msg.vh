@@ -69,3 +69,32 @@ localparam REC_INGR_LSB = 224;  // bytes 28 to 29
 localparam REC_BEATS_LSB = 240;  // byte 30
 localparam REC_REASON_LSB = 248;  // byte 31
 /* verilator lint_on UNUSEDPARAM */
+
+/* verilator lint_off UNUSEDPARAM */
+// GATE-X EXECUTION REPORT
+localparam REPORT_BEATS = 4;
+localparam [7:0] MSG_LEN_REPORT = 8'd32;
+localparam [7:0] RPT_TYPE_FILL = 8'h11;
+localparam [7:0] RPT_TYPE_PARTIAL = 8'h12;
+localparam [7:0] RPT_TYPE_CANCEL = 8'h13;
+localparam [7:0] RPT_TYPE_VENUE_REJECT = 8'h14;
+localparam XB0_TYPE_LSB = 0;  // 8 bits
+localparam XB0_LEN_LSB = 8;  // 8 bits
+localparam XB0_HANDLE_LSB = 16;  // 16 bits
+localparam XB0_PRICE_LSB = 32;  // 32 bits, execution price
+localparam XB1_QTY_LSB = 0;  // 40 bits, execution quantity
+localparam XB3_CRC_LSB = 32;  // 32 bits, CRC-32 of bytes 0 to 27
+
+// REPORT KIND, the type byte minus 0x11
+localparam RPT_KIND_W = 2;
+localparam [1:0] RPT_FILL = 2'd0;
+localparam [1:0] RPT_PARTIAL = 2'd1;
+localparam [1:0] RPT_CANCEL = 2'd2;
+localparam [1:0] RPT_VENUE_REJECT = 2'd3;
+
+// HANDLE
+localparam HANDLE_W = 14;  // stamped into bits 13:0 of the order's handle field
+localparam HANDLE_FIELD_W = 16;
+localparam HANDLE_BEAT = 5;  // order beat holding the handle field, bits 15:0
+localparam CRC_BEAT = 7;  // order beat holding the CRC, bits 63:32
+/* verilator lint_on UNUSEDPARAM */

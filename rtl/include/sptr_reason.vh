@@ -32,3 +32,26 @@ localparam [1:0] RXV_FRAMING = 2'd1;
 localparam [1:0] RXV_CRC = 2'd2;
 localparam [1:0] RXV_SEQUENCE = 2'd3;
 /* verilator lint_on UNUSEDPARAM */
+
+/* verilator lint_off UNUSEDPARAM */
+// GATE-X REPORT VERDICT FROM XRX
+localparam XRV_W = 2;
+localparam [1:0] XRV_OK = 2'd0;
+localparam [1:0] XRV_FRAMING = 2'd1;
+localparam [1:0] XRV_CRC = 2'd2;
+
+// GATE-X REPORT OUTCOMES, also the report counter index
+localparam XOUT_W = 4;
+localparam [3:0] XOUT_FILL = 4'd0;
+localparam [3:0] XOUT_PARTIAL = 4'd1;
+localparam [3:0] XOUT_CANCEL = 4'd2;
+localparam [3:0] XOUT_VENUE_REJECT = 4'd3;
+localparam [3:0] XOUT_OVERFILL = 4'd4;
+localparam [3:0] XOUT_NOT_OPEN = 4'd5;
+localparam [3:0] XOUT_FRAMING = 4'd6;
+localparam [3:0] XOUT_CRC = 4'd7;
+localparam [3:0] XOUT_ENTRY_PARITY = 4'd8;
+localparam [3:0] XOUT_UNPRICED = 4'd9;
+localparam [3:0] XOUT_EXPO_PARITY = 4'd10;
+localparam XOUT_COUNT = 11;
+/* verilator lint_on UNUSEDPARAM */

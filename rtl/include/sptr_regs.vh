@@ -64,3 +64,19 @@ localparam XCMD_OP_LSB = 17;  // 2 bits
 // COUNTERS, one per reason code, code 0 counts passes
 localparam [11:0] REG_COUNT = 12'h400;
 /* verilator lint_on UNUSEDPARAM */
+
+/* verilator lint_off UNUSEDPARAM */
+// GATE-X, unmapped in the Gate build
+localparam [11:0] REG_XSTATUS = 12'h030;  // RO
+localparam [11:0] REG_XLOST = 12'h034;  // RO, handles lost to parity
+localparam [11:0] REG_OOT_STAGE = 12'h1A0;  // 6 words
+localparam [11:0] REG_OOT_CMD = 12'h1CC;
+localparam [11:0] REG_OOT_RDBK = 12'h2C0;  // 6 words
+localparam [11:0] REG_XCOUNT = 12'h480;  // one counter per report outcome
+localparam BUILD_HANDLE_AW_LSB = 8;  // 5 bits
+localparam XST_FREE_LSB = 0;  // 15 bits, free-list count
+localparam XST_OOT_BUSY = 16;
+localparam XST_OVERFLOW = 17;  // sticky, a push found the list full
+localparam XCMD_TARGET_HI_BIT = 19;  // target bit 1
+localparam XCMD_HANDLE_W = 14;  // index width for the reservation target
+/* verilator lint_on UNUSEDPARAM */

@@ -82,3 +82,38 @@ localparam [1:0] XOP_READ = 2'd0;
 localparam [1:0] XOP_SET = 2'd1;
 localparam [1:0] XOP_ADJUST = 2'd2;
 /* verilator lint_on UNUSEDPARAM */
+
+/* verilator lint_off UNUSEDPARAM */
+// GATE-X TABLE IDENTIFIERS
+localparam [3:0] TID_OOT = 4'd6;  // open-order entry
+localparam [3:0] TID_RSV = 4'd7;  // reservation
+localparam [3:0] TID_FNET = 4'd8;  // filled net notional
+localparam [3:0] TID_FREE = 4'd9;  // free-handle word
+localparam TID_COUNT_X = 10;
+
+// OPEN-ORDER ENTRY
+localparam OOT_OPEN = 0;
+localparam OOT_SIDE = 1;  // 1 for sell
+localparam OOT_ACCT_LSB = 2;  // 12 bits
+localparam OOT_INSTR_LSB = 14;  // 14 bits
+localparam OOT_ISSUER_LSB = 28;  // 10 bits
+localparam OOT_REM_LSB = 38;  // 40 bits, remaining quantity
+localparam OOT_PRICE_LSB = 78;  // 32 bits, order price
+localparam OOT_SETTLE_LSB = 110;  // date word
+localparam OOT_W = 142;
+localparam OOT_ACCT_W = 12;
+localparam OOT_INSTR_W = 14;
+localparam OOT_WORDS = 6;
+
+// RESERVATION, FILLED NET AND FREE-HANDLE WORDS
+localparam RSV_W = 64;
+localparam FNET_W = 64;  // signed, buy positive
+localparam FREE_W = 14;
+
+// EXPOSURE ACCESS TARGETS
+localparam XTGT_W = 2;
+localparam [1:0] XTGT_ACCT = 2'd0;
+localparam [1:0] XTGT_ISSUER = 2'd1;
+localparam [1:0] XTGT_RSV = 2'd2;
+localparam [1:0] XTGT_FNET = 2'd3;
+/* verilator lint_on UNUSEDPARAM */
