@@ -131,8 +131,8 @@ module sptr_expo #(
           rd_acct_limit, rd_iss_limit} = ctx_rd_data;
 
   // ACCESS INSERTION
-  // An access enters at the read stage only when no job read lies within EXPO_GAP - 1 cycles
-  // on either side, because there is no write buffer to cover the read-to-commit window.
+  // An access enters at the read stage in a cycle at least EXPO_GAP from every job arrival.
+  // Jobs reach j28 long after their issue, so their valid bits from j28 to j30 are enough.
   reg  xacc_busy;
   reg  xacc_stage30;
   reg  xacc_stage31;
@@ -164,31 +164,60 @@ module sptr_expo #(
     end
   end
 
-  // READ STAGE CAPTURE
-  // Held from the read to the commit. Arrivals are at least EXPO_GAP cycles apart.
-  reg [  ACCT_AW-1:0] arr_acct_index;
-  reg                 arr_acct_in_range;
-  reg                 arr_side;
-  reg [ISSUER_AW-1:0] arr_iss_index;
-  reg                 arr_iss_in_range;
-  reg [ AMOUNT_W-1:0] arr_acct_limit;
-  reg [ AMOUNT_W-1:0] arr_iss_limit;
+  wire arrival30;
+  wire arrival31;
+
+  assign arrival30 = job_stage[J_EXPO_RD+1] || xacc_stage30;
+  assign arrival31 = job_stage[J_EXPO_SEL] || xacc_stage31;
+
+  // ARRIVAL CONTEXT
+  // One register set a stage from j30 to j32, because the next arrival reads while this one
+  // selects.
+  reg [  ACCT_AW-1:0] acct_index_j30;
+  reg                 acct_in_range_j30;
+  reg                 side_j30;
+  reg [ISSUER_AW-1:0] iss_index_j30;
+  reg                 iss_in_range_j30;
+  reg [ AMOUNT_W-1:0] acct_limit_j30;
+  reg [ AMOUNT_W-1:0] iss_limit_j30;
+  reg [  ACCT_AW-1:0] acct_index_j31;
+  reg                 acct_in_range_j31;
+  reg                 side_j31;
+  reg [ISSUER_AW-1:0] iss_index_j31;
+  reg                 iss_in_range_j31;
+  reg [  ACCT_AW-1:0] acct_index_j32;
+  reg                 acct_in_range_j32;
+  reg [ISSUER_AW-1:0] iss_index_j32;
+  reg                 iss_in_range_j32;
 
   always @(posedge clk) begin
     if (job_rd) begin
-      arr_acct_index    <= rd_acct_index;
-      arr_acct_in_range <= rd_acct_in_range;
-      arr_side          <= rd_side;
-      arr_iss_index     <= rd_iss_index;
-      arr_iss_in_range  <= rd_iss_in_range;
-      arr_acct_limit    <= rd_acct_limit;
-      arr_iss_limit     <= rd_iss_limit;
+      acct_index_j30    <= rd_acct_index;
+      acct_in_range_j30 <= rd_acct_in_range;
+      side_j30          <= rd_side;
+      iss_index_j30     <= rd_iss_index;
+      iss_in_range_j30  <= rd_iss_in_range;
+      acct_limit_j30    <= rd_acct_limit;
+      iss_limit_j30     <= rd_iss_limit;
     end else if (xacc_go) begin
-      arr_acct_index    <= csr_xacc_index[ACCT_AW-1:0];
-      arr_acct_in_range <= !csr_xacc_target;
-      arr_side          <= 1'b0;
-      arr_iss_index     <= csr_xacc_index[ISSUER_AW-1:0];
-      arr_iss_in_range  <= csr_xacc_target;
+      acct_index_j30    <= csr_xacc_index[ACCT_AW-1:0];
+      acct_in_range_j30 <= !csr_xacc_target;
+      side_j30          <= 1'b0;
+      iss_index_j30     <= csr_xacc_index[ISSUER_AW-1:0];
+      iss_in_range_j30  <= csr_xacc_target;
+    end
+    if (arrival30) begin
+      acct_index_j31    <= acct_index_j30;
+      acct_in_range_j31 <= acct_in_range_j30;
+      side_j31          <= side_j30;
+      iss_index_j31     <= iss_index_j30;
+      iss_in_range_j31  <= iss_in_range_j30;
+    end
+    if (arrival31) begin
+      acct_index_j32    <= acct_index_j31;
+      acct_in_range_j32 <= acct_in_range_j31;
+      iss_index_j32     <= iss_index_j31;
+      iss_in_range_j32  <= iss_in_range_j31;
     end
   end
 
@@ -216,18 +245,71 @@ module sptr_expo #(
   assign sweep_acct = sweep_active && (({1'b0, sweep_addr} >> ACCT_AW) == {(SWEEP_AW + 1) {1'b0}});
   assign sweep_iss = sweep_active && (({1'b0, sweep_addr} >> ISSUER_AW) == {(SWEEP_AW + 1) {1'b0}});
 
-  // RAM PORTS
-  // The job read at j29 and the commit at j32 of any arrival are EXPO_GAP apart from those of
-  // every other arrival, so a read and a write never meet on one port.
-  wire                 acct_rd;
-  wire                 iss_rd;
+  // WRITE BUFFERS
+  // Every commit enters its buffer and reaches the RAM in a later cycle without a read.
   wire                 acct_wr;
   wire                 iss_wr;
-  wire [  ACCT_AW-1:0] acct_rd_index;
-  wire [ISSUER_AW-1:0] iss_rd_index;
-  wire [  AEXPO_W-1:0] acct_wr_word;
-  wire [  IEXPO_W-1:0] iss_wr_word;
-  wire                 wr_flip;
+  wire [  AWORD_W-1:0] acct_wr_word;
+  wire [  IWORD_W-1:0] iss_wr_word;
+  wire                 acct_rd;
+  wire                 iss_rd;
+  wire                 acct_drain;
+  wire                 iss_drain;
+  wire                 acct_head_valid;
+  wire [  ACCT_AW-1:0] acct_head_key;
+  wire [  AWORD_W-1:0] acct_head_word;
+  wire                 acct_find_hit;
+  wire [  AWORD_W-1:0] acct_find_word;
+  wire                 iss_head_valid;
+  wire [ISSUER_AW-1:0] iss_head_key;
+  wire [  IWORD_W-1:0] iss_head_word;
+  wire                 iss_find_hit;
+  wire [  IWORD_W-1:0] iss_find_word;
+
+  assign acct_drain = acct_head_valid && !acct_rd;
+  assign iss_drain  = iss_head_valid && !iss_rd;
+
+  sptr_expo_wbuf #(
+      .KEY_W (ACCT_AW),
+      .DATA_W(AWORD_W),
+      .DEPTH (EXPO_WBUF_DEPTH)
+  ) u_acct_wbuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (acct_wr),
+      .push_key  (acct_index_j32),
+      .push_data (acct_wr_word),
+      .pop       (acct_drain),
+      .head_valid(acct_head_valid),
+      .head_key  (acct_head_key),
+      .head_data (acct_head_word),
+      .find_key  (acct_index_j30),
+      .find_hit  (acct_find_hit),
+      .find_data (acct_find_word)
+  );
+
+  sptr_expo_wbuf #(
+      .KEY_W (ISSUER_AW),
+      .DATA_W(IWORD_W),
+      .DEPTH (EXPO_WBUF_DEPTH)
+  ) u_iss_wbuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (iss_wr),
+      .push_key  (iss_index_j32),
+      .push_data (iss_wr_word),
+      .pop       (iss_drain),
+      .head_valid(iss_head_valid),
+      .head_key  (iss_head_key),
+      .head_data (iss_head_word),
+      .find_key  (iss_index_j30),
+      .find_hit  (iss_find_hit),
+      .find_data (iss_find_word)
+  );
+
+  // RAM PORTS
+  // The sweep, then the read of an arrival, then the buffer head. Reads never come in two
+  // cycles running, so the head waits at most one cycle.
   wire                 acct_ram_en;
   wire                 acct_ram_we;
   wire [  ACCT_AW-1:0] acct_ram_addr;
@@ -238,24 +320,25 @@ module sptr_expo #(
   wire [ISSUER_AW-1:0] iss_ram_addr;
   wire [  IWORD_W-1:0] iss_ram_wdata;
   wire [  IWORD_W-1:0] iss_ram_rdata;
+  wire [  ACCT_AW-1:0] acct_rd_index;
+  wire [ISSUER_AW-1:0] iss_rd_index;
 
   assign acct_rd = (job_rd && rd_acct_in_range) || (xacc_go && !csr_xacc_target);
   assign iss_rd = (job_rd && rd_iss_in_range) || (xacc_go && csr_xacc_target);
   assign acct_rd_index = job_rd ? rd_acct_index : csr_xacc_index[ACCT_AW-1:0];
   assign iss_rd_index = job_rd ? rd_iss_index : csr_xacc_index[ISSUER_AW-1:0];
 
-  assign acct_ram_en = sweep_acct || acct_rd || acct_wr;
-  assign acct_ram_we = sweep_acct || acct_wr;
+  assign acct_ram_en = sweep_acct || acct_rd || acct_drain;
+  assign acct_ram_we = sweep_acct || acct_drain;
   assign acct_ram_addr  = sweep_active ? sweep_addr[ACCT_AW-1:0] :
-                          acct_wr ? arr_acct_index : acct_rd_index;
-  assign acct_ram_wdata = sweep_active ? {AWORD_W{1'b0}} :
-                          {(^acct_wr_word) ^ wr_flip, acct_wr_word};
+                          acct_rd ? acct_rd_index : acct_head_key;
+  assign acct_ram_wdata = sweep_active ? {AWORD_W{1'b0}} : acct_head_word;
 
-  assign iss_ram_en = sweep_iss || iss_rd || iss_wr;
-  assign iss_ram_we = sweep_iss || iss_wr;
+  assign iss_ram_en = sweep_iss || iss_rd || iss_drain;
+  assign iss_ram_we = sweep_iss || iss_drain;
   assign iss_ram_addr  = sweep_active ? sweep_addr[ISSUER_AW-1:0] :
-                         iss_wr ? arr_iss_index : iss_rd_index;
-  assign iss_ram_wdata = sweep_active ? {IWORD_W{1'b0}} : {(^iss_wr_word) ^ wr_flip, iss_wr_word};
+                         iss_rd ? iss_rd_index : iss_head_key;
+  assign iss_ram_wdata = sweep_active ? {IWORD_W{1'b0}} : iss_head_word;
 
   sptr_ram_sp #(
       .DEPTH(ACCT_DEPTH),
@@ -281,8 +364,18 @@ module sptr_expo #(
       .rdata(iss_ram_rdata)
   );
 
-  // READ DATA AND ROOM, j30
+  // STORED WORD AND ROOM, j30
+  // The buffer holds every commit that was not in the RAM at this arrival's read, except the
+  // one of the previous arrival, which lands in this cycle and is forwarded instead. Only the
+  // word that is used is checked for parity.
+  wire                acct_fwd_next;
+  wire                iss_fwd_next;
+  wire [ AWORD_W-1:0] acct_stored;
+  wire [ IWORD_W-1:0] iss_stored;
+  wire                wr_flip;
   reg                 sel_valid;
+  reg                 sel_acct_fwd;
+  reg                 sel_iss_fwd;
   reg  [ AEXPO_W-1:0] sel_acct_word;
   reg  [ IEXPO_W-1:0] sel_iss_word;
   reg                 sel_acct_bad;
@@ -292,62 +385,80 @@ module sptr_expo #(
   reg                 sel_acct_under;
   reg  [AMOUNT_W-1:0] sel_iss_room;
   reg                 sel_iss_under;
-  wire                arrival30;
 
-  assign arrival30 = job_stage[J_EXPO_RD+1] || xacc_stage30;
+  assign acct_fwd_next = acct_wr && acct_in_range_j30 && (acct_index_j32 == acct_index_j30);
+  assign iss_fwd_next = iss_wr && iss_in_range_j30 && (iss_index_j32 == iss_index_j30);
+  assign acct_stored = acct_find_hit ? acct_find_word : acct_ram_rdata;
+  assign iss_stored = iss_find_hit ? iss_find_word : iss_ram_rdata;
 
   always @(posedge clk) begin
     if (arrival30) begin
-      sel_acct_word <= acct_ram_rdata[AEXPO_W-1:0];
-      sel_iss_word  <= iss_ram_rdata[IEXPO_W-1:0];
-      sel_acct_bad  <= arr_acct_in_range && (^acct_ram_rdata);
-      sel_iss_bad   <= arr_iss_in_range && (^iss_ram_rdata);
+      sel_acct_word <= acct_stored[AEXPO_W-1:0];
+      sel_iss_word  <= iss_stored[IEXPO_W-1:0];
+      sel_acct_bad  <= acct_fwd_next ? wr_flip : (acct_in_range_j30 && (^acct_stored));
+      sel_iss_bad   <= iss_fwd_next ? wr_flip : (iss_in_range_j30 && (^iss_stored));
     end
     if (accr_valid) begin
       sel_notional                    <= accr_notional;
-      {sel_acct_under, sel_acct_room} <= {1'b0, arr_acct_limit} - {1'b0, accr_notional};
-      {sel_iss_under, sel_iss_room}   <= {1'b0, arr_iss_limit} - {1'b0, accr_notional};
+      {sel_acct_under, sel_acct_room} <= {1'b0, acct_limit_j30} - {1'b0, accr_notional};
+      {sel_iss_under, sel_iss_room}   <= {1'b0, iss_limit_j30} - {1'b0, accr_notional};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_valid <= 1'b0;
+      sel_valid    <= 1'b0;
+      sel_acct_fwd <= 1'b0;
+      sel_iss_fwd  <= 1'b0;
     end else begin
-      sel_valid <= arrival30;
+      sel_valid    <= arrival30;
+      sel_acct_fwd <= arrival30 && acct_fwd_next;
+      sel_iss_fwd  <= arrival30 && iss_fwd_next;
     end
   end
 
   // SELECT, j31
+  // The forward words are the select results of two cycles back, whether committed or not.
   wire                dec_acct_ok;
   wire                dec_iss_ok;
   wire [ AEXPO_W-1:0] dec_acct_new;
   wire [ IEXPO_W-1:0] dec_iss_new;
   wire [AMOUNT_W-1:0] dec_ra;
   wire [AMOUNT_W-1:0] dec_rb;
+  reg  [ AEXPO_W-1:0] fwd_acct_word;
+  reg  [ IEXPO_W-1:0] fwd_iss_word;
+
+  always @(posedge clk) begin
+    fwd_acct_word <= dec_acct_new;
+    fwd_iss_word  <= dec_iss_new;
+  end
 
   sptr_expo_sel u_sel (
-      .clk           (clk),
-      .sel_access    (xacc_stage31),
-      .sel_op        (csr_xacc_op),
-      .sel_target    (csr_xacc_target),
-      .sel_side      (arr_side),
-      .sel_bad       (sel_acct_bad || sel_iss_bad),
-      .sel_acct_word (sel_acct_word),
-      .sel_iss_word  (sel_iss_word),
-      .sel_notional  (sel_notional),
-      .sel_acct_room (sel_acct_room),
-      .sel_acct_under(sel_acct_under),
-      .sel_iss_room  (sel_iss_room),
-      .sel_iss_under (sel_iss_under),
-      .sel_a         (csr_xacc_a),
-      .sel_b         (csr_xacc_b),
-      .sel_acct_ok   (dec_acct_ok),
-      .sel_iss_ok    (dec_iss_ok),
-      .sel_acct_new  (dec_acct_new),
-      .sel_iss_new   (dec_iss_new),
-      .sel_ra        (dec_ra),
-      .sel_rb        (dec_rb)
+      .clk            (clk),
+      .sel_access     (xacc_stage31),
+      .sel_op         (csr_xacc_op),
+      .sel_target     (csr_xacc_target),
+      .sel_side       (side_j31),
+      .sel_bad        (sel_acct_bad || sel_iss_bad),
+      .sel_acct_fwd   (sel_acct_fwd),
+      .sel_iss_fwd    (sel_iss_fwd),
+      .sel_acct_last  (fwd_acct_word),
+      .sel_iss_last   (fwd_iss_word),
+      .sel_acct_stored(sel_acct_word),
+      .sel_iss_stored (sel_iss_word),
+      .sel_notional   (sel_notional),
+      .sel_acct_room  (sel_acct_room),
+      .sel_acct_under (sel_acct_under),
+      .sel_iss_room   (sel_iss_room),
+      .sel_iss_under  (sel_iss_under),
+      .sel_a          (csr_xacc_a),
+      .sel_b          (csr_xacc_b),
+      .sel_acct_ok    (dec_acct_ok),
+      .sel_iss_ok     (dec_iss_ok),
+      .sel_acct_new   (dec_acct_new),
+      .sel_iss_new    (dec_iss_new),
+      .sel_ra         (dec_ra),
+      .sel_rb         (dec_rb)
   );
 
   reg dec_perr;
@@ -359,18 +470,19 @@ module sptr_expo #(
   end
 
   // COMMIT, j32
+  // A set or adjust with its injection bit stores inverted parity.
   wire job_commit;
   wire xacc_write;
 
   assign job_commit = job_dec && chk_other_ok && dec_acct_ok && dec_iss_ok && !dec_perr &&
-                      arr_acct_in_range && arr_iss_in_range;
+                      acct_in_range_j32 && iss_in_range_j32;
   assign xacc_write = xacc_stage32 &&
                       (csr_xacc_op == XOP_SET || (csr_xacc_op == XOP_ADJUST && !dec_perr));
   assign acct_wr = job_commit || (xacc_write && !csr_xacc_target);
   assign iss_wr = job_commit || (xacc_write && csr_xacc_target);
-  assign acct_wr_word = dec_acct_new;
-  assign iss_wr_word = dec_iss_new;
   assign wr_flip = xacc_write && csr_xacc_inject;
+  assign acct_wr_word = {(^dec_acct_new) ^ wr_flip, dec_acct_new};
+  assign iss_wr_word = {(^dec_iss_new) ^ wr_flip, dec_iss_new};
 
   assign expo_acct_ok = dec_acct_ok;
   assign expo_iss_ok = dec_iss_ok;
@@ -395,13 +507,13 @@ module sptr_expo #(
     end else if (sel_valid && sel_acct_bad) begin
       expo_perr_valid  <= 1'b1;
       expo_perr_table  <= TID_AEXPO;
-      expo_perr_index  <= {{(TBL_INDEX_W - ACCT_AW) {1'b0}}, arr_acct_index};
+      expo_perr_index  <= {{(TBL_INDEX_W - ACCT_AW) {1'b0}}, acct_index_j31};
       perr_iss_pending <= sel_iss_bad;
-      perr_iss_index   <= arr_iss_index;
+      perr_iss_index   <= iss_index_j31;
     end else if (sel_valid && sel_iss_bad) begin
       expo_perr_valid  <= 1'b1;
       expo_perr_table  <= TID_IEXPO;
-      expo_perr_index  <= {{(TBL_INDEX_W - ISSUER_AW) {1'b0}}, arr_iss_index};
+      expo_perr_index  <= {{(TBL_INDEX_W - ISSUER_AW) {1'b0}}, iss_index_j31};
       perr_iss_pending <= 1'b0;
     end else if (perr_iss_pending) begin
       expo_perr_valid  <= 1'b1;

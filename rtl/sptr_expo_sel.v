@@ -1,4 +1,4 @@
-// Exposure select stage: add, limit test and access arithmetic, registered.
+// Exposure select stage: forward, add, limit test and access arithmetic, registered.
 module sptr_expo_sel (
     input  wire         clk,
     input  wire         sel_access,
@@ -6,8 +6,12 @@ module sptr_expo_sel (
     input  wire         sel_target,
     input  wire         sel_side,
     input  wire         sel_bad,
-    input  wire [127:0] sel_acct_word,
-    input  wire [ 63:0] sel_iss_word,
+    input  wire         sel_acct_fwd,
+    input  wire         sel_iss_fwd,
+    input  wire [127:0] sel_acct_last,
+    input  wire [ 63:0] sel_iss_last,
+    input  wire [127:0] sel_acct_stored,
+    input  wire [ 63:0] sel_iss_stored,
     input  wire [ 63:0] sel_notional,
     input  wire [ 63:0] sel_acct_room,
     input  wire         sel_acct_under,
@@ -29,17 +33,22 @@ module sptr_expo_sel (
   `include "sptr_tbl.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // STORED WORDS
+  // NEWEST WORDS
+  // The previous arrival's commit, two cycles back, is newer than the buffer and the RAM.
+  wire [ AEXPO_W-1:0] acct_word;
+  wire [ IEXPO_W-1:0] iss_word;
   wire [AMOUNT_W-1:0] buy_old;
   wire [AMOUNT_W-1:0] sell_old;
   wire [AMOUNT_W-1:0] side_old;
 
-  assign buy_old  = sel_acct_word[AEXPO_BUY_LSB+:AMOUNT_W];
-  assign sell_old = sel_acct_word[AEXPO_SELL_LSB+:AMOUNT_W];
-  assign side_old = sel_side ? sell_old : buy_old;
+  assign acct_word = sel_acct_fwd ? sel_acct_last : sel_acct_stored;
+  assign iss_word  = sel_iss_fwd ? sel_iss_last : sel_iss_stored;
+  assign buy_old   = acct_word[AEXPO_BUY_LSB+:AMOUNT_W];
+  assign sell_old  = acct_word[AEXPO_SELL_LSB+:AMOUNT_W];
+  assign side_old  = sel_side ? sell_old : buy_old;
 
   // ORDER ADD AND LIMIT TEST
-  // The add and the compare sit side by side in this stage, which is the one stated timing
+  // The forward mux, the add and the compare sit in this stage, which is the one stated timing
   // exception of the exposure loop. Limit minus notional was formed a stage earlier.
   wire [AMOUNT_W-1:0] side_sum;
   wire [AMOUNT_W-1:0] iss_sum;
@@ -47,9 +56,9 @@ module sptr_expo_sel (
   wire                iss_fits;
 
   assign side_sum  = side_old + sel_notional;
-  assign iss_sum   = sel_iss_word + sel_notional;
+  assign iss_sum   = iss_word + sel_notional;
   assign acct_fits = !sel_acct_under && (side_old <= sel_acct_room);
-  assign iss_fits  = !sel_iss_under && (sel_iss_word <= sel_iss_room);
+  assign iss_fits  = !sel_iss_under && (iss_word <= sel_iss_room);
 
   // SATURATING ADJUST
   function [AMOUNT_W-1:0] sat_add;
@@ -74,7 +83,7 @@ module sptr_expo_sel (
 
   assign buy_adj  = sat_add(buy_old, sel_a);
   assign sell_adj = sat_add(sell_old, sel_b);
-  assign iss_adj  = sat_add(sel_iss_word, sel_a);
+  assign iss_adj  = sat_add(iss_word, sel_a);
 
   // RESULTS
   always @(posedge clk) begin
@@ -94,7 +103,7 @@ module sptr_expo_sel (
       // A set repairs a corrupt word but returns what was stored.
       sel_acct_new <= {sel_b, sel_a};
       sel_iss_new  <= sel_a;
-      sel_ra       <= sel_target ? sel_iss_word : buy_old;
+      sel_ra       <= sel_target ? iss_word : buy_old;
       sel_rb       <= sel_target ? {AMOUNT_W{1'b0}} : sell_old;
     end else if (sel_op == XOP_ADJUST && !sel_bad) begin
       sel_acct_new <= {sell_adj, buy_adj};
@@ -102,9 +111,9 @@ module sptr_expo_sel (
       sel_ra       <= sel_target ? iss_adj : buy_adj;
       sel_rb       <= sel_target ? {AMOUNT_W{1'b0}} : sell_adj;
     end else begin
-      sel_acct_new <= sel_acct_word;
-      sel_iss_new  <= sel_iss_word;
-      sel_ra       <= sel_target ? sel_iss_word : buy_old;
+      sel_acct_new <= acct_word;
+      sel_iss_new  <= iss_word;
+      sel_ra       <= sel_target ? iss_word : buy_old;
       sel_rb       <= sel_target ? {AMOUNT_W{1'b0}} : sell_old;
     end
   end

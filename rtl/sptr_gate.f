@@ -17,6 +17,7 @@ rtl/sptr_accr_cpa.v
 rtl/sptr_accr_fix.v
 rtl/sptr_accr_recip_rom.v
 rtl/sptr_accr.v
+rtl/sptr_expo_wbuf.v
 rtl/sptr_expo_sel.v
 rtl/sptr_expo.v
 rtl/sptr_chk.v
