@@ -102,6 +102,7 @@ module sptr_tb #(
   `include "sptr_tests_pricing.svh"
   `include "sptr_tests_mutants.svh"
   `include "sptr_tests_races.svh"
+  `include "sptr_tests_expo.svh"
 
   // INPUT READY UNDER LINE RATE
 
@@ -170,6 +171,7 @@ module sptr_tb #(
     if (!found) run_pricing(test_name, found);
     if (!found) run_mutants(test_name, found);
     if (!found) run_races(test_name, found);
+    if (!found) run_expo(test_name, found);
     if (!found) begin
       $error("unknown test %s", test_name);
       n_err++;

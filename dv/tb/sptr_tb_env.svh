@@ -1053,11 +1053,11 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
     end
     12'h300: begin
       a = new();
-      // after every order anchored 28 or more cycles before the handshake, and before
-      // the later ones, which may see it either way
+      // after every order anchored 30 or more cycles before the handshake, and before
+      // every later one
       a.kind = ACT_XACC;
       a.key = KEY_ANCHOR;
-      a.thr = h - 27;
+      a.thr = h - 29;
       a.hcyc = h;
       a.index = data[11:0];
       a.target = data[16];
