@@ -18,10 +18,12 @@ MACROS_V   := syn/models/sptr_macros.v
 TOP_FILES  := -f $(RTL_F) -f $(CHECKERS_F) -f dv/tb/sptr_tb.f $(MODEL_C)
 DATE_FILES := -f dv/unit/date/tb_sptr_date.f $(MODEL_C)
 ACCR_FILES := -f dv/unit/accr/tb_sptr_accr.f $(MODEL_C)
+EXPO_FILES := -f dv/unit/expo/tb_sptr_expo.f $(MODEL_C)
 
 SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
-          --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list"
+          --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list" \
+          --suite "expo|$(EXPO_FILES)|tb_sptr_expo|sptr_expo|dv/unit/expo/tests.list"
 
 
 .PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim test-sim-x coverage mutants synth synth-expo-sel clean
@@ -89,7 +91,7 @@ coverage:
 # FORMAL
 # SymbiYosys proofs at small sizes; each run is one task with its own folder, and a failed,
 # undecided or timed-out proof fails the target.
-FORMAL_RUNS := sptr_expo.prove sptr_expo.cover sptr_csr_tbl.prove sptr_csr_tbl.cover \
+FORMAL_RUNS := sptr_expo.prove sptr_expo.newest sptr_expo.cover sptr_csr_tbl.prove sptr_csr_tbl.cover \
                sptr_tx.prove sptr_tx.cover sptr_rxtx.rx sptr_rxtx.due sptr_rxtx.frame \
                sptr_rxtx.cover
 
