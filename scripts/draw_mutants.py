@@ -236,6 +236,23 @@ def unit_files(rtl):
     return [f for f in files if os.path.exists(f)]
 
 
+def added_lines(revision, path):
+    """Line numbers of path that the working tree adds against revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", path], check=True,
+                          capture_output=True, text=True).stdout
+    if not diff:
+        tracked = subprocess.run(["git", "ls-files", "--error-unmatch", path],
+                                 capture_output=True).returncode == 0
+        if not tracked:
+            with open(path) as handle:
+                return set(range(1, len(handle.read().split("\n")) + 1))
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def unit_of(path):
     name = os.path.basename(path)[len("sptr_"):-2]
     return name.split("_")[0]
@@ -356,6 +373,8 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="soissons-ptr-mutants-1")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
+    parser.add_argument("--since", default="",
+                        help="draw only from lines added since this git revision")
     args = parser.parse_args()
 
     seeds = read_seeds(args.tests)
@@ -366,8 +385,11 @@ def main():
     info = {}
     for path in unit_files(args.rtl):
         rel = os.path.relpath(path)
+        fresh = added_lines(args.since, path) if args.since else None
         for number, code, statement, kind, applicable in candidates(path):
             if (rel, number) in taken or (rel, code.strip()) in taken_text:
+                continue
+            if fresh is not None and number not in fresh:
                 continue
             key = f"{rel}:{number}"
             pools[kind].append(key)
