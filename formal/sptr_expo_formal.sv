@@ -17,7 +17,9 @@ module sptr_expo_formal (
     input logic [11:0] csr_xacc_index,
     input logic [63:0] csr_xacc_a,
     input logic [63:0] csr_xacc_b,
-    input logic        csr_xacc_inject
+    input logic        csr_xacc_inject,
+    input logic [ 1:0] watch_acct,
+    input logic [ 1:0] watch_iss
 );
 
   `include "sptr_stage.vh"
@@ -26,7 +28,7 @@ module sptr_expo_formal (
   localparam ACCT_AW = 2;
   localparam ISSUER_AW = 2;
   localparam JOB_GAP = 8;  // jobs come from 8-beat orders
-  localparam XACC_BOUND = 10;  // request to done, with the sweep ended
+  localparam XACC_BOUND = 6;  // request to done, with the sweep ended
 
   // RESET
   // Reset is asserted in the first cycle only.
@@ -125,6 +127,21 @@ module sptr_expo_formal (
     inject_q <= csr_xacc_inject;
   end
 
+  // The watched words are any one account and any one issuer, the same in every cycle.
+  logic [1:0] watch_acct_q;
+  logic [1:0] watch_iss_q;
+
+  always_ff @(posedge clk) begin
+    watch_acct_q <= watch_acct;
+    watch_iss_q  <= watch_iss;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (watch_acct == watch_acct_q && watch_iss == watch_iss_q);
+    end
+  end
+
   always_comb begin
     if (!rst_n) begin
       assume (!rx_job_valid && !csr_xacc_req);
@@ -153,7 +170,7 @@ module sptr_expo_formal (
     if (!rst_n) begin
       arrival_recent <= '0;
     end else begin
-      arrival_recent <= {arrival_recent[EXPO_GAP-3:0], arrival};
+      arrival_recent <= (EXPO_GAP - 1)'({arrival_recent, arrival});
     end
   end
 
@@ -175,38 +192,126 @@ module sptr_expo_formal (
     end
   end
 
+  // WRITE BUFFER OCCUPANCY
+  logic [1:0] acct_level;
+  logic [1:0] iss_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acct_level <= 2'd0;
+      iss_level  <= 2'd0;
+    end else begin
+      acct_level <= acct_level + 2'(u_dut.acct_wr) - 2'(u_dut.acct_drain);
+      iss_level  <= iss_level + 2'(u_dut.iss_wr) - 2'(u_dut.iss_drain);
+    end
+  end
+
+  // SHADOW OF THE WATCHED WORDS
+  // Written by the sweep and by every commit or access write, with the parity state stored.
+  logic [127:0] acct_shadow;
+  logic         acct_shadow_bad;
+  logic [ 63:0] iss_shadow;
+  logic         iss_shadow_bad;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && !expo_sweep_done && u_dut.acct_ram_en && u_dut.acct_ram_addr == watch_acct) begin
+      acct_shadow     <= '0;
+      acct_shadow_bad <= 1'b0;
+    end
+    if (rst_n && !expo_sweep_done && u_dut.iss_ram_en && u_dut.iss_ram_addr == watch_iss) begin
+      iss_shadow     <= '0;
+      iss_shadow_bad <= 1'b0;
+    end
+    if (rst_n && u_dut.acct_wr && u_dut.acct_index_j32 == watch_acct) begin
+      acct_shadow     <= u_dut.dec_acct_new;
+      acct_shadow_bad <= u_dut.wr_flip;
+    end
+    if (rst_n && u_dut.iss_wr && u_dut.iss_index_j32 == watch_iss) begin
+      iss_shadow     <= u_dut.dec_iss_new;
+      iss_shadow_bad <= u_dut.wr_flip;
+    end
+  end
+
+  logic acct_watched;
+  logic iss_watched;
+
+  assign acct_watched = u_dut.sel_valid && u_dut.acct_in_range_j31 &&
+                        u_dut.acct_index_j31 == watch_acct;
+  assign iss_watched = u_dut.sel_valid && u_dut.iss_in_range_j31 &&
+                       u_dut.iss_index_j31 == watch_iss;
+
   // PROPERTIES
+  // Task newest assumes the control properties, which task prove proves for every reachable
+  // state, and proves the newest-value properties with the lemmas they need.
+`ifdef NEWEST
+`define CONTROL assume
+`else
+`define CONTROL assert
+`endif
+
   always_comb begin
     if (rst_n) begin
       // no two arrivals closer than EXPO_GAP
-      ap_arrival_gap : assert (!(arrival && (|arrival_recent)));
+      ap_arrival_gap : `CONTROL (!(arrival && (|arrival_recent)));
 
-      // a read and a write never meet on one RAM port
-      ap_acct_port : assert (!(u_dut.acct_rd && u_dut.acct_wr));
-      ap_iss_port : assert (!(u_dut.iss_rd && u_dut.iss_wr));
+      // a read and a buffer drain never meet on one RAM port
+      ap_acct_port : `CONTROL (!(u_dut.acct_rd && u_dut.acct_drain));
+      ap_iss_port : `CONTROL (!(u_dut.iss_rd && u_dut.iss_drain));
+
+      // the write buffers never overflow
+      ap_acct_wbuf_room : `CONTROL (acct_level + 2'(u_dut.acct_wr) - 2'(u_dut.acct_drain) <=
+          2'(EXPO_WBUF_DEPTH));
+      ap_iss_wbuf_room : `CONTROL (iss_level + 2'(u_dut.iss_wr) - 2'(u_dut.iss_drain) <=
+          2'(EXPO_WBUF_DEPTH));
+      ap_acct_wbuf_level : `CONTROL (u_dut.acct_head_valid == (acct_level != 2'd0));
+      ap_iss_wbuf_level : `CONTROL (u_dut.iss_head_valid == (iss_level != 2'd0));
 
       // commit only on pass
-      ap_commit_on_pass : assert (!u_dut.job_commit ||
+      ap_commit_on_pass : `CONTROL (!u_dut.job_commit ||
           (job_at[J_DECIDE] && chk_other_ok && expo_acct_ok && expo_iss_ok && !expo_perr));
-      ap_no_write_on_fail : assert (!(job_at[J_DECIDE] &&
+      ap_no_write_on_fail : `CONTROL (!(job_at[J_DECIDE] &&
           !(chk_other_ok && expo_acct_ok && expo_iss_ok && !expo_perr)) ||
           (!u_dut.acct_wr && !u_dut.iss_wr));
-      ap_write_source : assert (!(u_dut.acct_wr || u_dut.iss_wr) ||
+      ap_write_source : `CONTROL (!(u_dut.acct_wr || u_dut.iss_wr) ||
           u_dut.job_commit || expo_xacc_done);
-      ap_sweep_writes_only : assert (expo_sweep_done ||
+      ap_sweep_writes_only : `CONTROL (expo_sweep_done ||
           ((!u_dut.acct_ram_en || u_dut.acct_ram_we) && (!u_dut.iss_ram_en || u_dut.iss_ram_we)));
 
       // one done per request, within the bound
-      ap_done_once : assert (!expo_xacc_done || (csr_xacc_req && !done_seen));
-      ap_done_bound : assert (wait_count <= XACC_BOUND);
+      ap_done_once : `CONTROL (!expo_xacc_done || (csr_xacc_req && !done_seen));
+      ap_done_bound : `CONTROL (wait_count <= XACC_BOUND);
 
       // the harness timeline is the unit's own
-      ap_stage_match : assert (job_at == u_dut.job_stage);
+      ap_stage_match : `CONTROL (job_at == u_dut.job_stage);
+
+`ifdef NEWEST
+      // a select uses the last value written for its key, with its parity state
+      ap_acct_newest : assert (!acct_watched ||
+          (u_dut.u_sel.acct_word == acct_shadow && u_dut.sel_acct_bad == acct_shadow_bad));
+      ap_iss_newest : assert (!iss_watched ||
+          (u_dut.u_sel.iss_word == iss_shadow && u_dut.sel_iss_bad == iss_shadow_bad));
+
+      // lemmas: the buffer, or else the RAM, holds the last value written
+      ap_acct_buffer_holds : assert (!(u_dut.acct_head_valid && u_dut.acct_head_key == watch_acct)
+          || u_dut.acct_head_word == {(^acct_shadow) ^ acct_shadow_bad, acct_shadow});
+      ap_iss_buffer_holds : assert (!(u_dut.iss_head_valid && u_dut.iss_head_key == watch_iss)
+          || u_dut.iss_head_word == {(^iss_shadow) ^ iss_shadow_bad, iss_shadow});
+      ap_acct_ram_holds : assert (!expo_sweep_done ||
+          (u_dut.acct_head_valid && u_dut.acct_head_key == watch_acct) ||
+          u_dut.u_acct_ram.g_flops.mem[watch_acct] == {(^acct_shadow) ^ acct_shadow_bad, acct_shadow});
+      ap_iss_ram_holds : assert (!expo_sweep_done ||
+          (u_dut.iss_head_valid && u_dut.iss_head_key == watch_iss) ||
+          u_dut.u_iss_ram.g_flops.mem[watch_iss] == {(^iss_shadow) ^ iss_shadow_bad, iss_shadow});
+`endif
 
       // reachability
       cp_commit : cover (u_dut.job_commit);
       cp_access_write : cover (u_dut.xacc_write);
-      cp_access_beside_job : cover (u_dut.xacc_go && job_at[J_EXPO_RD - EXPO_GAP]);
+      cp_access_before_job : cover (u_dut.xacc_go && job_at[J_EXPO_RD - EXPO_GAP]);
+      cp_access_after_job : cover (u_dut.xacc_go && job_at[J_EXPO_RD + EXPO_GAP]);
+      cp_acct_forward : cover (acct_watched && u_dut.sel_acct_fwd);
+      cp_acct_buffer_hit : cover (u_dut.arrival30 && u_dut.acct_find_hit);
+      cp_drain_waits : cover (u_dut.acct_head_valid && u_dut.acct_rd);
       cp_longest_wait : cover (wait_count == XACC_BOUND);
     end
   end
