@@ -38,7 +38,7 @@ plan in `doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
 | `rtl/include/` | localparam include files: formats, reason codes, stage map, register map |
 | `dv/model/` | C reference model and its self-checks |
 | `dv/tb/` | top-level testbench and tests |
-| `dv/unit/` | unit testbenches of `sptr_date` and `sptr_accr` |
+| `dv/unit/` | unit testbenches of `sptr_date`, `sptr_accr` and `sptr_expo` |
 | `dv/checkers/` | bound SystemVerilog checkers, one per unit |
 | `dv/coverage/` | the cover module of the test plan and the coverage exclusions |
 | `dv/mutants/` | the table of deliberate test bugs and the fate of each |
@@ -83,11 +83,11 @@ been placed and routed.
 | `s_ord_tready` at line rate | never falls | never fell over 10,000 gap-free messages (30 % malformed) with 300 table commits, then 5,000 runts and orders | `make test` (test `latency`) |
 | reference model self-checks | no mismatch | 844,037 checks, 0 mismatches | `make test` |
 | line and branch coverage of the RTL | 90 % | lines 1,572 of 1,572, branches 699 of 699, with 4 exclusions | `make coverage` |
-| formal proofs | all pass | 10 runs pass, 2 of them bounded (depths 55 and 60) | `make formal` |
+| formal proofs | all pass | 11 runs pass, 2 of them bounded (depths 55 and 60) | `make formal` |
 | mutants | every one killed or resolved | 27 killed by their tests, 2 killed by new tests, 1 proved equivalent | `make mutants` |
-| clock, full Gate build at full size, slow corner | 480 MHz (2,083 ps) | met with 2 ps to spare; 86,288 cells, 24,811 of them registers, plus RAM macros | `make synth` |
-| margin of the same build | none set | also met at 1,700 ps (588 MHz); the 2 ps above is what remains after the synthesis tool trades slack for area | `CLOCK_PERIOD_PS=1700 make synth` |
-| clock, exposure select stage alone | 480 MHz | met with 8 ps to spare | `make synth-expo-sel` |
+| clock, full Gate build at full size, slow corner | 480 MHz (2,083 ps) | met with 25 ps to spare; 89,555 cells, 25,399 of them registers, plus RAM macros | `make synth` |
+| margin of the same build | none set | met at 1,700 ps (588 MHz) before the write buffer was added, not run since; the 25 ps above is what remains after the synthesis tool trades slack for area | `CLOCK_PERIOD_PS=1700 make synth` |
+| clock, exposure select stage alone, with the forward and write-buffer mux | 480 MHz | met with 3 ps to spare | `make synth-expo-sel` |
 | Gate-X report rate | one report every 4 cycles | not built | none |
 
 ## Known issues
@@ -95,16 +95,12 @@ been placed and routed.
 - Gate-X (execution reports, the open-order table, handle stamping) is not built. Its settled
   rules are in the specification and its review cases (R1, R6, S1, S4) are planned in the test
   plan only.
-- The searchable write buffer is not built. Exposure arrivals are kept `EXPO_GAP` = 4 cycles
-  apart instead of 2, which orders meet by their spacing; an exposure access waits for a free
-  cycle, at most 10 cycles after the sweep.
 - No layout has been run (`make pnr` does not exist yet), so there is no routed timing, no
   equivalence check of a routed netlist and no gate-level simulation. All timing figures are
   the synthesis tool's pre-layout estimates.
 - Several stages hold more than the stage rule's one 32-bit add: the limit − notional
   subtracts and the 64-bit notional compare at j30, the 48-bit collar compare, the 48-bit tick
-  increment, the CRC compare feeding the job enables in rx, and the descriptor pop loop from
-  the descriptor RAM through tx back to the RAM read enable in one cycle. Synthesis meets the
+  increment and the CRC compare feeding the job enables in rx. Synthesis meets the
   clock with them, but they are the first places to look when layout misses it.
 - `rx_job_announce` is a combinational output; it has no load in the Gate build.
 - The formal proofs of end-to-end order and offer at the due cycle are bounded (55 and 60
