@@ -141,3 +141,67 @@ synth-expo-sel:
 
 clean:
 	rm -rf $(BUILD)
+
+# LAYOUT
+# Outside CI. For each build, synthesis at the top parameters of syn/pnr/<build>/config.mk,
+# place and route in the stock OpenROAD flow with that config and syn/pnr/<build>.sdc,
+# equivalence of the routed netlist with the RTL, and two gate-level runs of the synthesized
+# netlist: one top-level test and a reset from unknown values. scripts/pnr_report.py prints
+# the figures and fails on a miss or a missing report.
+include tools/pnr.mk
+
+PNR_BUILDS  ?= sptr_gate
+PNR_THREADS ?= 4
+PNR_EQ_WALL ?= 3600
+
+pnr_dir    = $(BUILD)/pnr/$(1)
+pnr_config = syn/pnr/$(1)/config.mk
+pnr_var    = $(shell env MAKEFLAGS= MAKELEVEL= make -s -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(call pnr_config,$(1))) FLOW_HOME=$(FLOW_HOME) WORK_HOME=/nonexistent \
+  print-$(2) | sed -n 's/^$(2): //p')
+pnr_params = $(shell echo '$(call pnr_var,$(1),VERILOG_TOP_PARAMS)' | \
+  awk '{ for (i = 1; i < NF; i += 2) printf "%s=%s ", $$i, $$(i + 1) }')
+pnr_reports = $(call pnr_dir,$(1))/flow/reports/$(call pnr_var,$(1),PLATFORM)/$(1)/base
+pnr_results = $(call pnr_dir,$(1))/flow/results/$(call pnr_var,$(1),PLATFORM)/$(1)/base
+
+# The step targets are pattern rules on the build name and never files, so they always run.
+PNR_STEPS := pnr-synth pnr-flow pnr-eq pnr-gate
+.PHONY: pnr
+
+# Every step of every build runs, so that the report shows each miss.
+pnr:
+	-$(MAKE) -k $(foreach build,$(PNR_BUILDS),$(addsuffix -$(build),$(PNR_STEPS)))
+	$(MAKE) $(addprefix pnr-report-,$(PNR_BUILDS))
+
+pnr-report-%:
+	$(PYTHON) scripts/pnr_report.py --build \
+	  '$*|$(call pnr_dir,$*)|$(call pnr_var,$*,CORNERS)|$(call pnr_reports,$*)' \
+	  | tee $(call pnr_dir,$*)/report.txt
+
+pnr-synth-%:
+	rm -rf $(call pnr_dir,$*)/syn
+	mkdir -p $(call pnr_dir,$*)/syn
+	$(call PNR_SYNTH_CMD,$*,$(call pnr_var,$*,WC_LIB_FILES),$(call pnr_var,$*,SDC_FILE),$(PNR_THREADS),$(call pnr_dir,$*)/syn/$*.v,rtl/$*.f,$(call pnr_params,$*),$(call pnr_dir,$*)/syn/stages) \
+	  2>&1 | tee $(call pnr_dir,$*)/syn/synth.log
+
+pnr-flow-%:
+	rm -rf $(call pnr_dir,$*)/flow
+	mkdir -p $(call pnr_dir,$*)/flow
+	test -f $(call pnr_dir,$*)/syn/$*.v
+	$(call PNR_FLOW_CMD,$(call pnr_config,$*),$(call pnr_dir,$*)/flow,$(call pnr_dir,$*)/syn/$*.v,$(PNR_THREADS)) \
+	  > $(call pnr_dir,$*)/flow/flow.log 2>&1
+
+pnr-eq-%:
+	test -f $(call pnr_results,$*)/6_final.v
+	$(call PNR_EQ_CMD,$*,$(call pnr_var,$*,WC_LIB_FILES),rtl/$*.f,$(call pnr_params,$*),$(call pnr_dir,$*)/syn/stages,$(call pnr_results,$*)/6_final.v,$(call pnr_dir,$*)/eq,$(PNR_EQ_WALL),$(PNR_THREADS))
+
+# The netlist's top is renamed so that a parameterized shell of the build's name can wrap it.
+pnr-gate-%:
+	rm -rf $(call pnr_dir,$*)/gate
+	mkdir -p $(call pnr_dir,$*)/gate
+	sed 's/^module $*(/module $*_netlist(/' $(call pnr_dir,$*)/syn/$*.v > $(call pnr_dir,$*)/gate/$*_netlist.v
+	grep -q '^module $*_netlist(' $(call pnr_dir,$*)/gate/$*_netlist.v
+	$(PYTHON) scripts/run_tests.py --sim-cmd '$(PNR_GATE_SIM_CMD)' --param-fmt='$(SIM_PARAM)' \
+	  --suite "gate|$(call PNR_GATE_FILES,$(call pnr_dir,$*)/gate/$*_netlist.v,$(call pnr_params,$*)) $(MACROS_V) dv/gate/$*_shell.sv -f dv/tb/sptr_tb.f $(MODEL_C)|sptr_tb|$*|dv/gate/tests.list" \
+	  --suite "gatex|$(call PNR_GATE_FILES,$(call pnr_dir,$*)/gate/$*_netlist.v,$(call pnr_params,$*)) $(MACROS_V) dv/gate/$*_shell.sv dv/gate/$*_xcheck.sv|$*_xcheck|$*|dv/gate/reset_x.list" \
+	  --build $(call pnr_dir,$*)/gate --jobs 2 --label gate 2>&1 | tee $(call pnr_dir,$*)/gate/summary.txt

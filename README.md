@@ -72,10 +72,26 @@ select stage alone, both at the slow corner with `syn/sptr.sdc`. The team's tool
 versions are listed in `tools/README.rst`. `.ci/run` installs what the build takes from the
 distribution and expects the simulator, synthesis, Verilator, slang and SymbiYosys on the path.
 
+`make pnr` runs outside CI. For every build in `PNR_BUILDS` (now `sptr_gate`) it synthesizes
+at the top parameters of `syn/pnr/<build>/config.mk`, places and routes in the stock
+OpenROAD-flow-scripts for ASAP7 with `syn/pnr/<build>.sdc`, timed at the slow (WC) and fast
+(BC) corners, proves the routed netlist equal to the RTL at the same parameters, and runs the
+synthesized netlist through the top-level test `smoke` and a reset from unknown values
+(`dv/gate/sptr_gate_xcheck.sv`, which fails unless every `tvalid`, `tready` and register-port
+ready and valid is known in and after reset). `scripts/pnr_report.py` prints the figures and
+fails on a miss, a missing report or a line it cannot read.
+
+The Gate build is laid out with every table at 64 entries (`INSTR_AW`, `ACCT_AW` and
+`ISSUER_AW` all 6). At full size the tables take 84 RAM macros whose area is many times that of
+the logic. 64 entries is the smallest size at which every table is still built from RAM
+macros (the 65-bit words then need 4,160 bits, just over the 4,096 bits below which the RAM
+wrapper builds flops), so the tables take 33 macros. The logic does not shrink with the
+tables, and the layout still holds about 98,000 cells. The full size is synthesized and timed
+by `make synth` only.
+
 ## Results
 
-Measured on the RTL of this commit. Timing is the synthesis tool's estimate; the design has not
-been placed and routed.
+Measured on the RTL of this commit unless a row says otherwise.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -88,6 +104,12 @@ been placed and routed.
 | clock, full Gate build at full size, slow corner | 480 MHz (2,083 ps) | met with 25 ps to spare; 89,555 cells, 25,399 of them registers, plus RAM macros | `make synth` |
 | margin of the same build | none set | met at 1,700 ps (588 MHz) before the write buffer was added, not run since; the 25 ps above is what remains after the synthesis tool trades slack for area | `CLOCK_PERIOD_PS=1700 make synth` |
 | clock, exposure select stage alone, with the forward and write-buffer mux | 480 MHz | met with 3 ps to spare | `make synth-expo-sel` |
+| Gate layout at 64-entry tables, worst setup slack | none negative at 2,083 ps, slow and fast corner | WC +200.7 ps, BC +1,101.9 ps | `make pnr` |
+| same, worst hold slack | none negative | WC +33.4 ps, BC +6.9 ps | `make pnr` |
+| same, routing | every net routed, no router DRC violation | 0 unrouted nets, 0 violations | `make pnr` |
+| same, size | none set | 97,567 cells of 14,358.8 µm², 33 RAM macros of 3,107.3 µm², die 37,772.7 µm² | `make pnr` |
+| routed netlist against the RTL | proved equal | equivalent, with registers compared free, no check of pulses on clocks and clears, and an x of the RTL matching any value | `make pnr` |
+| synthesized netlist, test `smoke` and reset from unknown values | pass, every control output known | both pass | `make pnr` |
 | Gate-X report rate | one report every 4 cycles | not built | none |
 
 ## Known issues
@@ -95,9 +117,15 @@ been placed and routed.
 - Gate-X (execution reports, the open-order table, handle stamping) is not built. Its settled
   rules are in the specification and its review cases (R1, R6, S1, S4) are planned in the test
   plan only.
-- No layout has been run (`make pnr` does not exist yet), so there is no routed timing, no
-  equivalence check of a routed netlist and no gate-level simulation. All timing figures are
-  the synthesis tool's pre-layout estimates.
+- The layout is of 64-entry tables. The full-size build is synthesized and timed, not laid
+  out. The layout's hold uncertainty is 20 ps against 50 ps for setup (reason in the layout
+  SDC); with 50 ps the fast corner missed hold by 14.1 ps.
+- The equivalence check of the routed netlist does not look for glitches on clocks and
+  clears, because the reset synchronizer's last register has no one-to-one partner when
+  registers are compared free. It also lets two x constants of the reference (the defaults of
+  `aw_full` and `ar_pending` in sptr_csr, never selected) match any value.
+- The gate-level runs cover the test `smoke` and the reset; every other test runs on the RTL
+  only.
 - Several stages hold more than the stage rule's one 32-bit add: the limit − notional
   subtracts and the 64-bit notional compare at j30, the 48-bit collar compare, the 48-bit tick
   increment and the CRC compare feeding the job enables in rx. Synthesis meets the
