@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/sptr_ram_sp.v rtl/sptr_tbl_bank.v rtl/sptr_tbl.v rtl/sptr_csr_cmd.v rtl/sptr_csr.v formal/sptr_csr_tbl_formal.sv --top sptr_csr_tbl_formal
+read_slang -I rtl/include rtl/sptr_ram_sp.v rtl/sptr_tbl_bank.v rtl/sptr_tbl.v rtl/sptr_csr_cmd.v rtl/sptr_csr_x.v rtl/sptr_csr.v formal/sptr_csr_tbl_formal.sv --top sptr_csr_tbl_formal
 prep -top sptr_csr_tbl_formal
 
 [files]
@@ -26,5 +26,6 @@ rtl/sptr_ram_sp.v rtl/sptr_ram_sp.v
 rtl/sptr_tbl_bank.v rtl/sptr_tbl_bank.v
 rtl/sptr_tbl.v rtl/sptr_tbl.v
 rtl/sptr_csr_cmd.v rtl/sptr_csr_cmd.v
+rtl/sptr_csr_x.v rtl/sptr_csr_x.v
 rtl/sptr_csr.v rtl/sptr_csr.v
 formal/sptr_csr_tbl_formal.sv formal/sptr_csr_tbl_formal.sv

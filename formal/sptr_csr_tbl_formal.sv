@@ -88,8 +88,8 @@ module sptr_csr_tbl_formal (
   logic                   tbl_iss_rperr;
   logic                   csr_xacc_req;
   logic [            1:0] csr_xacc_op;
-  logic                   csr_xacc_target;
-  logic [           11:0] csr_xacc_index;
+  logic [            1:0] csr_xacc_target;
+  logic [           13:0] csr_xacc_index;
   logic [           63:0] csr_xacc_a;
   logic [           63:0] csr_xacc_b;
   logic                   csr_xacc_inject;
@@ -176,7 +176,27 @@ module sptr_csr_tbl_formal (
       .chk_perr_table (chk_perr_table),
       .chk_perr_index (chk_perr_index),
       .tx_cnt_valid   (tx_cnt_valid),
-      .tx_cnt_code    (tx_cnt_code)
+      .tx_cnt_code    (tx_cnt_code),
+      .csr_oot_req         (),
+      .csr_oot_rdbk        (),
+      .csr_oot_index       (),
+      .csr_oot_wdata       (),
+      .csr_oot_inject      (),
+      .oot_cmd_done        (1'b0),
+      .oot_cmd_rdata       ('0),
+      .oot_cmd_rperr       (1'b0),
+      .csr_inject_free     (),
+      .oot_inject_free_used(1'b0),
+      .oot_perr_valid      (1'b0),
+      .oot_perr_table      (4'd0),
+      .oot_perr_index      (16'd0),
+      .oot_free_count      (15'd0),
+      .oot_lost_count      (15'd0),
+      .oot_overflow        (1'b0),
+      .oot_cnt_valid       (1'b0),
+      .oot_cnt_code        (4'd0),
+      .expo_rpt_cnt_valid  (1'b0),
+      .expo_rpt_cnt_code   (4'd0)
   );
 
   sptr_tbl #(
@@ -294,8 +314,8 @@ module sptr_csr_tbl_formal (
   // Exposure access: only the holding rules, as the answer is assumed here.
   logic                   xacc_req_q;
   logic [1:0]             xacc_op_q;
-  logic                   xacc_target_q;
-  logic [11:0]            xacc_index_q;
+  logic [1:0]             xacc_target_q;
+  logic [13:0]            xacc_index_q;
   logic [63:0]            xacc_a_q;
   logic [63:0]            xacc_b_q;
   logic                   xacc_inject_q;

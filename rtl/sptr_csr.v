@@ -50,6 +50,14 @@ module sptr_csr (
     tbl_iss_done,
     tbl_iss_rdata,
     tbl_iss_rperr,
+    csr_oot_req,
+    csr_oot_rdbk,
+    csr_oot_index,
+    csr_oot_wdata,
+    csr_oot_inject,
+    oot_cmd_done,
+    oot_cmd_rdata,
+    oot_cmd_rperr,
     csr_xacc_req,
     csr_xacc_op,
     csr_xacc_target,
@@ -63,6 +71,8 @@ module sptr_csr (
     expo_xacc_perr,
     csr_inject_bkt,
     chk_inject_used,
+    csr_inject_free,
+    oot_inject_free_used,
     tbl_perr_valid,
     tbl_perr_table,
     tbl_perr_index,
@@ -72,13 +82,25 @@ module sptr_csr (
     chk_perr_valid,
     chk_perr_table,
     chk_perr_index,
+    oot_perr_valid,
+    oot_perr_table,
+    oot_perr_index,
+    oot_free_count,
+    oot_lost_count,
+    oot_overflow,
     tx_cnt_valid,
-    tx_cnt_code
+    tx_cnt_code,
+    oot_cnt_valid,
+    oot_cnt_code,
+    expo_rpt_cnt_valid,
+    expo_rpt_cnt_code
 );
 
   parameter INSTR_AW = 14;
   parameter ACCT_AW = 12;
   parameter ISSUER_AW = 10;
+  parameter GATE_X = 0;
+  parameter HANDLE_AW = 14;
 
   // The include files describe every format, and this unit uses only part of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -89,8 +111,9 @@ module sptr_csr (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam WORD_AW = AXIL_AW - 2;
-  localparam XACC_INDEX_W = 12;
-  localparam INJECT_W = 6;
+  localparam XACC_INDEX_W = 12;  // account and issuer targets
+  localparam INJECT_W = TID_COUNT_X;
+  localparam XCOUNT_W = 15;  // XSTATUS and XLOST fields
   localparam PRESCALE_W = 32;
   localparam TICK_HI_W = TICK_W - AXIL_DW;
   localparam RESP_W = 2;
@@ -98,12 +121,17 @@ module sptr_csr (
   localparam PARITY_VALID_BIT = 0;
   localparam PARITY_TABLE_LSB = 4;
   localparam PARITY_INDEX_LSB = 16;
-  localparam [2:0] INJ_INSTR = TID_INSTR[2:0];
-  localparam [2:0] INJ_ACCT = TID_ACCT[2:0];
-  localparam [2:0] INJ_ISSUER = TID_ISSUER[2:0];
-  localparam [2:0] INJ_AEXPO = TID_AEXPO[2:0];
-  localparam [2:0] INJ_IEXPO = TID_IEXPO[2:0];
-  localparam [2:0] INJ_BUCKET = TID_BUCKET[2:0];
+  localparam [3:0] INJ_INSTR = TID_INSTR;
+  localparam [3:0] INJ_ACCT = TID_ACCT;
+  localparam [3:0] INJ_ISSUER = TID_ISSUER;
+  localparam [3:0] INJ_AEXPO = TID_AEXPO;
+  localparam [3:0] INJ_IEXPO = TID_IEXPO;
+  localparam [3:0] INJ_BUCKET = TID_BUCKET;
+  localparam [3:0] INJ_OOT = TID_OOT;
+  localparam [3:0] INJ_RSV = TID_RSV;
+  localparam [3:0] INJ_FNET = TID_FNET;
+  localparam [3:0] INJ_FREE = TID_FREE;
+  localparam [INJECT_W-1:0] INJECT_KEEP = (GATE_X != 0) ? 10'h3FF : 10'h03F;  // Gate: tables 0 to 5
 
   // WORD ADDRESSES
   localparam [WORD_AW-1:0] A_ID = REG_ID[AXIL_AW-1:2];
@@ -137,7 +165,12 @@ module sptr_csr (
   localparam [WORD_AW-1:0] A_XACC_RB_LO = REG_XACC_RB_LO[AXIL_AW-1:2];
   localparam [WORD_AW-1:0] A_XACC_RB_HI = REG_XACC_RB_HI[AXIL_AW-1:2];
   localparam [WORD_AW-1:0] A_COUNT = REG_COUNT[AXIL_AW-1:2];
-
+  localparam [WORD_AW-1:0] A_XSTATUS = REG_XSTATUS[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XLOST = REG_XLOST[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_OOT_STAGE = REG_OOT_STAGE[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_OOT_CMD = REG_OOT_CMD[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_OOT_RDBK = REG_OOT_RDBK[AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_XCOUNT = REG_XCOUNT[AXIL_AW-1:2];
 
   // WORD RANGE ENDS, exclusive
   localparam [WORD_AW-1:0] A_INS_STAGE_END = A_INS_STAGE + INS_WORDS[WORD_AW-1:0];
@@ -147,6 +180,9 @@ module sptr_csr (
   localparam [WORD_AW-1:0] A_ACC_RDBK_END = A_ACC_RDBK + ACC_WORDS[WORD_AW-1:0];
   localparam [WORD_AW-1:0] A_ISS_RDBK_END = A_ISS_RDBK + ISS_WORDS[WORD_AW-1:0];
   localparam [WORD_AW-1:0] A_COUNT_END = A_COUNT + RSN_COUNT[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_OOT_STAGE_END = A_OOT_STAGE + OOT_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_OOT_RDBK_END = A_OOT_RDBK + OOT_WORDS[WORD_AW-1:0];
+  localparam [WORD_AW-1:0] A_XCOUNT_END = A_XCOUNT + XOUT_COUNT[WORD_AW-1:0];
   // ADDRESS CLASSES
   localparam CLS_W = 2;
   localparam [CLS_W-1:0] CLS_NONE = 2'd0;
@@ -221,11 +257,21 @@ module sptr_csr (
   input wire [ISS_W-1:0] tbl_iss_rdata;
   input wire tbl_iss_rperr;
 
+  // OPEN-ORDER COMMAND
+  output wire csr_oot_req;
+  output wire csr_oot_rdbk;
+  output wire [TBL_INDEX_W-1:0] csr_oot_index;
+  output wire [OOT_W-1:0] csr_oot_wdata;
+  output wire csr_oot_inject;
+  input wire oot_cmd_done;
+  input wire [OOT_W-1:0] oot_cmd_rdata;
+  input wire oot_cmd_rperr;
+
   // EXPOSURE ACCESS
   output wire csr_xacc_req;
   output wire [XOP_W-1:0] csr_xacc_op;
-  output wire csr_xacc_target;
-  output wire [XACC_INDEX_W-1:0] csr_xacc_index;
+  output wire [XTGT_W-1:0] csr_xacc_target;
+  output wire [HANDLE_W-1:0] csr_xacc_index;
   output wire [AMOUNT_W-1:0] csr_xacc_a;
   output wire [AMOUNT_W-1:0] csr_xacc_b;
   output wire csr_xacc_inject;
@@ -234,9 +280,11 @@ module sptr_csr (
   input wire [AMOUNT_W-1:0] expo_xacc_rb;
   input wire expo_xacc_perr;
 
-  // BUCKET INJECTION
+  // BUCKET AND FREE-LIST INJECTION
   output wire csr_inject_bkt;
   input wire chk_inject_used;
+  output wire csr_inject_free;
+  input wire oot_inject_free_used;
 
   // PARITY EVENTS
   input wire tbl_perr_valid;
@@ -248,10 +296,22 @@ module sptr_csr (
   input wire chk_perr_valid;
   input wire [TBL_ID_W-1:0] chk_perr_table;
   input wire [TBL_INDEX_W-1:0] chk_perr_index;
+  input wire oot_perr_valid;
+  input wire [TBL_ID_W-1:0] oot_perr_table;
+  input wire [TBL_INDEX_W-1:0] oot_perr_index;
+
+  // FREE-HANDLE LIST
+  input wire [XCOUNT_W-1:0] oot_free_count;
+  input wire [XCOUNT_W-1:0] oot_lost_count;
+  input wire oot_overflow;
 
   // COUNTER EVENTS
   input wire tx_cnt_valid;
   input wire [REASON_W-1:0] tx_cnt_code;
+  input wire oot_cnt_valid;
+  input wire [XOUT_W-1:0] oot_cnt_code;
+  input wire expo_rpt_cnt_valid;
+  input wire [XOUT_W-1:0] expo_rpt_cnt_code;
 
   function [CLS_W-1:0] addr_class;
     input [WORD_AW-1:0] word;
@@ -281,6 +341,19 @@ module sptr_csr (
       if (word == A_INS_CMD || word == A_ACC_CMD || word == A_ISS_CMD || word == A_XACC_CMD) begin
         addr_class = CLS_CMD;
       end
+      if (GATE_X != 0) begin
+        if (word == A_XSTATUS || word == A_XLOST ||
+            (word >= A_OOT_RDBK && word < A_OOT_RDBK_END) ||
+            (word >= A_XCOUNT && word < A_XCOUNT_END)) begin
+          addr_class = CLS_RO;
+        end
+        if (word >= A_OOT_STAGE && word < A_OOT_STAGE_END) begin
+          addr_class = CLS_RW;
+        end
+        if (word == A_OOT_CMD) begin
+          addr_class = CLS_CMD;
+        end
+      end
     end
   endfunction
 
@@ -308,6 +381,7 @@ module sptr_csr (
   assign wr_stall = (aw_word == A_INS_CMD && csr_ins_req) ||
                     (aw_word == A_ACC_CMD && csr_acc_req) ||
                     (aw_word == A_ISS_CMD && csr_iss_req) ||
+                    (aw_word == A_OOT_CMD && csr_oot_req) ||
                     (aw_word == A_XACC_CMD && csr_xacc_req);
 
   always @(posedge clk or negedge rst_n) begin
@@ -347,6 +421,7 @@ module sptr_csr (
   wire cmd_ins;
   wire cmd_acc;
   wire cmd_iss;
+  wire cmd_oot;
   wire cmd_xacc;
 
   assign wr_control = wr_fire && aw_word == A_CONTROL;
@@ -358,6 +433,7 @@ module sptr_csr (
   assign cmd_ins = wr_fire && wr_full_strobe && aw_word == A_INS_CMD;
   assign cmd_acc = wr_fire && wr_full_strobe && aw_word == A_ACC_CMD;
   assign cmd_iss = wr_fire && wr_full_strobe && aw_word == A_ISS_CMD;
+  assign cmd_oot = GATE_X != 0 && wr_fire && wr_full_strobe && aw_word == A_OOT_CMD;
   assign cmd_xacc = wr_fire && wr_full_strobe && aw_word == A_XACC_CMD;
 
   // CONTROL REGISTERS
@@ -403,21 +479,34 @@ module sptr_csr (
   end
 
   // PARITY STATUS
-  // Units own disjoint table IDs in rising order, so unit order gives the lowest ID.
+  // The exposure unit owns tables 7 and 8 in Gate-X as well as 3 and 4, so the lowest ID of a
+  // cycle is found by comparing the events. The table unit's IDs are always the lowest.
   reg                    parity_valid;
   reg  [   TBL_ID_W-1:0] parity_table;
   reg  [TBL_INDEX_W-1:0] parity_index;
   wire                   parity_clear;
+  wire                   oot_perr_event;
+  wire                   chk_below;  // check event below the open-order event
+  wire                   low_valid;
+  wire [   TBL_ID_W-1:0] low_table;
+  wire [TBL_INDEX_W-1:0] low_index;
+  wire                   expo_below;
   wire                   parity_event;
   wire [   TBL_ID_W-1:0] parity_event_table;
   wire [TBL_INDEX_W-1:0] parity_event_index;
 
   assign parity_clear = wr_parity & s_axil_wstrb[0] & s_axil_wdata[0];
-  assign parity_event = tbl_perr_valid | expo_perr_valid | chk_perr_valid;
+  assign oot_perr_event = GATE_X != 0 && oot_perr_valid;
+  assign chk_below = chk_perr_valid && (!oot_perr_event || chk_perr_table < oot_perr_table);
+  assign low_valid = chk_perr_valid | oot_perr_event;
+  assign low_table = chk_below ? chk_perr_table : oot_perr_table;
+  assign low_index = chk_below ? chk_perr_index : oot_perr_index;
+  assign expo_below = expo_perr_valid && (!low_valid || expo_perr_table < low_table);
+  assign parity_event = tbl_perr_valid | expo_perr_valid | low_valid;
   assign parity_event_table = tbl_perr_valid ? tbl_perr_table :
-                              (expo_perr_valid ? expo_perr_table : chk_perr_table);
+                              (expo_below ? expo_perr_table : low_table);
   assign parity_event_index = tbl_perr_valid ? tbl_perr_index :
-                              (expo_perr_valid ? expo_perr_index : chk_perr_index);
+                              (expo_below ? expo_perr_index : low_index);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,24 +527,59 @@ module sptr_csr (
   // PARITY INJECTION
   reg  [INJECT_W-1:0] inject;
   reg  [INJECT_W-1:0] inject_next;
-  reg                 inject_fresh;  // INJECT written in the previous cycle
+  reg                 inject_fresh;  // INJECT byte 0 written in the previous cycle
+  reg                 inject_fresh_high;  // INJECT byte 1 written in the previous cycle
+  wire [INJECT_W-1:0] inject_write_mask;
   wire                ins_in_range;
   wire                acc_in_range;
   wire                iss_in_range;
-  wire                xacc_in_range;
+  wire                oot_in_range;
+  reg                 xacc_in_range;
+  reg                 xacc_inject_bit;
+  wire [  XTGT_W-1:0] xacc_target;
+  wire [HANDLE_W-1:0] xacc_index;
   wire                xacc_op_ok;
   wire                xacc_writes;
   wire                ins_go;
   wire                acc_go;
   wire                iss_go;
+  wire                oot_go;
   wire                xacc_go;
 
   assign ins_in_range = (s_axil_wdata[TBL_INDEX_W-1:0] >> INSTR_AW) == 0;
   assign acc_in_range = (s_axil_wdata[TBL_INDEX_W-1:0] >> ACCT_AW) == 0;
   assign iss_in_range = (s_axil_wdata[TBL_INDEX_W-1:0] >> ISSUER_AW) == 0;
-  assign xacc_in_range = s_axil_wdata[XCMD_TARGET_BIT] ?
-      ((s_axil_wdata[XACC_INDEX_W-1:0] >> ISSUER_AW) == 0) :
-      ((s_axil_wdata[XACC_INDEX_W-1:0] >> ACCT_AW) == 0);
+  assign oot_in_range = (s_axil_wdata[TBL_INDEX_W-1:0] >> HANDLE_AW) == 0;
+
+  // Target bit 1 exists in Gate-X only. Index bits 13:12 belong to the reservation target and
+  // are cleared for the others.
+  assign xacc_target = {
+    GATE_X != 0 && s_axil_wdata[XCMD_TARGET_HI_BIT], s_axil_wdata[XCMD_TARGET_BIT]
+  };
+  assign xacc_index = (xacc_target == XTGT_RSV) ? s_axil_wdata[HANDLE_W-1:0] :
+      {{(HANDLE_W - XACC_INDEX_W) {1'b0}}, s_axil_wdata[XACC_INDEX_W-1:0]};
+
+  always @(*) begin
+    case (xacc_target)
+      XTGT_ISSUER: begin
+        xacc_in_range   = (xacc_index >> ISSUER_AW) == 0;
+        xacc_inject_bit = inject[INJ_IEXPO];
+      end
+      XTGT_RSV: begin
+        xacc_in_range   = (xacc_index >> HANDLE_AW) == 0;
+        xacc_inject_bit = inject[INJ_RSV];
+      end
+      XTGT_FNET: begin
+        xacc_in_range   = (xacc_index >> ACCT_AW) == 0;
+        xacc_inject_bit = inject[INJ_FNET];
+      end
+      default: begin
+        xacc_in_range   = (xacc_index >> ACCT_AW) == 0;
+        xacc_inject_bit = inject[INJ_AEXPO];
+      end
+    endcase
+  end
+
   assign xacc_op_ok = s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_READ ||
                       s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_SET ||
                       s_axil_wdata[XCMD_OP_LSB+:XOP_W] == XOP_ADJUST;
@@ -464,16 +588,22 @@ module sptr_csr (
   assign ins_go = cmd_ins & ins_in_range;
   assign acc_go = cmd_acc & acc_in_range;
   assign iss_go = cmd_iss & iss_in_range;
+  assign oot_go = cmd_oot & oot_in_range;
   assign xacc_go = cmd_xacc & xacc_in_range & xacc_op_ok;
   assign csr_inject_bkt = inject[INJ_BUCKET];
+  assign csr_inject_free = inject[INJ_FREE];
+  assign inject_write_mask = wr_mask[INJECT_W-1:0] & INJECT_KEEP;
 
   // A commit or a set or adjust takes its bit when accepted, even if it then writes nothing.
   always @(*) begin
     inject_next = inject;
-    // The bucket write is reported a cycle late, so it must not clear a bit that software
-    // wrote in the cycle of that write.
+    // The bucket write and the free-list push are reported a cycle late, so neither may clear
+    // a bit that software wrote in the cycle of that write.
     if (chk_inject_used && !inject_fresh) begin
       inject_next[INJ_BUCKET] = 1'b0;
+    end
+    if (GATE_X != 0 && oot_inject_free_used && !inject_fresh_high) begin
+      inject_next[INJ_FREE] = 1'b0;
     end
     if (cmd_ins && !s_axil_wdata[CMD_OP_BIT]) begin
       inject_next[INJ_INSTR] = 1'b0;
@@ -484,25 +614,32 @@ module sptr_csr (
     if (cmd_iss && !s_axil_wdata[CMD_OP_BIT]) begin
       inject_next[INJ_ISSUER] = 1'b0;
     end
-    if (cmd_xacc && xacc_writes) begin
-      if (s_axil_wdata[XCMD_TARGET_BIT]) begin
-        inject_next[INJ_IEXPO] = 1'b0;
-      end else begin
-        inject_next[INJ_AEXPO] = 1'b0;
-      end
+    if (cmd_oot && !s_axil_wdata[CMD_OP_BIT]) begin
+      inject_next[INJ_OOT] = 1'b0;
     end
-    if (wr_inject && s_axil_wstrb[0]) begin
-      inject_next = s_axil_wdata[INJECT_W-1:0];
+    if (cmd_xacc && xacc_writes) begin
+      case (xacc_target)
+        XTGT_ISSUER: inject_next[INJ_IEXPO] = 1'b0;
+        XTGT_RSV:    inject_next[INJ_RSV] = 1'b0;
+        XTGT_FNET:   inject_next[INJ_FNET] = 1'b0;
+        default:     inject_next[INJ_AEXPO] = 1'b0;
+      endcase
+    end
+    if (wr_inject) begin
+      inject_next = (inject_next & ~inject_write_mask) |
+                    (s_axil_wdata[INJECT_W-1:0] & inject_write_mask);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject       <= {INJECT_W{1'b0}};
-      inject_fresh <= 1'b0;
+      inject            <= {INJECT_W{1'b0}};
+      inject_fresh      <= 1'b0;
+      inject_fresh_high <= 1'b0;
     end else begin
-      inject       <= inject_next;
-      inject_fresh <= wr_inject & s_axil_wstrb[0];
+      inject            <= inject_next;
+      inject_fresh      <= wr_inject & s_axil_wstrb[0];
+      inject_fresh_high <= wr_inject & s_axil_wstrb[1];
     end
   end
 
@@ -575,6 +712,9 @@ module sptr_csr (
   wire                         ins_rperr;
   wire                         acc_rperr;
   wire                         iss_rperr;
+  wire [OOT_WORDS*AXIL_DW-1:0] oot_stage;
+  wire [OOT_WORDS*AXIL_DW-1:0] oot_rdbk_words;
+  wire                         oot_rperr;
   wire [         AMOUNT_W-1:0] xacc_ra;
   wire [         AMOUNT_W-1:0] xacc_rb;
   wire                         xacc_perr;
@@ -587,14 +727,18 @@ module sptr_csr (
       .acc_go(acc_go),
       .iss_go(iss_go),
       .xacc_go(xacc_go),
+      .oot_go(oot_go),
+      .xacc_target(xacc_target),
+      .xacc_index(xacc_index),
       .ins_inject(inject[INJ_INSTR] & ~s_axil_wdata[CMD_OP_BIT]),
       .acc_inject(inject[INJ_ACCT] & ~s_axil_wdata[CMD_OP_BIT]),
       .iss_inject(inject[INJ_ISSUER] & ~s_axil_wdata[CMD_OP_BIT]),
-      .xacc_inject    (xacc_writes &
-                       (s_axil_wdata[XCMD_TARGET_BIT] ? inject[INJ_IEXPO] : inject[INJ_AEXPO])),
+      .xacc_inject(xacc_writes & xacc_inject_bit),
+      .oot_inject(inject[INJ_OOT] & ~s_axil_wdata[CMD_OP_BIT]),
       .ins_stage(ins_stage),
       .acc_stage(acc_stage),
       .iss_stage(iss_stage),
+      .oot_stage(oot_stage),
       .xacc_a(xacc_a),
       .xacc_b(xacc_b),
       .csr_ins_req(csr_ins_req),
@@ -621,6 +765,14 @@ module sptr_csr (
       .tbl_iss_done(tbl_iss_done),
       .tbl_iss_rdata(tbl_iss_rdata),
       .tbl_iss_rperr(tbl_iss_rperr),
+      .csr_oot_req(csr_oot_req),
+      .csr_oot_rdbk(csr_oot_rdbk),
+      .csr_oot_index(csr_oot_index),
+      .csr_oot_wdata(csr_oot_wdata),
+      .csr_oot_inject(csr_oot_inject),
+      .oot_cmd_done(oot_cmd_done),
+      .oot_cmd_rdata(oot_cmd_rdata),
+      .oot_cmd_rperr(oot_cmd_rperr),
       .csr_xacc_req(csr_xacc_req),
       .csr_xacc_op(csr_xacc_op),
       .csr_xacc_target(csr_xacc_target),
@@ -638,6 +790,8 @@ module sptr_csr (
       .acc_rperr(acc_rperr),
       .iss_rdbk_words(iss_rdbk_words),
       .iss_rperr(iss_rperr),
+      .oot_rdbk_words(oot_rdbk_words),
+      .oot_rperr(oot_rperr),
       .xacc_ra(xacc_ra),
       .xacc_rb(xacc_rb),
       .xacc_perr(xacc_perr)
@@ -691,6 +845,34 @@ module sptr_csr (
   assign iss_rdbk_view = {{((4 - ISS_WORDS) * AXIL_DW) {1'b0}}, iss_rdbk_words};
   assign counters_view = {{((32 - RSN_COUNT) * AXIL_DW) {1'b0}}, counters};
 
+  // GATE-X REGISTERS
+  wire [AXIL_DW-1:0] x_read_data;
+
+  sptr_csr_x #(
+      .GATE_X   (GATE_X),
+      .HANDLE_AW(HANDLE_AW)
+  ) u_x (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .wr_fire           (wr_fire),
+      .wr_word           (aw_word),
+      .wr_data           (s_axil_wdata),
+      .wr_mask           (wr_mask),
+      .rd_word           (ar_word),
+      .rd_data           (x_read_data),
+      .oot_stage         (oot_stage),
+      .oot_rdbk_words    (oot_rdbk_words),
+      .oot_rperr         (oot_rperr),
+      .csr_oot_req       (csr_oot_req),
+      .oot_free_count    (oot_free_count),
+      .oot_lost_count    (oot_lost_count),
+      .oot_overflow      (oot_overflow),
+      .oot_cnt_valid     (oot_cnt_valid),
+      .oot_cnt_code      (oot_cnt_code),
+      .expo_rpt_cnt_valid(expo_rpt_cnt_valid),
+      .expo_rpt_cnt_code (expo_rpt_cnt_code)
+  );
+
   always @(*) begin
     read_data = {AXIL_DW{1'b0}};
     case (ar_word)
@@ -729,6 +911,7 @@ module sptr_csr (
       A_XACC_RB_LO:  read_data = xacc_rb[0+:AXIL_DW];
       A_XACC_RB_HI:  read_data = xacc_rb[AXIL_DW+:AXIL_DW];
       default: begin
+        read_data = x_read_data;
         if (ar_word >= A_INS_STAGE && ar_word < A_INS_STAGE_END) begin
           read_data = ins_stage_view[{ar_word[2:0], 5'd0}+:AXIL_DW];
         end

@@ -1,4 +1,4 @@
-// Command copies of the register unit for the tables and the exposure access.
+// Command copies of the register unit for the tables, the open orders and the exposure access.
 module sptr_csr_cmd (
     clk,
     rst_n,
@@ -7,13 +7,18 @@ module sptr_csr_cmd (
     acc_go,
     iss_go,
     xacc_go,
+    oot_go,
+    xacc_target,
+    xacc_index,
     ins_inject,
     acc_inject,
     iss_inject,
     xacc_inject,
+    oot_inject,
     ins_stage,
     acc_stage,
     iss_stage,
+    oot_stage,
     xacc_a,
     xacc_b,
     csr_ins_req,
@@ -40,6 +45,14 @@ module sptr_csr_cmd (
     tbl_iss_done,
     tbl_iss_rdata,
     tbl_iss_rperr,
+    csr_oot_req,
+    csr_oot_rdbk,
+    csr_oot_index,
+    csr_oot_wdata,
+    csr_oot_inject,
+    oot_cmd_done,
+    oot_cmd_rdata,
+    oot_cmd_rperr,
     csr_xacc_req,
     csr_xacc_op,
     csr_xacc_target,
@@ -57,6 +70,8 @@ module sptr_csr_cmd (
     acc_rperr,
     iss_rdbk_words,
     iss_rperr,
+    oot_rdbk_words,
+    oot_rperr,
     xacc_ra,
     xacc_rb,
     xacc_perr
@@ -68,8 +83,6 @@ module sptr_csr_cmd (
   `include "sptr_regs.vh"
   `include "sptr_tbl.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam XACC_INDEX_W = 12;
 
   input wire clk;
   input wire rst_n;
@@ -83,10 +96,14 @@ module sptr_csr_cmd (
   input wire acc_go;
   input wire iss_go;
   input wire xacc_go;
+  input wire oot_go;
+  input wire [XTGT_W-1:0] xacc_target;
+  input wire [HANDLE_W-1:0] xacc_index;
   input wire ins_inject;
   input wire acc_inject;
   input wire iss_inject;
   input wire xacc_inject;
+  input wire oot_inject;
 
   // STAGED WORDS AND OPERANDS
   // Staging bits outside the entry are held at zero, so the packers leave them unread.
@@ -94,6 +111,7 @@ module sptr_csr_cmd (
   input wire [INS_WORDS*AXIL_DW-1:0] ins_stage;
   input wire [ACC_WORDS*AXIL_DW-1:0] acc_stage;
   input wire [ISS_WORDS*AXIL_DW-1:0] iss_stage;
+  input wire [OOT_WORDS*AXIL_DW-1:0] oot_stage;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [AMOUNT_W-1:0] xacc_a;
   input wire [AMOUNT_W-1:0] xacc_b;
@@ -124,11 +142,21 @@ module sptr_csr_cmd (
   input wire [ISS_W-1:0] tbl_iss_rdata;
   input wire tbl_iss_rperr;
 
+  // OPEN-ORDER COMMAND
+  output reg csr_oot_req;
+  output reg csr_oot_rdbk;
+  output reg [TBL_INDEX_W-1:0] csr_oot_index;
+  output reg [OOT_W-1:0] csr_oot_wdata;
+  output reg csr_oot_inject;
+  input wire oot_cmd_done;
+  input wire [OOT_W-1:0] oot_cmd_rdata;
+  input wire oot_cmd_rperr;
+
   // EXPOSURE ACCESS
   output reg csr_xacc_req;
   output reg [XOP_W-1:0] csr_xacc_op;
-  output reg csr_xacc_target;
-  output reg [XACC_INDEX_W-1:0] csr_xacc_index;
+  output reg [XTGT_W-1:0] csr_xacc_target;
+  output reg [HANDLE_W-1:0] csr_xacc_index;
   output reg [AMOUNT_W-1:0] csr_xacc_a;
   output reg [AMOUNT_W-1:0] csr_xacc_b;
   output reg csr_xacc_inject;
@@ -144,6 +172,8 @@ module sptr_csr_cmd (
   output reg acc_rperr;
   output wire [ISS_WORDS*AXIL_DW-1:0] iss_rdbk_words;
   output reg iss_rperr;
+  output wire [OOT_WORDS*AXIL_DW-1:0] oot_rdbk_words;
+  output reg oot_rperr;
   output reg [AMOUNT_W-1:0] xacc_ra;
   output reg [AMOUNT_W-1:0] xacc_rb;
   output reg xacc_perr;
@@ -168,6 +198,13 @@ module sptr_csr_cmd (
   localparam STG_ACC_RATE_LSB = 9 * AXIL_DW;
   localparam STG_ACC_BURST_LSB = 10 * AXIL_DW;
   localparam STG_ISS_LIMIT_LSB = 1 * AXIL_DW;
+  localparam STG_OOT_SIDE = 1;
+  localparam STG_OOT_ISSUER_LSB = 16;
+  localparam STG_OOT_ACCT_LSB = 1 * AXIL_DW;
+  localparam STG_OOT_INSTR_LSB = 1 * AXIL_DW + 16;
+  localparam STG_OOT_REM_LSB = 2 * AXIL_DW;
+  localparam STG_OOT_PRICE_LSB = 4 * AXIL_DW;
+  localparam STG_OOT_SETTLE_LSB = 5 * AXIL_DW;
 
   // ENTRY FORMATS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -252,6 +289,36 @@ module sptr_csr_cmd (
       iss_unpack                              = {(ISS_WORDS * AXIL_DW) {1'b0}};
       iss_unpack[STG_EN]                      = entry[ISS_EN];
       iss_unpack[STG_ISS_LIMIT_LSB+:AMOUNT_W] = entry[ISS_LIMIT_LSB+:AMOUNT_W];
+    end
+  endfunction
+
+  function [OOT_W-1:0] oot_pack;
+    input [OOT_WORDS*AXIL_DW-1:0] stage;
+    begin
+      oot_pack                                 = {OOT_W{1'b0}};
+      oot_pack[OOT_OPEN]                       = stage[STG_EN];
+      oot_pack[OOT_SIDE]                       = stage[STG_OOT_SIDE];
+      oot_pack[OOT_ACCT_LSB+:OOT_ACCT_W]       = stage[STG_OOT_ACCT_LSB+:OOT_ACCT_W];
+      oot_pack[OOT_INSTR_LSB+:OOT_INSTR_W]     = stage[STG_OOT_INSTR_LSB+:OOT_INSTR_W];
+      oot_pack[OOT_ISSUER_LSB+:ISSUER_FIELD_W] = stage[STG_OOT_ISSUER_LSB+:ISSUER_FIELD_W];
+      oot_pack[OOT_REM_LSB+:QTY_W]             = stage[STG_OOT_REM_LSB+:QTY_W];
+      oot_pack[OOT_PRICE_LSB+:PRICE_W]         = stage[STG_OOT_PRICE_LSB+:PRICE_W];
+      oot_pack[OOT_SETTLE_LSB+:DATE_W]         = stage[STG_OOT_SETTLE_LSB+:DATE_W];
+    end
+  endfunction
+
+  function [OOT_WORDS*AXIL_DW-1:0] oot_unpack;
+    input [OOT_W-1:0] entry;
+    begin
+      oot_unpack                                     = {(OOT_WORDS * AXIL_DW) {1'b0}};
+      oot_unpack[STG_EN]                             = entry[OOT_OPEN];
+      oot_unpack[STG_OOT_SIDE]                       = entry[OOT_SIDE];
+      oot_unpack[STG_OOT_ACCT_LSB+:OOT_ACCT_W]       = entry[OOT_ACCT_LSB+:OOT_ACCT_W];
+      oot_unpack[STG_OOT_INSTR_LSB+:OOT_INSTR_W]     = entry[OOT_INSTR_LSB+:OOT_INSTR_W];
+      oot_unpack[STG_OOT_ISSUER_LSB+:ISSUER_FIELD_W] = entry[OOT_ISSUER_LSB+:ISSUER_FIELD_W];
+      oot_unpack[STG_OOT_REM_LSB+:QTY_W]             = entry[OOT_REM_LSB+:QTY_W];
+      oot_unpack[STG_OOT_PRICE_LSB+:PRICE_W]         = entry[OOT_PRICE_LSB+:PRICE_W];
+      oot_unpack[STG_OOT_SETTLE_LSB+:DATE_W]         = entry[OOT_SETTLE_LSB+:DATE_W];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -343,13 +410,44 @@ module sptr_csr_cmd (
   assign acc_rdbk_words = acc_unpack(acc_rdbk_entry);
   assign iss_rdbk_words = iss_unpack(iss_rdbk_entry);
 
+  // OPEN-ORDER COMMAND
+  reg [OOT_W-1:0] oot_rdbk_entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_oot_req    <= 1'b0;
+      csr_oot_rdbk   <= 1'b0;
+      csr_oot_index  <= {TBL_INDEX_W{1'b0}};
+      csr_oot_wdata  <= {OOT_W{1'b0}};
+      csr_oot_inject <= 1'b0;
+      oot_rdbk_entry <= {OOT_W{1'b0}};
+      oot_rperr      <= 1'b0;
+    end else begin
+      if (oot_go) begin
+        csr_oot_req    <= 1'b1;
+        csr_oot_rdbk   <= cmd_wdata[CMD_OP_BIT];
+        csr_oot_index  <= cmd_wdata[CMD_INDEX_LSB+:TBL_INDEX_W];
+        csr_oot_wdata  <= oot_pack(oot_stage);
+        csr_oot_inject <= oot_inject;
+      end else if (oot_cmd_done) begin
+        csr_oot_req <= 1'b0;
+      end
+      if (oot_cmd_done && csr_oot_rdbk) begin
+        oot_rdbk_entry <= oot_cmd_rdata;
+        oot_rperr      <= oot_cmd_rperr;
+      end
+    end
+  end
+
+  assign oot_rdbk_words = oot_unpack(oot_rdbk_entry);
+
   // EXPOSURE ACCESS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_xacc_req    <= 1'b0;
       csr_xacc_op     <= XOP_READ;
-      csr_xacc_target <= 1'b0;
-      csr_xacc_index  <= {XACC_INDEX_W{1'b0}};
+      csr_xacc_target <= XTGT_ACCT;
+      csr_xacc_index  <= {HANDLE_W{1'b0}};
       csr_xacc_a      <= {AMOUNT_W{1'b0}};
       csr_xacc_b      <= {AMOUNT_W{1'b0}};
       csr_xacc_inject <= 1'b0;
@@ -360,8 +458,8 @@ module sptr_csr_cmd (
       if (xacc_go) begin
         csr_xacc_req    <= 1'b1;
         csr_xacc_op     <= cmd_wdata[XCMD_OP_LSB+:XOP_W];
-        csr_xacc_target <= cmd_wdata[XCMD_TARGET_BIT];
-        csr_xacc_index  <= cmd_wdata[XCMD_INDEX_LSB+:XACC_INDEX_W];
+        csr_xacc_target <= xacc_target;
+        csr_xacc_index  <= xacc_index;
         csr_xacc_a      <= xacc_a;
         csr_xacc_b      <= xacc_b;
         csr_xacc_inject <= xacc_inject;

@@ -1,32 +1,112 @@
 #!/usr/bin/env python3
-"""Check that the C register header gives every register the address of the register map."""
+"""Check the C register header against the register map and the field constants of both builds."""
 import os
 import re
 import subprocess
 import sys
 
-VH = "rtl/include/sptr_regs.vh"
+INCLUDES = ["rtl/include/sptr_regs.vh", "rtl/include/sptr_tbl.vh", "rtl/include/sptr_reason.vh",
+            "rtl/include/sptr_msg.vh"]
 HEADER = "sw/sptr_regs.h"
-INDEXED = {"INS_STAGE", "ACC_STAGE", "ISS_STAGE", "INS_RDBK", "ACC_RDBK", "ISS_RDBK", "COUNT"}
+INDEXED = {"INS_STAGE", "ACC_STAGE", "ISS_STAGE", "INS_RDBK", "ACC_RDBK", "ISS_RDBK", "COUNT",
+           "OOT_STAGE", "OOT_RDBK", "XCOUNT"}
+PREFIXES = ["TID", "RSN", "XOUT", "XTGT", "XOP", "RPT_TYPE"]
+C_NAMES = {"TID": "TID", "RSN": "RSN", "XOUT": "XOUT", "XTGT": "XTARGET", "XOP": "XOP",
+           "RPT_TYPE": "RPT"}
+XTGT_C = {"ACCT": "ACCT", "ISSUER": "ISSUER", "RSV": "RSV", "FNET": "FNET"}
+TID_C = {"INSTR": "INSTR", "ACCT": "ACCT", "ISSUER": "ISSUER", "AEXPO": "AEXPO",
+         "IEXPO": "IEXPO", "BUCKET": "BUCKET", "OOT": "OOT", "RSV": "RSV", "FNET": "FNET",
+         "FREE": "FREE"}
+STATUS_BITS = {"ST_READY": "SPTR_STATUS_READY", "ST_PARITY": "SPTR_STATUS_PARITY",
+               "ST_INS_BUSY": "SPTR_STATUS_INS_BUSY", "ST_ACC_BUSY": "SPTR_STATUS_ACC_BUSY",
+               "ST_ISS_BUSY": "SPTR_STATUS_ISS_BUSY", "ST_XACC_BUSY": "SPTR_STATUS_XACC_BUSY",
+               "XST_OOT_BUSY": "SPTR_XSTATUS_OOT_BUSY", "XST_OVERFLOW": "SPTR_XSTATUS_OVERFLOW",
+               "CMDST_BUSY": "SPTR_CMD_BUSY", "CMDST_RPERR": "SPTR_CMD_RPERR"}
+
+
+def parse_value(text):
+    text = text.strip().replace("_", "")
+    match = re.fullmatch(r"(\d+)?'([hdb])([0-9A-Fa-f]+)", text)
+    if match:
+        return int(match.group(3), {"h": 16, "d": 10, "b": 2}[match.group(2)])
+    if re.fullmatch(r"\d+", text):
+        return int(text)
+    return None
+
+
+def read_localparams():
+    values = {}
+    for path in INCLUDES:
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r"\s*localparam\s+(?:\[[^\]]*\]\s+)?(\w+)\s*=\s*([^;]+);", line)
+                if match:
+                    value = parse_value(match.group(2))
+                    if value is not None:
+                        values[match.group(1)] = value
+    return values
+
+
+def checks(values):
+    """Pairs of (label, C expression, expected value)."""
+    items = []
+    for name, value in values.items():
+        if name.startswith("REG_"):
+            register = name[len("REG_"):]
+            expr = f"SPTR_{register}(0)" if register in INDEXED else f"SPTR_{register}"
+            items.append((f"address {register}", expr, value))
+    for name, value in values.items():
+        for prefix in PREFIXES:
+            if not name.startswith(prefix + "_"):
+                continue
+            rest = name[len(prefix) + 1:]
+            if prefix == "TID" and rest in TID_C:
+                items.append((name, f"SPTR_TID_{TID_C[rest]}", value))
+            elif prefix == "XTGT" and rest in XTGT_C:
+                items.append((name, f"SPTR_XTARGET_{XTGT_C[rest]}", value))
+            elif prefix in ("RSN", "XOUT", "XOP", "RPT_TYPE") and rest != "W":
+                items.append((name, f"SPTR_{C_NAMES[prefix]}_{rest}", value))
+    for name, macro in STATUS_BITS.items():
+        items.append((name, macro, 1 << values[name]))
+    items += [
+        ("ID_VALUE", "SPTR_ID_VALUE", values["ID_VALUE"]),
+        ("CMD_OP_BIT", "SPTR_CMD_READBACK(0)", 1 << values["CMD_OP_BIT"]),
+        ("XCMD_OP_LSB", "SPTR_XACC_CMD_WORD(1, 0, 0)", 1 << values["XCMD_OP_LSB"]),
+        ("XCMD_TARGET_BIT", "SPTR_XACC_CMD_WORD(0, 1, 0)", 1 << values["XCMD_TARGET_BIT"]),
+        ("XCMD_TARGET_BIT Gate-X", "SPTR_XACC_CMD_WORD_X(0, 1, 0)",
+         1 << values["XCMD_TARGET_BIT"]),
+        ("XCMD_TARGET_HI_BIT", "SPTR_XACC_CMD_WORD_X(0, 2, 0)",
+         1 << values["XCMD_TARGET_HI_BIT"]),
+        ("XCMD_OP_LSB Gate-X", "SPTR_XACC_CMD_WORD_X(2, 0, 0)", 2 << values["XCMD_OP_LSB"]),
+        ("XCMD_HANDLE_W", "SPTR_XACC_CMD_WORD_X(0, 0, 0xFFFFFFFFu)",
+         (1 << values["XCMD_HANDLE_W"]) - 1),
+        ("BUILD_HANDLE_AW_LSB",
+         f"SPTR_BUILD_HANDLE_AW({13 << values['BUILD_HANDLE_AW_LSB']}u)", 13),
+        ("XST_FREE_LSB", f"SPTR_XSTATUS_FREE({0x7FFF << values['XST_FREE_LSB']}u)", 0x7FFF),
+        ("INJECT bit of TID_FREE", "SPTR_INJECT_BIT(SPTR_TID_FREE)", 1 << values["TID_FREE"]),
+        ("XOUT_COUNT words", "SPTR_XCOUNT(SPTR_XOUT_COUNT) - SPTR_XCOUNT(0)",
+         4 * values["XOUT_COUNT"]),
+        ("OOT_WORDS", "SPTR_OOT_STAGE(6) - SPTR_OOT_STAGE(0)", 4 * values["OOT_WORDS"]),
+    ]
+    return items
 
 
 def main():
     build = sys.argv[1] if len(sys.argv) > 1 else "build/regs"
     os.makedirs(build, exist_ok=True)
-    registers = {}
-    with open(VH) as handle:
-        for line in handle:
-            match = re.match(r"\s*localparam\s+\[11:0\]\s+REG_(\w+)\s*=\s*12'h([0-9A-Fa-f]+)", line)
-            if match:
-                registers[match.group(1)] = int(match.group(2), 16)
-    if not registers:
-        print(f"no registers found in {VH}")
+    values = read_localparams()
+    if not any(name.startswith("REG_") for name in values):
+        print(f"no registers found in {INCLUDES[0]}")
+        return 1
+    try:
+        items = checks(values)
+    except KeyError as missing:
+        print(f"constant {missing} not found in the include files")
         return 1
 
     lines = ["#include <stdio.h>", '#include "sptr_regs.h"', "int main(void) {"]
-    for name in registers:
-        expr = f"SPTR_{name}(0)" if name in INDEXED else f"SPTR_{name}"
-        lines.append(f'  printf("{name} %u\\n", (unsigned)({expr}));')
+    for number, (_, expr, _) in enumerate(items):
+        lines.append(f'  printf("{number} %lu\\n", (unsigned long)({expr}));')
     lines += ["  return 0;", "}"]
     source = os.path.join(build, "regs_check.c")
     binary = os.path.join(build, "regs_check")
@@ -40,14 +120,17 @@ def main():
     seen = 0
     for line in output.split("\n"):
         if line:
-            name, value = line.split()
+            number, value = (int(field) for field in line.split())
+            label, expr, expected = items[number]
             seen += 1
-            if int(value) != registers[name]:
-                print(f"{name}: header 0x{int(value):03X}, register map 0x{registers[name]:03X}")
+            if value != expected:
+                print(f"{label}: header {expr} = 0x{value:X}, include files 0x{expected:X}")
                 mismatches += 1
-    print(f"{seen} register addresses compared, {mismatches} mismatches")
+    addresses = sum(1 for label, _, _ in items if label.startswith("address "))
+    print(f"{addresses} register addresses and {seen - addresses} constants of both builds "
+          f"compared, {mismatches} mismatches")
     print(f"registers: {seen - mismatches} passed, {mismatches} failed, 0 known failures")
-    return 1 if mismatches or seen != len(registers) else 0
+    return 1 if mismatches or seen != len(items) else 0
 
 
 if __name__ == "__main__":

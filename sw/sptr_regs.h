@@ -155,4 +155,65 @@
 #define SPTR_RSN_NO_HANDLE       19u
 #define SPTR_RSN_COUNT           20u
 
+/* Gate-X registers, unmapped in the Gate build */
+#define SPTR_XSTATUS         0x030u
+#define SPTR_XLOST           0x034u
+#define SPTR_OOT_STAGE(w)    (0x1A0u + 4u * (uint32_t)(w))  /* words 0 to 5 */
+#define SPTR_OOT_CMD         0x1CCu
+#define SPTR_OOT_RDBK(w)     (0x2C0u + 4u * (uint32_t)(w))  /* words 0 to 5 */
+#define SPTR_XCOUNT(outcome) (0x480u + 4u * (uint32_t)(outcome))  /* outcomes 0 to 10 */
+
+/* BUILD in Gate-X */
+#define SPTR_BUILD_GATE_X    (1u << 0)
+#define SPTR_BUILD_HANDLE_AW(v) (((uint32_t)(v) >> 8) & 0x1Fu)
+
+/* XSTATUS */
+#define SPTR_XSTATUS_FREE(v) ((uint32_t)(v) & 0x7FFFu)
+#define SPTR_XSTATUS_OOT_BUSY (1u << 16)
+#define SPTR_XSTATUS_OVERFLOW (1u << 17)
+#define SPTR_XLOST_COUNT(v)  ((uint32_t)(v) & 0x7FFFu)
+
+/* Gate-X table IDs, used by PARITY and INJECT */
+#define SPTR_TID_OOT         6u
+#define SPTR_TID_RSV         7u
+#define SPTR_TID_FNET        8u
+#define SPTR_TID_FREE        9u
+
+/* Exposure access targets in Gate-X: bit 16 is target bit 0, bit 19 target bit 1 */
+#define SPTR_XTARGET_RSV     2u
+#define SPTR_XTARGET_FNET    3u
+#define SPTR_XACC_CMD_WORD_X(op, target, index) \
+  ((((uint32_t)(op) & 3u) << 17) | ((((uint32_t)(target) >> 1) & 1u) << 19) | \
+   (((uint32_t)(target) & 1u) << 16) | ((uint32_t)(index) & 0x3FFFu))
+
+/* Open-order staging and read-back words */
+#define SPTR_OOT0_OPEN       (1u << 0)
+#define SPTR_OOT0_SELL       (1u << 1)
+#define SPTR_OOT0_ISSUER(i)  (((uint32_t)(i) & 0x3FFu) << 16)
+#define SPTR_OOT1_ACCOUNT(a) ((uint32_t)(a) & 0xFFFu)
+#define SPTR_OOT1_INSTR(i)   (((uint32_t)(i) & 0x3FFFu) << 16)
+#define SPTR_OOT_W_REMAINING 2u  /* words 2 and 3, 40 bits */
+#define SPTR_OOT_W_PRICE     4u
+#define SPTR_OOT_W_SETTLE    5u
+
+/* Report types */
+#define SPTR_RPT_FILL         0x11u
+#define SPTR_RPT_PARTIAL      0x12u
+#define SPTR_RPT_CANCEL       0x13u
+#define SPTR_RPT_VENUE_REJECT 0x14u
+
+/* Report outcomes, also the report counter index */
+#define SPTR_XOUT_FILL           0u
+#define SPTR_XOUT_PARTIAL        1u
+#define SPTR_XOUT_CANCEL         2u
+#define SPTR_XOUT_VENUE_REJECT   3u
+#define SPTR_XOUT_OVERFILL       4u
+#define SPTR_XOUT_NOT_OPEN       5u
+#define SPTR_XOUT_FRAMING        6u
+#define SPTR_XOUT_CRC            7u
+#define SPTR_XOUT_ENTRY_PARITY   8u
+#define SPTR_XOUT_UNPRICED       9u
+#define SPTR_XOUT_EXPO_PARITY    10u
+#define SPTR_XOUT_COUNT          11u
+
 #endif

@@ -2,45 +2,78 @@
 module sptr_csr_checker #(
     parameter INSTR_AW  = 14,
     parameter ACCT_AW   = 12,
-    parameter ISSUER_AW = 10
+    parameter ISSUER_AW = 10,
+    parameter GATE_X    = 0,
+    parameter HANDLE_AW = 14
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_axil_awvalid,
-    input logic        s_axil_awready,
-    input logic        s_axil_wvalid,
-    input logic        s_axil_wready,
-    input logic [ 1:0] s_axil_bresp,
-    input logic        s_axil_bvalid,
-    input logic        s_axil_bready,
-    input logic        s_axil_arvalid,
-    input logic        s_axil_arready,
-    input logic [31:0] s_axil_rdata,
-    input logic [ 1:0] s_axil_rresp,
-    input logic        s_axil_rvalid,
-    input logic        s_axil_rready,
-    input logic [47:0] csr_tick,
-    input logic        csr_ins_req,
-    input logic [15:0] csr_ins_index,
-    input logic        tbl_ins_done,
-    input logic        csr_acc_req,
-    input logic [15:0] csr_acc_index,
-    input logic        tbl_acc_done,
-    input logic        csr_iss_req,
-    input logic [15:0] csr_iss_index,
-    input logic        tbl_iss_done,
-    input logic        csr_xacc_req,
-    input logic [ 1:0] csr_xacc_op,
-    input logic        csr_xacc_target,
-    input logic [11:0] csr_xacc_index,
-    input logic [63:0] csr_xacc_a,
-    input logic [63:0] csr_xacc_b,
-    input logic        expo_xacc_done,
-    input logic        parity_valid,
-    input logic        parity_clear,
-    input logic [ 3:0] parity_table,
-    input logic [15:0] parity_index
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_axil_awvalid,
+    input logic         s_axil_awready,
+    input logic         s_axil_wvalid,
+    input logic         s_axil_wready,
+    input logic [  1:0] s_axil_bresp,
+    input logic         s_axil_bvalid,
+    input logic         s_axil_bready,
+    input logic         s_axil_arvalid,
+    input logic         s_axil_arready,
+    input logic [ 31:0] s_axil_rdata,
+    input logic [  1:0] s_axil_rresp,
+    input logic         s_axil_rvalid,
+    input logic         s_axil_rready,
+    input logic         aw_full,
+    input logic [  9:0] aw_word,
+    input logic [ 31:0] s_axil_wdata,
+    input logic [  3:0] s_axil_wstrb,
+    input logic [ 47:0] csr_tick,
+    input logic         csr_ins_req,
+    input logic [ 15:0] csr_ins_index,
+    input logic         tbl_ins_done,
+    input logic         csr_acc_req,
+    input logic [ 15:0] csr_acc_index,
+    input logic         tbl_acc_done,
+    input logic         csr_iss_req,
+    input logic [ 15:0] csr_iss_index,
+    input logic         tbl_iss_done,
+    input logic         csr_oot_req,
+    input logic         csr_oot_rdbk,
+    input logic [ 15:0] csr_oot_index,
+    input logic [141:0] csr_oot_wdata,
+    input logic         csr_oot_inject,
+    input logic         oot_cmd_done,
+    input logic         csr_xacc_req,
+    input logic [  1:0] csr_xacc_op,
+    input logic [  1:0] csr_xacc_target,
+    input logic [ 13:0] csr_xacc_index,
+    input logic [ 63:0] csr_xacc_a,
+    input logic [ 63:0] csr_xacc_b,
+    input logic         expo_xacc_done,
+    input logic         tbl_perr_valid,
+    input logic [  3:0] tbl_perr_table,
+    input logic         expo_perr_valid,
+    input logic [  3:0] expo_perr_table,
+    input logic         chk_perr_valid,
+    input logic [  3:0] chk_perr_table,
+    input logic         oot_perr_valid,
+    input logic [  3:0] oot_perr_table,
+    input logic         oot_cnt_valid,
+    input logic [  3:0] oot_cnt_code,
+    input logic         expo_rpt_cnt_valid,
+    input logic [  3:0] expo_rpt_cnt_code,
+    input logic [  9:0] inject,
+    input logic         parity_valid,
+    input logic         parity_clear,
+    input logic [  3:0] parity_table,
+    input logic [ 15:0] parity_index
 );
+
+  `include "sptr_regs.vh"
+
+  localparam logic [9:0] A_INS_CMD = REG_INS_CMD[11:2];
+  localparam logic [9:0] A_ACC_CMD = REG_ACC_CMD[11:2];
+  localparam logic [9:0] A_ISS_CMD = REG_ISS_CMD[11:2];
+  localparam logic [9:0] A_OOT_CMD = REG_OOT_CMD[11:2];
+  localparam logic [9:0] A_XACC_CMD = REG_XACC_CMD[11:2];
 
   // RESET
   // Ports are checked while reset is asserted too, so this carries no disable. It starts at the
@@ -144,6 +177,74 @@ module sptr_csr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       csr_iss_req |-> (csr_iss_index >> ISSUER_AW) == 0);
 
+  // COMMAND STALLS
+  // The data phase of a command to a busy unit is held off until the pending command is done.
+  a_ins_cmd_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_full && aw_word == A_INS_CMD && csr_ins_req |-> !s_axil_wready);
+  a_acc_cmd_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_full && aw_word == A_ACC_CMD && csr_acc_req |-> !s_axil_wready);
+  a_iss_cmd_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_full && aw_word == A_ISS_CMD && csr_iss_req |-> !s_axil_wready);
+  a_oot_cmd_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_full && aw_word == A_OOT_CMD && csr_oot_req |-> !s_axil_wready);
+  a_xacc_cmd_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_full && aw_word == A_XACC_CMD && csr_xacc_req |-> !s_axil_wready);
+
+  // OPEN-ORDER COMMAND
+  // A command in range is taken at its data handshake and copied whole; one out of range
+  // completes at once.
+  logic oot_cmd_fire;
+
+  assign oot_cmd_fire = s_axil_wvalid && s_axil_wready && aw_word == A_OOT_CMD &&
+      s_axil_wstrb == 4'hF;
+
+  a_oot_gate_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) GATE_X == 0 |-> !csr_oot_req);
+
+  a_oot_req_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      GATE_X != 0 && oot_cmd_fire && (s_axil_wdata[15:0] >> HANDLE_AW) == 0 |=>
+          csr_oot_req && csr_oot_index == $past(
+      s_axil_wdata[15:0]
+  ) && csr_oot_rdbk == $past(
+      s_axil_wdata[31]
+  ));
+
+  a_oot_out_of_range_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oot_cmd_fire && (s_axil_wdata[15:0] >> HANDLE_AW) != 0 |=> !csr_oot_req);
+
+  a_oot_req_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_oot_req && !oot_cmd_done |=> csr_oot_req && $stable(
+      csr_oot_index
+  ) && $stable(
+      csr_oot_rdbk
+  ) && $stable(
+      csr_oot_wdata
+  ) && $stable(
+      csr_oot_inject
+  ));
+
+  a_oot_req_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) oot_cmd_done |=> !csr_oot_req);
+
+  a_oot_done_has_req :
+  assert property (@(posedge clk) disable iff (!rst_n) oot_cmd_done |-> csr_oot_req);
+
+  a_oot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_oot_req |-> (csr_oot_index >> HANDLE_AW) == 0);
+
+  a_oot_inject_commit_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_oot_req && csr_oot_rdbk |-> !csr_oot_inject);
+
   // EXPOSURE ACCESS
   a_xacc_req_until_done :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,11 +268,47 @@ module sptr_csr_checker #(
 
   a_xacc_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_xacc_req |-> csr_xacc_op != 2'd3 &&
-          (csr_xacc_target ? (csr_xacc_index >> ISSUER_AW) == 0 :
-                             (csr_xacc_index >> ACCT_AW) == 0));
+      csr_xacc_req |-> csr_xacc_op != 2'd3 && (csr_xacc_index >> xacc_index_w(
+      csr_xacc_target
+  )) == 0);
+
+  a_xacc_gate_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      GATE_X == 0 && csr_xacc_req |-> csr_xacc_target[1] == 1'b0);
+
+  function automatic int xacc_index_w(logic [1:0] target);
+    case (target)
+      2'd1: return ISSUER_AW;
+      2'd2: return HANDLE_AW;
+      default: return ACCT_AW;
+    endcase
+  endfunction
+
+  // PARITY INJECTION
+  a_inject_gate_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) GATE_X == 0 |-> inject[9:6] == 4'd0);
 
   // PARITY STATUS
+  // Several events in one cycle leave the lowest table ID.
+  logic [4:0] lowest_event;  // 16 when there is none
+
+  always_comb begin
+    lowest_event = 5'd16;
+    if (tbl_perr_valid && tbl_perr_table < lowest_event) lowest_event = tbl_perr_table;
+    if (expo_perr_valid && expo_perr_table < lowest_event) lowest_event = expo_perr_table;
+    if (chk_perr_valid && chk_perr_table < lowest_event) lowest_event = chk_perr_table;
+    if (GATE_X != 0 && oot_perr_valid && oot_perr_table < lowest_event) begin
+      lowest_event = oot_perr_table;
+    end
+  end
+
+  a_parity_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lowest_event != 5'd16 && (!parity_valid || parity_clear) |=> parity_valid &&
+          parity_table == $past(
+      lowest_event
+  ));
+
   a_parity_sticky :
   assert property (@(posedge clk) disable iff (!rst_n)
       parity_valid && !parity_clear |=> parity_valid && $stable(
@@ -179,6 +316,11 @@ module sptr_csr_checker #(
   ) && $stable(
       parity_index
   ));
+
+  // REPORT COUNTERS
+  a_xcount_sources_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      GATE_X != 0 && oot_cnt_valid && expo_rpt_cnt_valid |-> oot_cnt_code != expo_rpt_cnt_code);
 
   // TICK
   a_tick_steps :
@@ -197,5 +339,8 @@ module sptr_csr_checker #(
       s_axil_wvalid && !s_axil_awvalid && aw_count == b_count);
   c_b_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
+  c_oot_write_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready && aw_word == A_OOT_CMD && csr_oot_req);
 
 endmodule
