@@ -1,5 +1,9 @@
 # The select stage alone: its inputs come straight from registers of the exposure unit.
 set clock_period 2083
+# A shorter period can be given to measure the margin of the stage.
+if {[info exists ::env(CLOCK_PERIOD_PS)]} {
+  set clock_period $::env(CLOCK_PERIOD_PS)
+}
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
