@@ -19,14 +19,18 @@ TOP_FILES  := -f $(RTL_F) -f $(CHECKERS_F) -f dv/tb/sptr_tb.f $(MODEL_C)
 DATE_FILES := -f dv/unit/date/tb_sptr_date.f $(MODEL_C)
 ACCR_FILES := -f dv/unit/accr/tb_sptr_accr.f $(MODEL_C)
 EXPO_FILES := -f dv/unit/expo/tb_sptr_expo.f $(MODEL_C)
+OOT_FILES  := -f dv/unit/oot/tb_sptr_oot.f
+GATEX_FILES := -f rtl/sptr_gate_x.f rtl/sptr_gate.v -f dv/checkers/checkers_x.f -f dv/tb/sptr_tb.f $(MODEL_C)
 
 SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
           --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list" \
-          --suite "expo|$(EXPO_FILES)|tb_sptr_expo|sptr_expo|dv/unit/expo/tests.list"
+          --suite "expo|$(EXPO_FILES)|tb_sptr_expo|sptr_expo|dv/unit/expo/tests.list" \
+          --suite "oot|$(OOT_FILES)|tb_sptr_oot|sptr_oot|dv/unit/oot/tests.list" \
+          --suite "gatex|$(GATEX_FILES)|sptr_tb|sptr_gate_x|dv/tb/tests_gatex.list"
 
 
-.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim test-sim-x coverage mutants synth synth-expo-sel clean
+.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim test-sim-x coverage mutants synth synth-expo-sel synth-expo-rsv clean
 
 all: lint elab test
 
@@ -34,21 +38,27 @@ all: lint elab test
 ci: lint elab test coverage formal mutants
 
 # LINT
+# Both builds are checked: the Gate (sptr_gate) and Gate-X (sptr_gate_x) tops over one core.
+BUILD_TOPS := sptr_gate sptr_gate_x
+
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall -f $(RTL_F) --top-module sptr_gate
+	set -e; for top in $(BUILD_TOPS); do \
+	  verilator --lint-only -Wall -f rtl/$$top.f --top-module $$top; done
 
 # Waivers: every module includes the whole localparam files and uses a part of them, so
 # warnings located in rtl/include are suppressed; outputs left open on purpose carry a
 # Verilator waiver with its reason at the instance, so empty output connections are allowed.
 lint-slang:
-	slang --top sptr_gate -f $(RTL_F) --error-limit 20 -Weverything \
-	  --suppress-warnings 'rtl/include/*' -Wno-empty-output-connection
+	set -e; for top in $(BUILD_TOPS); do \
+	  slang --top $$top -f rtl/$$top.f --error-limit 20 -Weverything \
+	    --suppress-warnings 'rtl/include/*' -Wno-empty-output-connection; done
 
 # ELABORATION
 elab:
 	$(call ELAB_CMD,sptr_gate,$(MACROS_V),$(RTL_F))
+	$(call ELAB_CMD,sptr_gate_x,$(MACROS_V),rtl/sptr_gate_x.f)
 
 # TESTS
 test: test-generated test-regs test-model test-sim test-sim-x
@@ -138,6 +148,13 @@ synth-expo-sel:
 	printf '+incdir+rtl/include\nrtl/sptr_expo_sel.v\n' > $(BUILD)/syn/expo_sel.f
 	$(call SYNTH_CMD,sptr_expo_sel,$(SLOW_LIBS),syn/sptr_expo_sel.sdc,4,$(BUILD)/syn/expo_sel.v,$(BUILD)/syn/expo_sel.f) \
 	  2>&1 | tee $(BUILD)/syn/expo_sel.log
+
+# The reservation select stage of Gate-X alone, the second stated timing exception.
+synth-expo-rsv:
+	mkdir -p $(BUILD)/syn
+	printf '+incdir+rtl/include\nrtl/sptr_expo_rsv.v\n' > $(BUILD)/syn/expo_rsv.f
+	$(call SYNTH_CMD,sptr_expo_rsv,$(SLOW_LIBS),syn/sptr_expo_rsv.sdc,4,$(BUILD)/syn/expo_rsv.v,$(BUILD)/syn/expo_rsv.f) \
+	  2>&1 | tee $(BUILD)/syn/expo_rsv.log
 
 clean:
 	rm -rf $(BUILD)

@@ -140,6 +140,7 @@ module sptr_rxtx_formal (
       .chk_dec_reason       (chk_dec_reason),
       .chk_dec_principal    (chk_dec_principal),
       .chk_dec_accrued      (chk_dec_accrued),
+      .chk_dec_handle       (14'd0),
       .tx_cnt_valid         (tx_cnt_valid),
       .tx_cnt_code          (tx_cnt_code)
   );

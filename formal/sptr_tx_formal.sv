@@ -80,6 +80,7 @@ module sptr_tx_formal (
       .chk_dec_reason       (chk_dec_reason),
       .chk_dec_principal    (chk_dec_principal),
       .chk_dec_accrued      (chk_dec_accrued),
+      .chk_dec_handle       (14'd0),
       .tx_cnt_valid         (tx_cnt_valid),
       .tx_cnt_code          (tx_cnt_code)
   );

@@ -2,12 +2,14 @@
 module sptr_chk #(
     parameter INSTR_AW  = 14,
     parameter ACCT_AW   = 12,
-    parameter ISSUER_AW = 10
+    parameter ISSUER_AW = 10,
+    parameter GATE_X    = 0
 ) (
     input  wire         clk,
     input  wire         rst_n,
     output reg          chk_sweep_done,
     input  wire         rx_job_valid,
+    input  wire [  1:0] sched_job_kind,
     input  wire [ 15:0] rx_job_acct,
     input  wire [ 15:0] rx_job_instr,
     input  wire [ 39:0] rx_job_qty,
@@ -37,14 +39,19 @@ module sptr_chk #(
     input  wire [ 63:0] accr_accrued,
     input  wire [ 63:0] accr_notional,
     output reg          chk_other_ok,
+    output wire         chk_price_ok,
     input  wire         expo_acct_ok,
     input  wire         expo_iss_ok,
     input  wire         expo_perr,
+    input  wire         oot_hdl_valid,
+    input  wire         oot_hdl_perr,
+    input  wire [ 13:0] oot_hdl_head,
     output reg          chk_dec_valid,
     output reg          chk_dec_pass,
     output reg  [  4:0] chk_dec_reason,
     output reg  [ 63:0] chk_dec_principal,
     output reg  [ 63:0] chk_dec_accrued,
+    output reg  [ 13:0] chk_dec_handle,
     output reg          chk_perr_valid,
     output reg  [  3:0] chk_perr_table,
     output reg  [ 15:0] chk_perr_index
@@ -75,13 +82,18 @@ module sptr_chk #(
   localparam DIST_PART_W = HALF_W + SCALE_W;
 
   // JOB STAGE VALIDS
-  reg [J_DEC_OUT-1:1] job_stage;
+  // Only order jobs enter the checks. Report jobs of Gate-X share the job bus and are
+  // priced, but take no bucket and make no decision.
+  reg  [J_DEC_OUT-1:1] job_stage;
+  wire                 order_valid;
+
+  assign order_valid = rx_job_valid & ((GATE_X == 0) | (sched_job_kind == JOB_ORDER));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_stage <= {(J_DEC_OUT - 1) {1'b0}};
     end else begin
-      job_stage <= {job_stage[J_DEC_OUT-2:1], rx_job_valid};
+      job_stage <= {job_stage[J_DEC_OUT-2:1], order_valid};
     end
   end
 
@@ -105,7 +117,7 @@ module sptr_chk #(
   reg                      s1_kill;
 
   always @(posedge clk) begin
-    if (rx_job_valid) begin
+    if (order_valid) begin
       s1_acct     <= rx_job_acct;
       s1_instr    <= rx_job_instr;
       s1_qty      <= rx_job_qty;
@@ -265,7 +277,7 @@ module sptr_chk #(
   assign early_rd = job_stage[J_EXPO_SEL];
 
   always @(posedge clk) begin
-    if (date_valid) begin
+    if (date_valid && job_stage[J_DATE_OUT]) begin
       early_mem[early_wr_ptr] <= {s6_kill, s6_parity, early_reason};
     end
   end
@@ -275,7 +287,7 @@ module sptr_chk #(
       early_wr_ptr <= {CTX_AW{1'b0}};
       early_rd_ptr <= {CTX_AW{1'b0}};
     end else begin
-      if (date_valid) begin
+      if (date_valid && job_stage[J_DATE_OUT]) begin
         early_wr_ptr <= early_wr_ptr + 1'b1;
       end
       if (early_rd) begin
@@ -293,7 +305,7 @@ module sptr_chk #(
   assign ctx_rd = job_stage[J_BKT_RD];
 
   always @(posedge clk) begin
-    if (rx_job_valid) begin
+    if (order_valid) begin
       ctx_mem[ctx_wr_ptr] <= {
         rx_job_acct[ACCT_AW-1:0],
         (rx_job_acct >> ACCT_AW) == {ID_FIELD_W{1'b0}},
@@ -310,7 +322,7 @@ module sptr_chk #(
       ctx_wr_ptr <= {CTX_AW{1'b0}};
       ctx_rd_ptr <= {CTX_AW{1'b0}};
     end else begin
-      if (rx_job_valid) begin
+      if (order_valid) begin
         ctx_wr_ptr <= ctx_wr_ptr + 1'b1;
       end
       if (ctx_rd) begin
@@ -456,7 +468,7 @@ module sptr_chk #(
   reg                r31_max_notional;
 
   always @(posedge clk) begin
-    if (accr_valid) begin
+    if (accr_valid && job_stage[J_ACCR_OUT]) begin
       amt_principal    <= accr_principal;
       amt_accrued      <= accr_accrued;
       r31_max_notional <= accr_notional > bkt_max_notional;
@@ -516,10 +528,16 @@ module sptr_chk #(
   end
 
   // DECISION, j32
+  // In Gate-X an order that passes every other check also needs the handle at the head of
+  // the free list. A corrupt head outranks an empty list.
   wire                job_dec;
+  wire                handle_perr;
+  wire                handle_none;
   reg  [REASON_W-1:0] reason_final;
 
-  assign job_dec = job_stage[J_DECIDE];
+  assign job_dec     = job_stage[J_DECIDE];
+  assign handle_perr = (GATE_X != 0) & oot_hdl_perr;
+  assign handle_none = (GATE_X != 0) & ~oot_hdl_valid;
 
   always @(*) begin
     if (r32_reason == RSN_KILL_GLOBAL) begin
@@ -532,6 +550,10 @@ module sptr_chk #(
       reason_final = RSN_ACCOUNT_LIMIT;
     end else if (!expo_iss_ok) begin
       reason_final = RSN_ISSUER_LIMIT;
+    end else if (handle_perr) begin
+      reason_final = RSN_PARITY;
+    end else if (handle_none) begin
+      reason_final = RSN_NO_HANDLE;
     end else begin
       reason_final = RSN_PASS;
     end
@@ -587,7 +609,41 @@ module sptr_chk #(
       chk_dec_reason    <= reason_final;
       chk_dec_principal <= amounts_zero ? {AMOUNT_W{1'b0}} : amt_principal;
       chk_dec_accrued   <= amounts_zero ? {AMOUNT_W{1'b0}} : amt_accrued;
+      chk_dec_handle    <= oot_hdl_head;
     end
   end
+
+  // REPORT PRICING FLAG, j0 to j30
+  // Every job carries a flag that its pricing is defined. Only Gate-X report jobs use it, and
+  // enable flags, kills, the business date and limits take no part.
+  wire [1:0] price_j0;
+  wire [1:0] price_j10;
+  wire       price_ok_j10;
+
+  assign price_j0 = {
+    tbl_ins_perr || (tbl_ins_entry[INS_CONV_LSB+:CONV_W] > CONV_ACT_ACT),
+    tbl_ins_entry[INS_CONV_LSB+:CONV_W] == CONV_ACT_ACT
+  };
+
+  sptr_delay #(
+      .WIDTH(2),
+      .DEPTH(J_DATE_OUT)
+  ) u_price_early (
+      .clk      (clk),
+      .delay_in (price_j0),
+      .delay_out(price_j10)
+  );
+
+  assign price_ok_j10 = !price_j10[1] && date_settle_ok && date_table_ok && !date_before_dated &&
+      !(price_j10[0] && date_before_first);
+
+  sptr_delay #(
+      .WIDTH(1),
+      .DEPTH(J_ACCR_OUT - J_DATE_OUT)
+  ) u_price_late (
+      .clk      (clk),
+      .delay_in (price_ok_j10),
+      .delay_out(chk_price_ok)
+  );
 
 endmodule

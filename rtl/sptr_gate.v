@@ -47,7 +47,8 @@ module sptr_gate #(
   sptr_core #(
       .INSTR_AW (INSTR_AW),
       .ACCT_AW  (ACCT_AW),
-      .ISSUER_AW(ISSUER_AW)
+      .ISSUER_AW(ISSUER_AW),
+      .GATE_X   (0)
   ) u_core (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -56,6 +57,14 @@ module sptr_gate #(
       .s_ord_tdata   (s_ord_tdata),
       .s_ord_tkeep   (s_ord_tkeep),
       .s_ord_tlast   (s_ord_tlast),
+      .s_exe_tvalid  (1'b0),
+      // The Gate build has no report port.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .s_exe_tready  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .s_exe_tdata   (64'd0),
+      .s_exe_tkeep   (8'd0),
+      .s_exe_tlast   (1'b0),
       .m_pass_tvalid (m_pass_tvalid),
       .m_pass_tready (m_pass_tready),
       .m_pass_tdata  (m_pass_tdata),

@@ -12,6 +12,10 @@ module sptr_tbl (
     tbl_acc_perr,
     tbl_iss_entry,
     tbl_iss_perr,
+    oot_xlkp_valid,
+    oot_xlkp_instr,
+    tbl_x_ins_entry,
+    tbl_x_ins_perr,
     csr_ins_req,
     csr_ins_rdbk,
     csr_ins_index,
@@ -44,6 +48,7 @@ module sptr_tbl (
   parameter INSTR_AW = 14;
   parameter ACCT_AW = 12;
   parameter ISSUER_AW = 10;
+  parameter GATE_X = 0;
 
   // The include files describe every format, and this unit uses only part of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -71,6 +76,12 @@ module sptr_tbl (
   output reg tbl_acc_perr;
   output reg [ISS_W-1:0] tbl_iss_entry;
   output reg tbl_iss_perr;
+
+  // REPORT LOOKUP
+  input wire oot_xlkp_valid;
+  input wire [OOT_INSTR_W-1:0] oot_xlkp_instr;
+  output wire [INS_W-1:0] tbl_x_ins_entry;
+  output wire tbl_x_ins_perr;
 
   // SOFTWARE COMMANDS
   input wire csr_ins_req;
@@ -237,6 +248,43 @@ module sptr_tbl (
     end
   end
 
+  // REPORT LOOKUP RESULT
+  // The range flag and index travel beside the bank's read, so the held result and its flag
+  // always belong to one report.
+  wire                   x_req;
+  wire                   ins_xlkp_load;
+  wire                   ins_xlkp_perr;
+  reg                    x_req_in_range;
+  reg  [OOT_INSTR_W-1:0] x_req_instr;
+  reg                    x_in_range;
+  reg  [OOT_INSTR_W-1:0] x_instr;
+  reg                    x_shown;
+
+  assign x_req = (GATE_X != 0) & oot_xlkp_valid;
+
+  always @(posedge clk) begin
+    if (x_req) begin
+      x_req_in_range <= ({{(ID_FIELD_W - OOT_INSTR_W) {1'b0}}, oot_xlkp_instr} >> INSTR_AW) == 0;
+      x_req_instr    <= oot_xlkp_instr;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_in_range <= 1'b0;
+      x_instr    <= {OOT_INSTR_W{1'b0}};
+      x_shown    <= 1'b0;
+    end else begin
+      x_shown <= ins_xlkp_load;
+      if (ins_xlkp_load) begin
+        x_in_range <= x_req_in_range;
+        x_instr    <= x_req_instr;
+      end
+    end
+  end
+
+  assign tbl_x_ins_perr = ins_xlkp_perr | ~x_in_range;
+
   // TABLE BANKS
   sptr_tbl_bank #(
       .AW(INSTR_AW),
@@ -249,6 +297,11 @@ module sptr_tbl (
       .sw_enable (tbl_sweep_done),
       .lkp_rd    (lkp_valid_s1),
       .lkp_addr  (lkp_instr_s1[INSTR_AW-1:0]),
+      .xlkp_req  (x_req),
+      .xlkp_addr (oot_xlkp_instr[INSTR_AW-1:0]),
+      .xlkp_load (ins_xlkp_load),
+      .xlkp_data (tbl_x_ins_entry),
+      .xlkp_perr (ins_xlkp_perr),
       .sw_req    (csr_ins_req),
       .sw_rdbk   (csr_ins_rdbk),
       .sw_addr   (csr_ins_index[INSTR_AW-1:0]),
@@ -274,6 +327,14 @@ module sptr_tbl (
       .sw_enable (tbl_sweep_done),
       .lkp_rd    (lkp_valid_s1),
       .lkp_addr  (lkp_acct_s1[ACCT_AW-1:0]),
+      .xlkp_req  (1'b0),
+      .xlkp_addr ({ACCT_AW{1'b0}}),
+      // Report lookups read the instrument table only.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .xlkp_load (),
+      .xlkp_data (),
+      .xlkp_perr (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .sw_req    (csr_acc_req),
       .sw_rdbk   (csr_acc_rdbk),
       .sw_addr   (csr_acc_index[ACCT_AW-1:0]),
@@ -302,6 +363,13 @@ module sptr_tbl (
       .sw_enable (tbl_sweep_done),
       .lkp_rd    (ins_rd_lkp),
       .lkp_addr  (iss_index_s3[ISSUER_AW-1:0]),
+      .xlkp_req  (1'b0),
+      .xlkp_addr ({ISSUER_AW{1'b0}}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .xlkp_load (),
+      .xlkp_data (),
+      .xlkp_perr (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .sw_req    (csr_iss_req),
       .sw_rdbk   (csr_iss_rdbk),
       .sw_addr   (csr_iss_index[ISSUER_AW-1:0]),
@@ -321,8 +389,10 @@ module sptr_tbl (
   wire ins_fail;
   wire acc_fail;
   wire iss_fail;
+  wire x_fail;
 
   assign ins_fail = ins_rd_perr & ((ins_rd_lkp & lkp_ins_ok_s3) | ins_rd_sw);
+  assign x_fail   = x_shown & ins_xlkp_perr & x_in_range;
   assign acc_fail = acc_rd_perr & ((acc_rd_lkp & lkp_acc_ok_s3) | acc_rd_sw);
   assign iss_fail = iss_rd_perr & ((iss_rd_lkp & iss_ok_s5) | iss_rd_sw);
 
@@ -332,10 +402,13 @@ module sptr_tbl (
       tbl_perr_table <= {TBL_ID_W{1'b0}};
       tbl_perr_index <= {TBL_INDEX_W{1'b0}};
     end else begin
-      tbl_perr_valid <= ins_fail | acc_fail | iss_fail;
+      tbl_perr_valid <= ins_fail | x_fail | acc_fail | iss_fail;
       if (ins_fail) begin
         tbl_perr_table <= TID_INSTR;
         tbl_perr_index <= ins_rd_lkp ? lkp_instr_s3 : csr_ins_index;
+      end else if (x_fail) begin
+        tbl_perr_table <= TID_INSTR;
+        tbl_perr_index <= {{(TBL_INDEX_W - OOT_INSTR_W) {1'b0}}, x_instr};
       end else if (acc_fail) begin
         tbl_perr_table <= TID_ACCT;
         tbl_perr_index <= acc_rd_lkp ? lkp_acct_s3 : csr_acc_index;

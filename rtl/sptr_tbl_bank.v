@@ -14,6 +14,12 @@ module sptr_tbl_bank #(
     input wire          lkp_rd,
     input wire [AW-1:0] lkp_addr,
 
+    input  wire          xlkp_req,
+    input  wire [AW-1:0] xlkp_addr,
+    output reg           xlkp_load,
+    output wire [ W-1:0] xlkp_data,
+    output wire          xlkp_perr,
+
     input  wire          sw_req,
     input  wire          sw_rdbk,
     input  wire [AW-1:0] sw_addr,
@@ -30,11 +36,15 @@ module sptr_tbl_bank #(
 );
 
   // ARBITRATION
-  // Lookups take the RAM first, the sweep next and software last.
+  // Order lookups take the RAM first, report lookups next, then the sweep and software last.
   reg           sw_issued;
   reg           rd_lkp_pend;
   reg           rd_sw_pend;
   reg  [   W:0] ram_rdata_hold;
+  reg           x_wait;
+  reg  [AW-1:0] x_addr_hold;
+  wire          x_go;
+  wire [AW-1:0] x_addr;
   wire          sw_aged;
   wire          sw_go;
   wire          ram_en;
@@ -43,10 +53,12 @@ module sptr_tbl_bank #(
   wire [   W:0] ram_wdata;
   wire [   W:0] ram_rdata;
 
-  assign sw_go = sw_req & sw_aged & ~sw_issued & sw_enable & ~lkp_rd & ~sweep_wr;
-  assign ram_en    = lkp_rd | sweep_wr | sw_go;
-  assign ram_we    = ~lkp_rd & (sweep_wr | (sw_go & ~sw_rdbk));
-  assign ram_addr  = lkp_rd ? lkp_addr : (sweep_wr ? sweep_addr : sw_addr);
+  assign x_go = (xlkp_req | x_wait) & ~lkp_rd;
+  assign x_addr = x_wait ? x_addr_hold : xlkp_addr;
+  assign sw_go = sw_req & sw_aged & ~sw_issued & sw_enable & ~lkp_rd & ~x_go & ~sweep_wr;
+  assign ram_en = lkp_rd | x_go | sweep_wr | sw_go;
+  assign ram_we = ~lkp_rd & ~x_go & (sweep_wr | (sw_go & ~sw_rdbk));
+  assign ram_addr = lkp_rd ? lkp_addr : (x_go ? x_addr : (sweep_wr ? sweep_addr : sw_addr));
   assign ram_wdata = sweep_wr ? {(W + 1) {1'b0}} : {(^sw_wdata) ^ sw_inject, sw_wdata};
 
   // STORAGE
@@ -61,6 +73,39 @@ module sptr_tbl_bank #(
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
+
+  // REPORT LOOKUP
+  // Order lookups never come in two cycles running, so a displaced report lookup waits one
+  // cycle at most. Its word goes straight from the RAM to its own register, which keeps the
+  // report's latency at three cycles and leaves the order results alone.
+  reg [W:0] x_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_wait    <= 1'b0;
+      xlkp_load <= 1'b0;
+    end else begin
+      x_wait    <= (xlkp_req | x_wait) & lkp_rd;
+      xlkp_load <= x_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (xlkp_req) begin
+      x_addr_hold <= xlkp_addr;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_word <= {(W + 1) {1'b0}};
+    end else if (xlkp_load) begin
+      x_word <= ram_rdata;
+    end
+  end
+
+  assign xlkp_data = x_word[W-1:0];
+  assign xlkp_perr = ^x_word;
 
   // REQUEST AGE
   // A request may wait SW_DELAY cycles before it takes the RAM, so that lookups issued before

@@ -1,5 +1,7 @@
 // Order frame output: joins descriptors with decisions and releases passes and rejects at due.
-module sptr_tx (
+module sptr_tx #(
+    parameter GATE_X = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -38,6 +40,7 @@ module sptr_tx (
     input wire [ 4:0] chk_dec_reason,
     input wire [63:0] chk_dec_principal,
     input wire [63:0] chk_dec_accrued,
+    input wire [13:0] chk_dec_handle,
 
     output reg       tx_cnt_valid,
     output reg [4:0] tx_cnt_code
@@ -50,6 +53,34 @@ module sptr_tx (
   `include "sptr_stage.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // CRC PATCH COLUMNS
+  // Column k is the CRC, with zero start and no final inversion, of 60 bytes that are zero
+  // but for bit k of the handle field. It is worked out here at elaboration.
+  localparam CRC_BYTES = 60;
+  localparam HANDLE_BYTE = HANDLE_BEAT * KEEP_W + (B5_HANDLE_LSB >> 3);
+  localparam [CRC_W-1:0] CRC_POLY_REFLECTED = 32'hEDB88320;
+
+  function [CRC_W-1:0] patch_column;
+    input integer field_bit;
+    integer byte_index;
+    integer bit_index;
+    reg [CRC_W-1:0] crc;
+    reg [7:0] data;
+    begin
+      crc = {CRC_W{1'b0}};
+      for (byte_index = 0; byte_index < CRC_BYTES; byte_index = byte_index + 1) begin
+        data = 8'd0;
+        if (byte_index == HANDLE_BYTE + (field_bit >>> 3)) begin
+          data[field_bit&7] = 1'b1;
+        end
+        for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+          crc = (crc[0] ^ data[bit_index]) ? ((crc >> 1) ^ CRC_POLY_REFLECTED) : (crc >> 1);
+        end
+      end
+      patch_column = crc;
+    end
+  endfunction
+
   // SIZES
   localparam BEATS_W = 4;
   localparam DEC_AW = $clog2(DEC_DEPTH);
@@ -58,10 +89,14 @@ module sptr_tx (
   localparam [LQ_AW:0] LQ_FULL = LQ_DEPTH;
   localparam DUE_SKEW = TX_LEAD - 2;  // due pulse to due count, one cycle before due
   localparam DUE_CNT_W = DESC_AW + 2;  // every message in flight
-  localparam DEC_W = 1 + REASON_W + 2 * AMOUNT_W;
-  localparam LQ_W = 1 + REC_W;
+  localparam DEC_W = 1 + REASON_W + 2 * AMOUNT_W + HANDLE_W;
+  localparam LQ_W = 1 + HANDLE_W + REC_W;
   localparam integer LAST_INDEX = ORDER_BEATS - 1;
   localparam [BEAT_IDX_W-1:0] LAST_BEAT = LAST_INDEX[BEAT_IDX_W-1:0];
+  localparam integer STAMP_INDEX = HANDLE_BEAT;
+  localparam [BEAT_IDX_W-1:0] STAMP_BEAT = STAMP_INDEX[BEAT_IDX_W-1:0];
+  localparam integer PATCH_INDEX = CRC_BEAT;
+  localparam [BEAT_IDX_W-1:0] PATCH_BEAT = PATCH_INDEX[BEAT_IDX_W-1:0];
 
   assign m_pass_tkeep = {KEEP_W{1'b1}};
   assign m_rej_tkeep  = {REC_KEEP_W{1'b1}};
@@ -101,9 +136,11 @@ module sptr_tx (
   wire [REASON_W-1:0] dec_head_reason;
   wire [AMOUNT_W-1:0] dec_head_principal;
   wire [AMOUNT_W-1:0] dec_head_accrued;
+  wire [HANDLE_W-1:0] dec_head_handle;
 
   assign dec_head = dec_mem[dec_rd_ptr];
-  assign {dec_head_pass, dec_head_reason, dec_head_principal, dec_head_accrued} = dec_head;
+  assign {dec_head_pass, dec_head_reason, dec_head_principal, dec_head_accrued, dec_head_handle} =
+      dec_head;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +160,9 @@ module sptr_tx (
 
   always @(posedge clk) begin
     if (chk_dec_valid) begin
-      dec_mem[dec_wr_ptr] <= {chk_dec_pass, chk_dec_reason, chk_dec_principal, chk_dec_accrued};
+      dec_mem[dec_wr_ptr] <= {
+        chk_dec_pass, chk_dec_reason, chk_dec_principal, chk_dec_accrued, chk_dec_handle
+      };
     end
   end
 
@@ -205,15 +244,16 @@ module sptr_tx (
   end
 
   // LAUNCH QUEUE
-  reg  [ LQ_W-1:0] lq_mem         [0:LQ_DEPTH-1];
-  reg  [LQ_AW-1:0] lq_wr_ptr;
-  reg  [LQ_AW-1:0] lq_rd_ptr;
-  wire             lq_valid;
-  wire             lq_head_pass;
-  wire [REC_W-1:0] lq_head_record;
+  reg  [    LQ_W-1:0] lq_mem         [0:LQ_DEPTH-1];
+  reg  [   LQ_AW-1:0] lq_wr_ptr;
+  reg  [   LQ_AW-1:0] lq_rd_ptr;
+  wire                lq_valid;
+  wire                lq_head_pass;
+  wire [HANDLE_W-1:0] lq_head_handle;
+  wire [   REC_W-1:0] lq_head_record;
 
   assign lq_valid = lq_count != 0;
-  assign {lq_head_pass, lq_head_record} = lq_mem[lq_rd_ptr];
+  assign {lq_head_pass, lq_head_handle, lq_head_record} = lq_mem[lq_rd_ptr];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,7 +273,7 @@ module sptr_tx (
 
   always @(posedge clk) begin
     if (join_go) begin
-      lq_mem[lq_wr_ptr] <= {join_pass, join_record};
+      lq_mem[lq_wr_ptr] <= {join_pass, dec_head_handle, join_record};
     end
   end
 
@@ -398,6 +438,62 @@ module sptr_tx (
     end
   end
 
+  // HANDLE STAMP
+  // In Gate-X a pass carries its handle in beat 5, and the CRC in beat 7 is patched by the
+  // CRC's linear map of the change, taken from the beat as read from the ring.
+  reg     [      HANDLE_W-1:0] out_handle;
+  reg     [    BEAT_IDX_W-1:0] pass_beat;  // index of the next pass beat taken
+  reg     [         CRC_W-1:0] crc_patch;
+  wire                         stamp_beat;
+  wire                         crc_beat;
+  wire    [HANDLE_FIELD_W-1:0] stamp_field;
+  wire    [HANDLE_FIELD_W-1:0] stamp_delta;
+  reg     [         CRC_W-1:0] patch_next;
+  wire    [         CRC_W-1:0] patch_term                                      [0:HANDLE_FIELD_W-1];
+  wire    [        BEAT_W-1:0] pass_data;
+  integer                      term;
+
+  assign stamp_beat  = (GATE_X != 0) & (pass_beat == STAMP_BEAT);
+  assign crc_beat    = (GATE_X != 0) & (pass_beat == PATCH_BEAT);
+  assign stamp_field = {{(HANDLE_FIELD_W - HANDLE_W) {1'b0}}, out_handle};
+  assign stamp_delta = src_data[B5_HANDLE_LSB+:HANDLE_FIELD_W] ^ stamp_field;
+
+  genvar k;
+  generate
+    for (k = 0; k < HANDLE_FIELD_W; k = k + 1) begin : g_patch
+      localparam [CRC_W-1:0] COLUMN = patch_column(k);
+      assign patch_term[k] = stamp_delta[k] ? COLUMN : {CRC_W{1'b0}};
+    end
+  endgenerate
+
+  always @(*) begin
+    patch_next = {CRC_W{1'b0}};
+    for (term = 0; term < HANDLE_FIELD_W; term = term + 1) begin
+      patch_next = patch_next ^ patch_term[term];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_beat <= {BEAT_IDX_W{1'b0}};
+    end else if (src_take) begin
+      pass_beat <= src_last ? {BEAT_IDX_W{1'b0}} : pass_beat + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (launch_pass) begin
+      out_handle <= lq_head_handle;
+    end
+    if (src_take && stamp_beat) begin
+      crc_patch <= patch_next;
+    end
+  end
+
+  assign pass_data = stamp_beat ?
+      {src_data[BEAT_W-1:B5_HANDLE_LSB+HANDLE_FIELD_W], stamp_field} :
+      crc_beat ? {src_data[B7_CRC_LSB+:CRC_W] ^ crc_patch, src_data[B7_CRC_LSB-1:0]} : src_data;
+
   // PASS OUTPUT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +511,7 @@ module sptr_tx (
 
   always @(posedge clk) begin
     if (src_take) begin
-      m_pass_tdata <= src_data;
+      m_pass_tdata <= pass_data;
     end
   end
 

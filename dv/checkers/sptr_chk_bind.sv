@@ -1,11 +1,13 @@
 // Binds the decision checker into every sptr_chk.
 bind sptr_chk sptr_chk_checker #(
-    .ACCT_AW(ACCT_AW)
+    .ACCT_AW(ACCT_AW),
+    .GATE_X (GATE_X)
 ) u_chk_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .chk_sweep_done   (chk_sweep_done),
     .rx_job_valid     (rx_job_valid),
+    .sched_job_kind   (sched_job_kind),
     .csr_kill_global  (csr_kill_global),
     .csr_inject_bkt   (csr_inject_bkt),
     .chk_inject_used  (chk_inject_used),
@@ -15,11 +17,15 @@ bind sptr_chk sptr_chk_checker #(
     .expo_acct_ok     (expo_acct_ok),
     .expo_iss_ok      (expo_iss_ok),
     .expo_perr        (expo_perr),
+    .oot_hdl_valid    (oot_hdl_valid),
+    .oot_hdl_perr     (oot_hdl_perr),
+    .oot_hdl_head     (oot_hdl_head),
     .chk_dec_valid    (chk_dec_valid),
     .chk_dec_pass     (chk_dec_pass),
     .chk_dec_reason   (chk_dec_reason),
     .chk_dec_principal(chk_dec_principal),
     .chk_dec_accrued  (chk_dec_accrued),
+    .chk_dec_handle   (chk_dec_handle),
     .chk_perr_valid   (chk_perr_valid),
     .chk_perr_table   (chk_perr_table),
     .chk_perr_index   (chk_perr_index),

@@ -5,7 +5,8 @@ module sptr_tbl_checker #(
     parameter ISSUER_AW = 10,
     parameter INS_W     = 193,
     parameter ACC_W     = 266,
-    parameter ISS_W     = 65
+    parameter ISS_W     = 65,
+    parameter GATE_X    = 0
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -17,6 +18,9 @@ module sptr_tbl_checker #(
     input logic             tbl_ins_perr,
     input logic             tbl_acc_perr,
     input logic             tbl_iss_perr,
+    input logic             oot_xlkp_valid,
+    input logic [INS_W-1:0] tbl_x_ins_entry,
+    input logic             tbl_x_ins_perr,
     input logic             csr_ins_req,
     input logic             csr_ins_rdbk,
     input logic [     15:0] csr_ins_index,
@@ -38,6 +42,8 @@ module sptr_tbl_checker #(
     input logic             tbl_perr_valid,
     input logic [      3:0] tbl_perr_table,
     input logic             ins_lkp_rd,
+    input logic             ins_x_go,
+    input logic             ins_xlkp_load,
     input logic             ins_sweep_wr,
     input logic             ins_sw_go,
     input logic             ins_ram_en,
@@ -59,6 +65,9 @@ module sptr_tbl_checker #(
       ((ACCT_AW > ISSUER_AW) ? ACCT_AW : ISSUER_AW);
   localparam int SweepBound = (1 << SweepAw) + 4;
   localparam int LkpLat = 6;
+  localparam int XlkpLatMax = 3;
+  // In Gate-X a command can also wait behind a report lookup.
+  localparam int InsDoneMax = (GATE_X != 0) ? 6 : 4;
 
   // SWEEP
   int unsigned cycles_since_reset;
@@ -160,7 +169,7 @@ module sptr_tbl_checker #(
   // Proved bounds from a pending request to its done once the sweep has ended.
   a_ins_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_ins_req && tbl_sweep_done |-> ##[0:4] tbl_ins_done);
+      csr_ins_req && tbl_sweep_done |-> ##[0:InsDoneMax] tbl_ins_done);
   a_acc_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       csr_acc_req && tbl_sweep_done |-> ##[0:4] tbl_acc_done);
@@ -182,8 +191,29 @@ module sptr_tbl_checker #(
   // A lookup read is never displaced, and the sweep and software never meet it or each other.
   a_ins_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ins_lkp_rd, ins_sweep_wr, ins_sw_go}
-  ) && (!ins_lkp_rd || (ins_ram_en && !ins_ram_we)));
+      {ins_lkp_rd, ins_x_go, ins_sweep_wr, ins_sw_go}
+  ) && (!ins_lkp_rd || (ins_ram_en && !ins_ram_we)) && (!ins_x_go || (ins_ram_en && !ins_ram_we)));
+
+  // REPORT LOOKUPS
+  // A report lookup waits at most one cycle for the port and its result is held from the
+  // request + XlkpLatMax until the next report lookup loads.
+  a_xlkp_gate_x :
+  assert property (@(posedge clk) disable iff (!rst_n) GATE_X == 0 |-> !oot_xlkp_valid && !ins_x_go);
+  a_xlkp_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) oot_xlkp_valid |-> tbl_sweep_done);
+  a_xlkp_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) oot_xlkp_valid |=> !oot_xlkp_valid [* 3]);
+  a_xlkp_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oot_xlkp_valid |-> ##[1:XlkpLatMax-1] ins_xlkp_load);
+  a_xlkp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      ins_xlkp_load
+  ) |-> $stable(
+      tbl_x_ins_entry
+  ) && $stable(
+      tbl_x_ins_perr
+  ));
   a_acc_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {acc_lkp_rd, acc_sweep_wr, acc_sw_go}
@@ -210,5 +240,7 @@ module sptr_tbl_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) ins_sw_go ##1 ins_lkp_rd);
   c_perr_event :
   cover property (@(posedge clk) disable iff (!rst_n) tbl_perr_valid);
+  c_xlkp_displaced :
+  cover property (@(posedge clk) disable iff (!rst_n) oot_xlkp_valid && ins_lkp_rd);
 
 endmodule

@@ -1,5 +1,6 @@
 bind sptr_tx sptr_tx_checker #(
-    .LQ_DEPTH(LQ_DEPTH)
+    .LQ_DEPTH(LQ_DEPTH),
+    .GATE_X  (GATE_X)
 ) u_tx_checker (
     .clk                  (clk),
     .rst_n                (rst_n),

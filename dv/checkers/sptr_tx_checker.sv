@@ -1,6 +1,7 @@
 // Assertions bound into sptr_tx.
 module sptr_tx_checker #(
-    parameter LQ_DEPTH = 4
+    parameter LQ_DEPTH = 4,
+    parameter GATE_X   = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -79,6 +80,50 @@ module sptr_tx_checker #(
   end
   a_pass_eight_beats :
   assert property (m_pass_tvalid |-> m_pass_tlast == (pass_beat == ORDER_BEATS - 1));
+
+  // PASS CRC
+  // Only messages with a good CRC pass, and a stamped handle comes with a patched CRC, so
+  // every passed order must carry the CRC-32 of its bytes 0 to 59.
+  function automatic logic [31:0] crc32_of(input logic [8*60-1:0] bytes);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < 60; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        crc = (crc[0] ^ bytes[8*i+b]) ? ((crc >> 1) ^ 32'hEDB8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  logic [BEAT_W*ORDER_BEATS-1:0] pass_message;
+  logic [BEAT_W*ORDER_BEATS-1:0] pass_whole;
+  always_ff @(posedge clk) begin
+    if (m_pass_tvalid && m_pass_tready) begin
+      pass_message[BEAT_W*pass_beat+:BEAT_W] <= m_pass_tdata;
+    end
+  end
+  always_comb begin
+    pass_whole = pass_message;
+    pass_whole[BEAT_W*(ORDER_BEATS-1)+:BEAT_W] = m_pass_tdata;
+  end
+  a_pass_crc :
+  assert property (m_pass_tvalid && m_pass_tready && m_pass_tlast |->
+      pass_whole[8*60+:32] == crc32_of(
+      pass_whole[8*60-1:0]
+  ))
+  else
+    $error(
+        "passed order leaves with CRC %h, its bytes give %h",
+        pass_whole[8*60+:32],
+        crc32_of(
+            pass_whole[8*60-1:0]
+        )
+    );
+
+  // In Gate-X the stamped handle field has bits 15:14 clear.
+  a_pass_handle_field :
+  assert property (GATE_X != 0 && m_pass_tvalid && pass_beat == HANDLE_BEAT |->
+      m_pass_tdata[B5_HANDLE_LSB+HANDLE_W+:HANDLE_FIELD_W-HANDLE_W] == '0);
 
   // REJECT STREAM
   a_rej_valid_held :
