@@ -74,12 +74,30 @@ def load(library):
         "sptr_m_readback": (None, [i32, i32, i32, p_u32, p_i32]),
         "sptr_m_xacc": (None, [i32, i32, i32, u64, u64, i32, p_u64, p_u64, p_i32]),
         "sptr_m_inject_bucket": (None, []),
+        "sptr_m_inject_bucket_withdraw": (None, []),
         "sptr_m_bucket": (None, [i32, p_i32, p_u64, p_i32]),
         "sptr_m_msg_beat": (None, [u64, i32, i32]),
         "sptr_m_msg_end": (None, [u64, p_i32, p_u64, p_u64, p_u64, p_u64]),
         "sptr_m_msg_count": (i32, []),
         "sptr_m_acct_open": (u64, [i32, i32]),
         "sptr_m_issuer_open": (u64, [i32]),
+        "sptr_m_reset_x": (None, [i32, i32, i32, i32]),
+        "sptr_m_last_handle": (i32, []),
+        "sptr_m_pass_beat": (u64, [i32]),
+        "sptr_m_rpt_beat": (None, [u64, i32, i32]),
+        "sptr_m_rpt_classify": (i32, []),
+        "sptr_m_rpt_apply": (i32, []),
+        "sptr_m_rpt_pending": (i32, []),
+        "sptr_m_inject_free": (None, []),
+        "sptr_m_rsv": (None, [i32, p_u64, p_i32]),
+        "sptr_m_fnet": (None, [i32, p_u64, p_i32]),
+        "sptr_m_free_count": (i32, []),
+        "sptr_m_free_handle": (i32, [i32]),
+        "sptr_m_free_bad": (i32, [i32]),
+        "sptr_m_lost": (i32, []),
+        "sptr_m_lost_position": (i32, []),
+        "sptr_m_free_overflow": (i32, []),
+        "sptr_m_xcount": (u32, [i32]),
     }
     for name, (restype, argtypes) in signatures.items():
         function = getattr(lib, name)
@@ -383,7 +401,7 @@ COUPON = 5_000_000
 
 
 def order_bytes(acct=3, instr=5, side=0, price=PRICE, qty=QTY, settle=SETTLE, seq=1,
-                clid=0x1122334455667788, msg_type=1, length=64, crc_ok=True):
+                clid=0x1122334455667788, msg_type=1, length=64, crc_ok=True, handle=None):
     data = bytearray(64)
     data[0], data[1] = msg_type, length
     data[2:4] = acct.to_bytes(2, "little")
@@ -397,6 +415,8 @@ def order_bytes(acct=3, instr=5, side=0, price=PRICE, qty=QTY, settle=SETTLE, se
     data[24:28] = settle_word.to_bytes(4, "little")
     data[32:40] = clid.to_bytes(8, "little")
     data[40:60] = bytes(range(0xA0, 0xB4))
+    if handle is not None:
+        data[40:42] = handle.to_bytes(2, "little")
     crc = zlib.crc32(bytes(data[:60])) ^ (0 if crc_ok else 1)
     data[60:64] = crc.to_bytes(4, "little")
     return [int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(8)]
@@ -710,6 +730,10 @@ def check_state(lib, chk):
     chk.check(group, gate.bucket(4) == (0, 70125, 0), f"repaired bucket {gate.bucket(4)}")
     chk.check(group, reason_of(gate.order(tick=70126, acct=4)) == 0, "after repair")
     chk.check(group, gate.bucket(4) == (0, 70126, 0), f"after repair {gate.bucket(4)}")
+    lib.sptr_m_inject_bucket()
+    lib.sptr_m_inject_bucket_withdraw()
+    gate.order(tick=70127, acct=4)
+    chk.check(group, gate.bucket(4)[2] == 0, f"withdrawn injection {gate.bucket(4)}")
 
     # Exposure access
     top = (1 << 64) - 1
@@ -835,6 +859,9 @@ class ShadowGate:
         record["pass"] = int(record["reason"] == 0)
         return record
 
+    def admit(self, acct, instr, instr_words, sell, qty, price, settle, notional, record):
+        return "PASS"
+
     def order(self, data, tick, record):
         acct = int.from_bytes(data[2:4], "little")
         instr = int.from_bytes(data[8:10], "little")
@@ -908,7 +935,8 @@ class ShadowGate:
             elif iexpo[0] + notional > (sw[1] | sw[2] << 32):
                 reason = "ISSUER_LIMIT"
             else:
-                reason = "PASS"
+                reason = self.admit(acct, instr, iw, sell, qty, price, settle, notional, record)
+            if reason == "PASS":
                 aexpo = list(aexpo)
                 aexpo[sell] += notional
                 self.acct_expo[acct] = (aexpo, False)
@@ -1069,6 +1097,627 @@ def check_random_orders(lib, chk, rng, count):
           " ".join(f"{name}={seen[code]}" for name, code in REASONS.items() if code < 19))
 
 
+# GATE-X
+
+OUTCOMES = {name: code for code, name in enumerate(
+    "FILL PARTIAL CANCEL VENUE_REJECT OVERFILL NOT_OPEN FRAMING CRC ENTRY_PARITY UNPRICED "
+    "EXPO_PARITY".split())}
+OOT_MASKS = [0x03FF0003, 0x3FFF0FFF, 0xFFFFFFFF, 0xFF, 0xFFFFFFFF, 0xFFFFFFFF]
+TOP = (1 << 64) - 1
+
+
+def report_bytes(kind=0x11, handle=0, price=PRICE, qty=QTY, length=32, crc_ok=True, filler=0x5A):
+    data = bytearray([filler]) * 32
+    data[0], data[1] = kind, length
+    data[2:4] = handle.to_bytes(2, "little")
+    data[4:8] = price.to_bytes(4, "little")
+    data[8:13] = qty.to_bytes(5, "little")
+    crc = zlib.crc32(bytes(data[:28])) ^ (0 if crc_ok else 0x100)
+    data[28:32] = crc.to_bytes(4, "little")
+    return [int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(4)]
+
+
+def handle_patch(delta):
+    """Column sum of the CRC's linear map over the handle field, from zlib alone."""
+    zero = bytes(60)
+    patched = bytearray(zero)
+    patched[40:42] = delta.to_bytes(2, "little")
+    return zlib.crc32(bytes(patched)) ^ zlib.crc32(zero)
+
+
+def signed(value):
+    return value - (1 << 64) if value >> 63 else value
+
+
+class GateX(Gate):
+    def __init__(self, lib, aw=(4, 4, 2), handle_aw=3):
+        super().__init__(lib, aw)
+        lib.sptr_m_reset_x(*aw, handle_aw)
+
+    def report(self, beats, keeps=None, lasts=None):
+        for i, beat in enumerate(beats):
+            keep = keeps[i] if keeps else 0xFF
+            last = lasts[i] if lasts else int(i == len(beats) - 1)
+            self.lib.sptr_m_rpt_beat(beat, keep, last)
+        return self.lib.sptr_m_rpt_classify()
+
+    def pass_beats(self):
+        return [self.lib.sptr_m_pass_beat(i) for i in range(8)]
+
+    def rsv(self, handle):
+        value, perr = ctypes.c_uint64(), ctypes.c_int()
+        self.lib.sptr_m_rsv(handle, ctypes.byref(value), ctypes.byref(perr))
+        return value.value, perr.value
+
+    def fnet(self, acct):
+        value, perr = ctypes.c_uint64(), ctypes.c_int()
+        self.lib.sptr_m_fnet(acct, ctypes.byref(value), ctypes.byref(perr))
+        return signed(value.value), perr.value
+
+    def free_list(self):
+        return [(self.lib.sptr_m_free_handle(i), self.lib.sptr_m_free_bad(i))
+                for i in range(self.lib.sptr_m_free_count())]
+
+    def xcount(self):
+        return [self.lib.sptr_m_xcount(i) for i in range(11)]
+
+    def oot_commit(self, handle, words, bad=0):
+        self.commit(6, handle, words, bad)
+
+    def oot_words(self, handle):
+        value, perr = ctypes.c_uint32(), ctypes.c_int()
+        words = []
+        for w in range(6):
+            self.lib.sptr_m_readback(6, handle, w, ctypes.byref(value), ctypes.byref(perr))
+            words.append(value.value)
+        return words, perr.value
+
+
+def oot_entry_words(open_flag, side, acct, instr, issuer, remaining, price, settle):
+    return [open_flag | side << 1 | issuer << 16, acct | instr << 16, remaining & 0xFFFFFFFF,
+            remaining >> 32, price, settle]
+
+
+def stamped_ok(inputs, sent, handle):
+    """Every byte as input except the handle field and the CRC, which is a plain CRC."""
+    data_in = b"".join(beat.to_bytes(8, "little") for beat in inputs)
+    data_out = b"".join(beat.to_bytes(8, "little") for beat in sent)
+    crc_out = int.from_bytes(data_out[60:64], "little")
+    field_in = int.from_bytes(data_in[40:42], "little")
+    return (data_out[:40] == data_in[:40] and data_out[42:60] == data_in[42:60] and
+            int.from_bytes(data_out[40:42], "little") == handle and
+            crc_out == zlib.crc32(data_out[:60]) and
+            crc_out == int.from_bytes(data_in[60:64], "little") ^ handle_patch(field_in ^ handle))
+
+
+def check_handle_patch(chk):
+    group = "gate-x crc patch columns"
+    for bit, want in ((0, 0x65673B46), (1, 0xCACE768C), (8, 0xD7E28058), (15, 0x9A11D850)):
+        chk.check(group, handle_patch(1 << bit) == want, f"column {bit}: {handle_patch(1 << bit):08x}")
+    chk.check(group, handle_patch(0x1234) == 0xD3212D8C, f"L(0x1234) {handle_patch(0x1234):08x}")
+
+
+def check_gate_x_directed(lib, chk, rng):
+    group = "gate-x directed"
+    gate = GateX(lib)
+    gate.standard()
+    gate.account(rate=1000, burst=60000)
+    notional = BASE_PRINCIPAL + BASE_ACCRUED
+
+    # Eight passes take handles 0 to 7 whatever their own handle field holds
+    for handle in range(8):
+        field = rng.choice([0, 0xFFFF, 0xC000, rng.getrandbits(16)])
+        beats = order_bytes(seq=handle + 1, handle=field)
+        result = gate.send(beats)
+        chk.check(group, result["pass"] == 1 and lib.sptr_m_last_handle() == handle,
+                  f"order {handle}: {result} handle {lib.sptr_m_last_handle()}")
+        chk.check(group, stamped_ok(beats, gate.pass_beats(), handle), f"stamp of handle {handle}")
+        chk.check(group, gate.rsv(handle) == (notional, 0), f"reservation {handle} {gate.rsv(handle)}")
+    chk.check(group, lib.sptr_m_free_count() == 0, "free list empty")
+    chk.check(group, lib.sptr_m_acct_open(3, 0) == 8 * notional, "eight reservations booked")
+
+    # A ninth order passes every other check and finds no handle; no token is taken
+    level = gate.bucket()[0]
+    result = gate.send(order_bytes(seq=9), tick=1000)
+    chk.check(group, (result["reason"], result["principal"], result["accrued"]) ==
+              (REASONS["NO_HANDLE"], BASE_PRINCIPAL, BASE_ACCRUED), f"NO_HANDLE {result}")
+    chk.check(group, lib.sptr_m_last_handle() == -1 and gate.bucket()[0] == level,
+              f"no handle, bucket {gate.bucket()} was {level}")
+    chk.check(group, lib.sptr_m_acct_open(3, 0) == 8 * notional, "no exposure on NO_HANDLE")
+
+    # A full fill releases the whole reservation, books the fill and returns the handle
+    exec_price = 101_000_000
+    fill_amount = QTY * exec_price // 10**6 + BASE_ACCRUED
+    chk.check(group, gate.report(report_bytes(0x11, 2, exec_price, QTY)) == -1, "fill waits")
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["FILL"], "fill outcome")
+    chk.check(group, lib.sptr_m_acct_open(3, 0) == 7 * notional and
+              lib.sptr_m_issuer_open(2) == 7 * notional, "fill releases its reservation")
+    chk.check(group, gate.fnet(3) == (fill_amount, 0), f"filled net {gate.fnet(3)}")
+    chk.check(group, gate.free_list() == [(2, 0)] and gate.rsv(2) == (0, 0), "handle 2 returned")
+    chk.check(group, gate.oot_words(2)[0][0] & 1 == 0 and gate.oot_words(2)[0][2] == 0, "entry closed")
+    result = gate.send(order_bytes(seq=10, side=1))
+    chk.check(group, result["pass"] and lib.sptr_m_last_handle() == 2, "returned handle taken again")
+
+    # Partial fill of a quarter: B is the rest at the order price
+    rest = QTY - QTY // 4
+    rest_amount = rest * PRICE // 10**6 + rest * COUPON * 128 // (360 * 10**6)
+    gate.report(report_bytes(0x12, 0, exec_price, QTY // 4))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["PARTIAL"], "partial outcome")
+    chk.check(group, gate.rsv(0) == (rest_amount, 0), f"reservation after partial {gate.rsv(0)}")
+    chk.check(group, lib.sptr_m_acct_open(3, 0) == 6 * notional + rest_amount, "partial release")
+    chk.check(group, gate.oot_words(0)[0][2] == rest and gate.oot_words(0)[0][0] & 1, "remaining")
+    # then an overfill closes it at the quantity reported
+    over = rest + 5
+    over_amount = over * exec_price // 10**6 + over * COUPON * 128 // (360 * 10**6)
+    gate.report(report_bytes(0x12, 0, exec_price, over))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["OVERFILL"], "overfill outcome")
+    chk.check(group, gate.rsv(0) == (0, 0) and lib.sptr_m_acct_open(3, 0) == 6 * notional, "overfill release")
+    chk.check(group, gate.fnet(3)[0] == fill_amount + QTY // 4 * exec_price // 10**6 +
+              QTY // 4 * COUPON * 128 // (360 * 10**6) + over_amount, f"filled net {gate.fnet(3)}")
+
+    # Reports that change nothing
+    before = (gate.free_list(), [gate.rsv(h) for h in range(8)], gate.fnet(3), lib.sptr_m_acct_open(3, 0))
+    drops = [("closed handle", report_bytes(0x11, 0), "NOT_OPEN"),
+             ("handle 8", report_bytes(0x11, 8), "NOT_OPEN"),
+             ("handle 0xFFFF", report_bytes(0x13, 0xFFFF), "NOT_OPEN"),
+             ("three beats", report_bytes(0x11, 1)[:3], "FRAMING"),
+             ("type 0x15", report_bytes(0x15, 1), "FRAMING"),
+             ("type 0x10", report_bytes(0x10, 1), "FRAMING"),
+             ("length 31", report_bytes(0x11, 1, length=31), "FRAMING"),
+             ("five beats", report_bytes(0x11, 1) + [0], "FRAMING"),
+             ("bad crc", report_bytes(0x11, 1, crc_ok=False), "CRC")]
+    for name, beats, outcome in drops:
+        chk.check(group, gate.report(beats) == OUTCOMES[outcome], name)
+    chk.check(group, gate.report(report_bytes(0x11, 1), keeps=[0xFF, 0xFF, 0x7F, 0xFF]) ==
+              OUTCOMES["FRAMING"], "tkeep")
+    for beat in report_bytes(0x11, 1):
+        lib.sptr_m_rpt_beat(beat, 0xFF, 0)
+    lib.sptr_m_rpt_beat(0, 0xFF, 1)
+    chk.check(group, lib.sptr_m_rpt_classify() == OUTCOMES["FRAMING"], "no tlast on the fourth beat")
+    after = (gate.free_list(), [gate.rsv(h) for h in range(8)], gate.fnet(3), lib.sptr_m_acct_open(3, 0))
+    chk.check(group, before == after, "dropped reports change nothing")
+
+    # Cancel and venue reject of a sell release and book nothing; the sell order is handle 2
+    gate.report(report_bytes(0x13, 2, 0, 777))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["CANCEL"], "cancel")
+    chk.check(group, lib.sptr_m_acct_open(3, 1) == 0 and gate.fnet(3) == after[2], "cancel release")
+    gate.report(report_bytes(0x14, 1, 0, 0))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["VENUE_REJECT"], "venue reject")
+
+    # Instrument parity: the closing fill releases everything, the partial keeps its reservation
+    gate.instrument(bad=1)
+    net = gate.fnet(3)
+    gate.report(report_bytes(0x12, 3, exec_price, 10))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["UNPRICED"], "unpriced partial")
+    chk.check(group, gate.rsv(3) == (notional, 0) and gate.oot_words(3)[0][2] == QTY - 10,
+              "unpriced partial keeps its reservation, entry updated")
+    gate.report(report_bytes(0x11, 3, exec_price, QTY - 10))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["UNPRICED"], "unpriced fill")
+    chk.check(group, gate.rsv(3) == (0, 0) and gate.fnet(3) == net and
+              gate.free_list()[-1] == (3, 0), "unpriced fill releases all, books nothing")
+    gate.instrument()
+
+    # Reservation parity: nothing released, rewritten as B
+    gate.xacc(1, 2, 4, notional, 0, bad=1)
+    open_before = lib.sptr_m_acct_open(3, 0)
+    gate.report(report_bytes(0x12, 4, exec_price, QTY // 4))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["EXPO_PARITY"], "reservation parity")
+    chk.check(group, gate.rsv(4) == (rest_amount, 0) and lib.sptr_m_acct_open(3, 0) == open_before,
+              f"reservation repaired as B, nothing released {gate.rsv(4)}")
+
+    # Account word parity: the issuer is released, the account word is left
+    gate.xacc(1, 0, 3, 123, 456, bad=1)
+    issuer_before = lib.sptr_m_issuer_open(2)
+    gate.report(report_bytes(0x13, 5))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["EXPO_PARITY"], "account parity")
+    chk.check(group, lib.sptr_m_issuer_open(2) == issuer_before - notional and
+              gate.xacc(0, 0, 3) == (123, 456, 1), "issuer released, account left")
+    gate.xacc(1, 0, 3, 10 * notional, 10 * notional)
+
+    # Filled-net parity: booked nothing, counted
+    gate.xacc(1, 3, 3, 5, 0, bad=1)
+    gate.report(report_bytes(0x11, 6, exec_price, QTY))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["EXPO_PARITY"], "filled-net parity")
+    chk.check(group, gate.fnet(3) == (5, 1), f"filled net left {gate.fnet(3)}")
+    chk.check(group, gate.xacc(2, 3, 3, (-(1 << 63)) & TOP, 0) == (5, 0, 1), "adjust of a bad word")
+    gate.xacc(1, 3, 3, ((1 << 63) - 10) & TOP, 0)
+    chk.check(group, gate.xacc(2, 3, 3, 100, 0) == ((1 << 63) - 1, 0, 0), "filled net saturates high")
+    chk.check(group, gate.xacc(1, 3, 3, (-(1 << 63) + 10) & TOP, 0)[2] == 0, "set low")
+    chk.check(group, gate.xacc(2, 3, 3, (-100) & TOP, 0) == (1 << 63, 0, 0), "filled net saturates low")
+    chk.check(group, gate.xacc(3, 3, 3, 1, 0) == (1 << 63, 0, 0), "operation 3 ignored")
+    chk.check(group, gate.xacc(0, 2, 8) == (1 << 63, 0, 0), "reservation index out of range ignored")
+
+    # Open-order entry parity drops the report; a commit repairs it
+    words, _ = gate.oot_words(7)
+    gate.oot_commit(7, words, bad=1)
+    chk.check(group, gate.oot_words(7)[1] == 1, "entry parity read back")
+    chk.check(group, gate.report(report_bytes(0x11, 7)) == OUTCOMES["ENTRY_PARITY"], "entry parity")
+    chk.check(group, gate.report(report_bytes(0x12, 7, qty=1)) == OUTCOMES["ENTRY_PARITY"] and
+              lib.sptr_m_lost() == 1, f"a dropped fill strands its handle, a partial does not {lib.sptr_m_lost()}")
+    gate.oot_commit(7, words)
+    gate.report(report_bytes(0x13, 7))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["CANCEL"], "after repair")
+
+    # Closed handles wait in the order they were returned
+    chk.check(group, [handle for handle, _ in gate.free_list()] == [0, 2, 1, 3, 5, 6, 7],
+              f"free list {gate.free_list()}")
+    chk.check(group, gate.xcount() == [1, 1, 2, 1, 1, 3, 7, 1, 2, 2, 3], f"counters {gate.xcount()}")
+
+    # A corrupt reservation under an unpriced partial fill has no B and stays as stored
+    gate.xacc(1, 2, 4, 999, 0, bad=1)
+    gate.instrument(bad=1)
+    gate.report(report_bytes(0x12, 4, exec_price, 1))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["EXPO_PARITY"] and gate.rsv(4) == (999, 1),
+              f"corrupt reservation kept {gate.rsv(4)}")
+    gate.instrument()
+
+    # Free-handle parity: the corrupt handle rejects an order with PARITY and is lost
+    gate = GateX(lib)
+    gate.standard()
+    gate.account(rate=1000, burst=60000)
+    for seq in range(1, 9):
+        gate.send(order_bytes(seq=seq))
+    lib.sptr_m_inject_free()
+    gate.report(report_bytes(0x13, 5))
+    gate.lib.sptr_m_rpt_apply()
+    gate.report(report_bytes(0x13, 6))
+    gate.lib.sptr_m_rpt_apply()
+    chk.check(group, gate.free_list() == [(5, 1), (6, 0)], f"injected push {gate.free_list()}")
+    chk.check(group, gate.send(order_bytes(seq=9, qty=0))["reason"] == REASONS["DATE_QTY"] and
+              lib.sptr_m_free_count() == 2, "a rejected order leaves the corrupt head")
+    result = gate.send(order_bytes(seq=10))
+    chk.check(group, (result["reason"], result["principal"], result["accrued"]) == (REASONS["PARITY"], 0, 0),
+              f"corrupt head rejects with PARITY {result}")
+    chk.check(group, lib.sptr_m_lost() == 1 and gate.free_list() == [(6, 0)], "corrupt head lost")
+    chk.check(group, lib.sptr_m_lost_position() == 0, f"list position {lib.sptr_m_lost_position()}")
+    result = gate.send(order_bytes(seq=11))
+    chk.check(group, result["pass"] and lib.sptr_m_last_handle() == 6, "next handle")
+
+    # A commit that opens a free handle can overfill the list
+    gate = GateX(lib)
+    gate.standard()
+    gate.oot_commit(5, oot_entry_words(1, 0, 3, 5, 2, QTY, PRICE, date_word(SETTLE)))
+    gate.report(report_bytes(0x13, 5))
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["CANCEL"] and lib.sptr_m_free_overflow() == 1 and
+              lib.sptr_m_free_count() == 8, "push into a full list is discarded")
+    shown = gate.oot_words(5)
+    chk.check(group, shown[0][0] & 1 == 0 and gate.oot_words(9) == shown, "read-back out of range")
+    chk.check(group, gate.xcount() == [0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0], f"counters {gate.xcount()}")
+
+
+
+class ShadowGateX(ShadowGate):
+    """The Gate-X report table and free-list rules, written a second time over Python integers."""
+
+    def __init__(self, aw, handle_aw):
+        super().__init__(aw)
+        self.handles = 1 << handle_aw
+        self.oot = {}
+        self.rsv = {}
+        self.fnet = {}
+        self.free = [(h, False) for h in range(self.handles)]
+        self.overflow = False
+        self.lost = 0
+        self.inject_free = False
+        self.xcount = [0] * 11
+        self.pending = []
+        self.oot_staging = [0] * 6
+        self.last_handle = -1
+
+    def message(self, beats, keeps, lasts, tick):
+        self.last_handle = -1
+        return super().message(beats, keeps, lasts, tick)
+
+    def admit(self, acct, instr, instr_words, sell, qty, price, settle, notional, record):
+        if not self.free:
+            return "NO_HANDLE"
+        handle, bad = self.free.pop(0)
+        if bad:
+            self.lost += 1
+            record["principal"], record["accrued"] = 0, 0
+            return "PARITY"
+        self.oot[handle] = ([1, sell, acct, instr, (instr_words[0] >> 16) & 0x3FF, qty, price, settle], False)
+        self.rsv[handle] = (notional, False)
+        self.last_handle = handle
+        return "PASS"
+
+    def xacc(self, op, target, index, a, b, bad):
+        if target < 2:
+            return super().xacc(op, target, index, a, b, bad)
+        store = self.rsv if target == 2 else self.fnet
+        if index >= (self.handles if target == 2 else self.size[1]) or op not in (1, 2):
+            return
+        value, was_bad = store.get(index, (0, False))
+        if op == 1:
+            store[index] = (a if target == 2 else signed(a), bad)
+        elif not was_bad:
+            if target == 2:
+                store[index] = (min(max(value + signed(a), 0), TOP), bad)
+            else:
+                store[index] = (min(max(value + signed(a), -(1 << 63)), (1 << 63) - 1), bad)
+
+    def oot_commit(self, handle, bad):
+        if handle < self.handles:
+            w = [value & mask for value, mask in zip(self.oot_staging, OOT_MASKS)]
+            self.oot[handle] = ([w[0] & 1, (w[0] >> 1) & 1, w[1] & 0xFFF, w[1] >> 16, w[0] >> 16,
+                                 w[2] | w[3] << 32, w[4], w[5]], bad)
+
+    def amount(self, instr, settle, qty, price):
+        if instr >= self.size[0]:
+            return None
+        iw, bad = self.entry(0, instr)
+        conv, code, eom = (iw[0] >> 1) & 7, (iw[0] >> 4) & 3, (iw[0] >> 6) & 1
+        coupon, maturity, dated, first = iw[1:5]
+        if bad or not all(date_valid(v) for v in (settle, maturity, dated, first)):
+            return None
+        if as_date(settle) < as_date(dated) or conv > 4 or (conv == 4 and as_date(settle) < as_date(first)):
+            return None
+        prev, next_date = brute_coupon_dates(unword(settle), unword(maturity), FREQS[code], eom)
+        start = unword(dated) if as_date(settle) < as_date(first) else prev
+        days, basis = reference_day_count(conv, FREQS[code], start, unword(settle), prev, next_date)
+        return qty * price // 10**6 + qty * coupon * days // (basis * 10**6)
+
+    def classify(self, beats, keeps, lasts):
+        data = b"".join(beat.to_bytes(8, "little") for beat in beats[:4])
+        handle = int.from_bytes(data[2:4], "little") if len(data) >= 4 else 0
+        if (len(beats) != 4 or not lasts[3] or any(k != 0xFF for k in keeps[:4]) or
+                not 0x11 <= data[0] <= 0x14 or data[1] != 32):
+            outcome = "FRAMING"
+        elif zlib.crc32(data[:28]) != int.from_bytes(data[28:32], "little"):
+            outcome = "CRC"
+        elif handle >= self.handles:
+            outcome = "NOT_OPEN"
+        elif self.oot.get(handle, (None, False))[1]:
+            outcome = "ENTRY_PARITY"
+            self.lost += data[0] != 0x12
+        elif not self.oot.get(handle, ([0], False))[0][0]:
+            outcome = "NOT_OPEN"
+        else:
+            outcome = None
+        if outcome:
+            self.xcount[OUTCOMES[outcome]] += 1
+            return OUTCOMES[outcome]
+        entry = self.oot[handle][0]
+        kind = data[0] - 0x11
+        fill = kind < 2
+        qty = int.from_bytes(data[8:13], "little") if fill else 0
+        remaining = entry[5]
+        if fill and qty > remaining:
+            table, closing = "OVERFILL", True
+        elif kind == 0:
+            table, closing = "FILL", True
+        elif kind == 1:
+            table, closing = "PARTIAL", qty == remaining
+        else:
+            table, closing = ("CANCEL", "VENUE_REJECT")[kind - 2], True
+        after = 0 if closing else remaining - qty
+        a = self.amount(entry[3], entry[7], qty, int.from_bytes(data[4:8], "little"))
+        b = self.amount(entry[3], entry[7], after, entry[6])
+        entry[5] = after
+        if closing:
+            entry[0] = 0
+        self.pending.append((handle, table, closing, fill, entry[1], entry[2], entry[4],
+                             a is not None and b is not None, a, b))
+        return -1
+
+    def apply(self):
+        handle, table, closing, fill, sell, acct, issuer, ok, a, b = self.pending.pop(0)
+        reserved, rsv_bad = self.rsv.get(handle, (0, False))
+        new = (b if ok else 0) if closing else (b if ok else reserved)
+        release, failed = 0, rsv_bad
+        if rsv_bad and (closing or ok):
+            self.rsv[handle] = (new, False)
+        elif reserved >= new:
+            release = reserved - new
+            self.rsv[handle] = (new, False)
+        values, acct_bad = self.acct_expo.get(acct, ([0, 0], False))
+        if acct_bad:
+            failed = True
+        else:
+            values = list(values)
+            values[sell] = max(values[sell] - release, 0)
+            self.acct_expo[acct] = (values, False)
+        net, net_bad = self.fnet.get(acct, (0, False))
+        if net_bad:
+            failed = True
+        elif ok and fill:
+            self.fnet[acct] = (min(max(net + (-a if sell else a), -(1 << 63)), (1 << 63) - 1), False)
+        values, issuer_bad = self.issuer_expo.get(issuer, ([0, 0], False))
+        if issuer_bad:
+            failed = True
+        else:
+            self.issuer_expo[issuer] = ([max(values[0] - release, 0), 0], False)
+        if closing:
+            if len(self.free) >= self.handles:
+                self.overflow = True
+            else:
+                self.free.append((handle, self.inject_free))
+                self.inject_free = False
+        outcome = "EXPO_PARITY" if failed else table if ok else "UNPRICED"
+        self.xcount[OUTCOMES[outcome]] += 1
+        return OUTCOMES[outcome], release
+
+
+def check_gate_x_random(lib, chk, rng, count, invariants_only):
+    """Random orders and reports through the model and the second implementation. With
+    invariants_only, no commit, access or parity event runs, and every closed order must have
+    released exactly the reservation it took at its pass."""
+    group = "gate-x invariants" if invariants_only else "gate-x random vs second model"
+    aw, handle_aw = (3, 3, 2), rng.choice([2, 3, 4])
+    gate = GateX(lib, aw, handle_aw)
+    shadow = ShadowGateX(aw, handle_aw)
+    tick = 0
+    seq = 0
+    life = {}     # handle -> [notional at pass, released so far]
+
+    def commit(table, index, words, bad=0):
+        for position, value in enumerate(words):
+            lib.sptr_m_stage_word(table, position, value)
+            if table == 6:
+                shadow.oot_staging[position] = value
+            else:
+                shadow.staging[table][position] = value
+        lib.sptr_m_commit(table, index, bad)
+        if table == 6:
+            shadow.oot_commit(index, bool(bad))
+        else:
+            shadow.commit(table, index, bool(bad))
+
+    def instrument_words(index, coupon=None):
+        conv = index % 5
+        first = word(2021, 8, 15) if index % 3 else word(2027, 2, 15)
+        return [1 | conv << 1 | (index % 4) << 4 | (index % 2) << 6 | (index % 4) << 16,
+                coupon if coupon is not None else 1_000_000 * (index + 1), word(2031, 2, 15),
+                word(2021, 2, 15), first, 100_000_000, 300]
+
+    for index in range(8):
+        commit(0, index, instrument_words(index))
+        commit(1, index, [1, 0xFFFFFFFF, 0xFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF,
+                          0xFFFFFFFF, 0xFFFFFFFF, 1000, 60000])
+    for index in range(4):
+        commit(2, index, [1, 0xFFFFFFFF, 0xFFFFFFFF])
+    lib.sptr_m_set_busdate(date_word(BUSDATE))
+    shadow.busdate = date_word(BUSDATE)
+    lib.sptr_m_set_kill(0)
+    shadow.kill = False
+
+    def compare(where):
+        chk.check(group, gate.free_list() == [(h, int(bad)) for h, bad in shadow.free],
+                  f"{where}: free list {gate.free_list()} != {shadow.free}")
+        for handle in range(shadow.handles):
+            value, bad = shadow.rsv.get(handle, (0, False))
+            chk.check(group, gate.rsv(handle) == (value, int(bad)), f"{where}: reservation {handle}")
+            entry, bad = shadow.oot.get(handle, ([0] * 8, False))
+            chk.check(group, gate.oot_words(handle) == (oot_entry_words(*entry), int(bad)),
+                      f"{where}: entry {handle} {gate.oot_words(handle)} != {entry}")
+        for acct in range(8):
+            value, bad = shadow.fnet.get(acct, (0, False))
+            chk.check(group, gate.fnet(acct) == (value, int(bad)), f"{where}: filled net {acct}")
+            values = shadow.acct_expo.get(acct, ([0, 0], False))[0]
+            chk.check(group, [lib.sptr_m_acct_open(acct, side) for side in (0, 1)] == values,
+                      f"{where}: account {acct}")
+        for issuer in range(4):
+            chk.check(group, lib.sptr_m_issuer_open(issuer) == shadow.issuer_expo.get(issuer, ([0], 0))[0][0],
+                      f"{where}: issuer {issuer}")
+        chk.check(group, gate.xcount() == shadow.xcount, f"{where}: counters {gate.xcount()} != {shadow.xcount}")
+        chk.check(group, (lib.sptr_m_lost(), lib.sptr_m_free_overflow()) == (shadow.lost, int(shadow.overflow)),
+                  f"{where}: lost or overflow")
+
+    def check_invariants(where):
+        free = [handle for handle, _ in gate.free_list()]
+        entries = {h: gate.oot_words(h)[0] for h in range(shadow.handles)}
+        open_handles = [h for h in range(shadow.handles) if entries[h][0] & 1]
+        chk.check(group, sorted(free + open_handles) == list(range(shadow.handles)) or
+                  lib.sptr_m_rpt_pending() > 0,
+                  f"{where}: handles lost or duplicated, free {free} open {open_handles}")
+        if lib.sptr_m_rpt_pending() == 0:
+            for acct in range(8):
+                for side in (0, 1):
+                    held = sum(gate.rsv(h)[0] for h in open_handles
+                               if entries[h][1] & 0xFFF == acct and entries[h][0] >> 1 & 1 == side)
+                    chk.check(group, lib.sptr_m_acct_open(acct, side) == held,
+                              f"{where}: account {acct} side {side} open {lib.sptr_m_acct_open(acct, side)} reserved {held}")
+
+    for number in range(count):
+        event = rng.random()
+        where = f"event {number}"
+        if event < 0.38:
+            seq += 1 if rng.random() < 0.97 else 0
+            tick += rng.choice([0, 1, 3])
+            qty = rng.choice([1, 999, 10**5, 10**6, 3 * 10**6, rng.randrange(1, 10**7)])
+            if rng.random() < 0.04:
+                qty = 0
+            beats = order_bytes(acct=rng.randrange(9), instr=rng.randrange(8), side=rng.randrange(2),
+                                price=rng.randrange(98_000_000, 102_000_000), qty=qty,
+                                settle=SETTLE + datetime.timedelta(days=rng.choice([0, 1, 6, 7, 8])),
+                                seq=seq, handle=rng.getrandbits(16), crc_ok=rng.random() < 0.97)
+            got = gate.send(beats, tick)
+            want = shadow.message(beats, [0xFF] * 8, [0] * 7 + [1], tick)
+            chk.check(group, got == want, f"{where}: order {got} != {want}")
+            chk.check(group, lib.sptr_m_last_handle() == shadow.last_handle, f"{where}: handle")
+            if got["pass"]:
+                chk.check(group, stamped_ok(beats, gate.pass_beats(), shadow.last_handle), f"{where}: stamp")
+                life[shadow.last_handle] = [gate.rsv(shadow.last_handle)[0], 0]
+        elif event < 0.85:
+            open_handles = [h for h, (e, bad) in shadow.oot.items() if e[0] and not bad]
+            pick = rng.random()
+            if open_handles and pick < 0.75:
+                handle = rng.choice(open_handles)
+            elif pick < 0.95:
+                handle = rng.randrange(shadow.handles)
+            else:
+                handle = rng.choice([shadow.handles, 0x3FFF, 0xC000 | rng.randrange(shadow.handles), 0xFFFF])
+            remaining = shadow.oot.get(handle, ([0] * 8, False))[0][5]
+            kind = rng.choice([0x11, 0x11, 0x12, 0x12, 0x12, 0x13, 0x14])
+            qty = rng.choice([remaining, remaining, max(remaining - 1, 0), rng.randrange(remaining + 1),
+                              remaining + 1, rng.getrandbits(40), 0])
+            beats = report_bytes(kind, handle, rng.randrange(95_000_000, 105_000_000), qty,
+                                 filler=rng.getrandbits(8))
+            keeps, lasts = [0xFF] * 4, [0, 0, 0, 1]
+            if not invariants_only and rng.random() < 0.08:
+                shape = rng.randrange(5)
+                if shape == 0:
+                    beats = beats[:rng.randrange(1, 4)]
+                    keeps, lasts = keeps[:len(beats)], [0] * (len(beats) - 1) + [1]
+                elif shape == 1:
+                    beats = beats + [rng.getrandbits(64)]
+                    keeps, lasts = [0xFF] * 5, [0, 0, 0, 0, 1]
+                elif shape == 2:
+                    keeps[rng.randrange(4)] = 0xFE
+                elif shape == 3:
+                    beats[3] ^= 1 << 40
+                else:
+                    beats = report_bytes(rng.choice([0x10, 0x15, 0x91]), handle, PRICE, qty)
+            before = lib.sptr_m_issuer_open(shadow.oot.get(handle, ([0] * 8, False))[0][4])
+            got = gate.report(beats, keeps, lasts)
+            want = shadow.classify(beats, keeps, lasts)
+            chk.check(group, got == want, f"{where}: classification {got} != {want}")
+            while lib.sptr_m_rpt_pending() > (0 if invariants_only else rng.randrange(3)):
+                issuer = shadow.pending[0][6]
+                owner = shadow.pending[0][0]
+                closing = shadow.pending[0][2]
+                before = lib.sptr_m_issuer_open(issuer)
+                got = lib.sptr_m_rpt_apply()
+                want, release = shadow.apply()
+                chk.check(group, got == want, f"{where}: outcome {got} != {want}")
+                if invariants_only:
+                    chk.check(group, before - lib.sptr_m_issuer_open(issuer) == release,
+                              f"{where}: release {before - lib.sptr_m_issuer_open(issuer)} != {release}")
+                    life[owner][1] += release
+                    if closing:
+                        chk.check(group, life[owner][0] == life[owner][1],
+                                  f"{where}: handle {owner} reserved {life[owner][0]}, released {life[owner][1]}")
+        elif invariants_only:
+            continue
+        elif event < 0.89:
+            index = rng.randrange(8)
+            words = instrument_words(index, rng.randrange(12_000_000))
+            if rng.random() < 0.2:
+                words[2] = word(2100, 2, 29)
+            commit(0, index, words, int(rng.random() < 0.15))
+        elif event < 0.94:
+            op, target = rng.choice([0, 1, 2]), rng.randrange(4)
+            index = rng.randrange(shadow.handles + 1 if target == 2 else 9)
+            a = rng.choice([0, rng.getrandbits(30), (-rng.getrandbits(30)) & TOP, TOP, 1 << 63])
+            b = rng.getrandbits(30)
+            bad = int(rng.random() < 0.2)
+            gate.xacc(op, target, index, a, b, bad)
+            shadow.xacc(op, target, index, a, b, bool(bad))
+        elif event < 0.96:
+            lib.sptr_m_inject_free()
+            shadow.inject_free = True
+        else:
+            handle = rng.randrange(shadow.handles + 1)
+            entry = shadow.oot.get(handle, ([0] * 8, False))[0] if handle < shadow.handles else [0] * 8
+            words = oot_entry_words(*entry)
+            if rng.random() < 0.5:
+                words[2] = rng.getrandbits(20)
+            commit(6, handle, words, int(rng.random() < 0.3))
+        compare(where)
+        if invariants_only:
+            check_invariants(where)
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Build the reference model and check it against zlib, datetime and "
@@ -1079,6 +1728,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cases", type=int, default=4000, help="random cases per group")
     parser.add_argument("--orders", type=int, default=10000, help="random messages")
+    parser.add_argument("--reports", type=int, default=8000, help="random Gate-X events")
     args = parser.parse_args()
 
     started = time.time()
@@ -1095,6 +1745,16 @@ def main():
     check_framing(lib, chk)
     check_state(lib, chk)
     check_random_orders(lib, chk, rng, args.orders)
+    check_handle_patch(chk)
+    check_gate_x_directed(lib, chk, rng)
+    reached = [0] * 11
+    for _ in range(4):
+        check_gate_x_random(lib, chk, rng, args.reports // 8, True)
+        check_gate_x_random(lib, chk, rng, args.reports // 8, False)
+        reached = [total + lib.sptr_m_xcount(code) for code, total in enumerate(reached)]
+    missing = [name for name, code in OUTCOMES.items() if not reached[code]]
+    chk.check("random reports reach every outcome", not missing, f"never reached: {missing}")
+    print("outcomes reached by random reports:", " ".join(f"{name}={reached[code]}" for name, code in OUTCOMES.items()))
 
     failures = chk.report()
     total = sum(chk.counts.values())

@@ -4,6 +4,7 @@
 #include <string.h>
 
 __extension__ typedef unsigned __int128 u128;
+__extension__ typedef __int128 s128;
 
 /* REASON CODES */
 enum {
@@ -25,8 +26,27 @@ enum {
     RSN_MAX_NOTIONAL = 15,
     RSN_RATE = 16,
     RSN_ACCOUNT_LIMIT = 17,
-    RSN_ISSUER_LIMIT = 18
+    RSN_ISSUER_LIMIT = 18,
+    RSN_NO_HANDLE = 19
 };
+
+/* REPORT OUTCOMES, also the report counter index */
+enum {
+    XOUT_FILL = 0,
+    XOUT_PARTIAL = 1,
+    XOUT_CANCEL = 2,
+    XOUT_VENUE_REJECT = 3,
+    XOUT_OVERFILL = 4,
+    XOUT_NOT_OPEN = 5,
+    XOUT_FRAMING = 6,
+    XOUT_CRC = 7,
+    XOUT_ENTRY_PARITY = 8,
+    XOUT_UNPRICED = 9,
+    XOUT_EXPO_PARITY = 10,
+    XOUT_COUNT = 11
+};
+
+enum { RPT_FILL = 0, RPT_PARTIAL = 1, RPT_CANCEL = 2, RPT_VENUE_REJECT = 3 };
 
 enum { TABLE_INSTR = 0, TABLE_ACCT = 1, TABLE_ISSUER = 2, TABLE_COUNT = 3 };
 
@@ -36,6 +56,11 @@ enum { TABLE_INSTR = 0, TABLE_ACCT = 1, TABLE_ISSUER = 2, TABLE_COUNT = 3 };
 #define ELAPSED_MAX 65535u
 #define SETTLE_WINDOW_DAYS 30
 #define AW_MAX 16
+#define HANDLE_AW_MAX 14
+#define REPORT_BEATS 4
+#define OOT_WORDS 6
+#define TABLE_OOT 6
+#define PENDING_MAX 1024
 
 static const int table_words[TABLE_COUNT] = {7, 11, 3};
 
@@ -61,6 +86,42 @@ typedef struct {
     uint64_t open;
     int bad;
 } issuer_expo_t;
+
+typedef struct {
+    int open;
+    int side;
+    uint32_t acct;
+    uint32_t instr;
+    uint32_t issuer;
+    uint64_t remaining;
+    uint32_t price;
+    uint32_t settle;
+    int bad;
+} oot_t;
+
+typedef struct {
+    uint64_t value;
+    int bad;
+} state_word_t;
+
+typedef struct {
+    int handle;
+    int bad;
+} free_word_t;
+
+/* A report between its classification and its exposure stage */
+typedef struct {
+    int handle;
+    int outcome;
+    int closing;
+    int fill;
+    int side;
+    uint32_t acct;
+    uint32_t issuer;
+    int price_ok;
+    uint64_t amount_a;
+    uint64_t amount_b;
+} pending_report_t;
 
 typedef struct {
     uint32_t level;
@@ -118,6 +179,33 @@ static struct {
     int keep[ORDER_BEATS];
     int last[ORDER_BEATS];
     int beats;
+
+    /* Gate-X */
+    int gate_x;
+    int handles;
+    oot_t *oot;
+    state_word_t *reservation;
+    state_word_t *filled_net;
+    free_word_t *free_list;
+    int free_head;
+    int free_count;
+    int free_overflow;
+    int lost;
+    int lost_position;
+    int inject_free;
+    uint32_t oot_staging[OOT_WORDS];
+    uint32_t oot_readback[OOT_WORDS];
+    int oot_readback_perr;
+    uint32_t xcount[XOUT_COUNT];
+    int last_handle;
+    uint64_t pass_beat[ORDER_BEATS];
+    uint64_t rbeat[REPORT_BEATS];
+    int rkeep[REPORT_BEATS];
+    int rlast[REPORT_BEATS];
+    int rbeats;
+    pending_report_t pending[PENDING_MAX];
+    int pending_head;
+    int pending_count;
 } model;
 
 /* CALENDAR */
@@ -338,6 +426,14 @@ static void free_state(void)
     model.acct_expo = NULL;
     model.issuer_expo = NULL;
     model.buckets = NULL;
+    free(model.oot);
+    free(model.reservation);
+    free(model.filled_net);
+    free(model.free_list);
+    model.oot = NULL;
+    model.reservation = NULL;
+    model.filled_net = NULL;
+    model.free_list = NULL;
 }
 
 static int clamp_aw(int aw)
@@ -362,6 +458,26 @@ void sptr_m_reset(int instr_aw, int acct_aw, int issuer_aw)
     model.issuer_expo = calloc((size_t)model.size[TABLE_ISSUER], sizeof(issuer_expo_t));
     model.buckets = calloc((size_t)model.size[TABLE_ACCT], sizeof(bucket_t));
     model.kill = 1;
+    model.last_handle = -1;
+}
+
+/* Gate-X: the sweep closes every entry and fills the free list in ascending order */
+void sptr_m_reset_x(int instr_aw, int acct_aw, int issuer_aw, int handle_aw)
+{
+    int h;
+
+    sptr_m_reset(instr_aw, acct_aw, issuer_aw);
+    if (handle_aw > HANDLE_AW_MAX)
+        handle_aw = HANDLE_AW_MAX;
+    model.gate_x = 1;
+    model.handles = 1 << clamp_aw(handle_aw);
+    model.oot = calloc((size_t)model.handles, sizeof(oot_t));
+    model.reservation = calloc((size_t)model.handles, sizeof(state_word_t));
+    model.filled_net = calloc((size_t)model.size[TABLE_ACCT], sizeof(state_word_t));
+    model.free_list = calloc((size_t)model.handles, sizeof(free_word_t));
+    for (h = 0; h < model.handles; h++)
+        model.free_list[h].handle = h;
+    model.free_count = model.handles;
 }
 
 /* The default sizes are used when a testbench calls in before its first reset */
@@ -397,11 +513,52 @@ static int table_ok(int table)
     return table >= 0 && table < TABLE_COUNT;
 }
 
+/* OPEN-ORDER ENTRIES IN THE STAGING WORD LAYOUT */
+
+static const uint32_t oot_masks[OOT_WORDS] = {0x03FF0003u, 0x3FFF0FFFu, 0xFFFFFFFFu,
+                                              0x000000FFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
+
+static void oot_to_words(const oot_t *entry, uint32_t *words)
+{
+    words[0] = (uint32_t)(entry->open & 1) | (uint32_t)(entry->side & 1) << 1 | entry->issuer << 16;
+    words[1] = entry->acct | entry->instr << 16;
+    words[2] = (uint32_t)entry->remaining;
+    words[3] = (uint32_t)(entry->remaining >> 32);
+    words[4] = entry->price;
+    words[5] = entry->settle;
+}
+
+static void words_to_oot(const uint32_t *staged, oot_t *entry)
+{
+    uint32_t words[OOT_WORDS];
+    int w;
+    for (w = 0; w < OOT_WORDS; w++)
+        words[w] = staged[w] & oot_masks[w];
+    entry->open = (int)(words[0] & 1);
+    entry->side = (int)((words[0] >> 1) & 1);
+    entry->issuer = words[0] >> 16;
+    entry->acct = words[1] & 0xFFF;
+    entry->instr = words[1] >> 16;
+    entry->remaining = (uint64_t)words[2] | (uint64_t)words[3] << 32;
+    entry->price = words[4];
+    entry->settle = words[5];
+}
+
+static int handle_ok(int handle)
+{
+    return model.gate_x && handle >= 0 && handle < model.handles;
+}
+
 /* TABLES */
 
 void sptr_m_stage_word(int table, int word, uint32_t value)
 {
     ensure_state();
+    if (table == TABLE_OOT) {
+        if (word >= 0 && word < OOT_WORDS)
+            model.oot_staging[word] = value;
+        return;
+    }
     if (table < 0 || table >= TABLE_COUNT || word < 0 || word >= table_words[table])
         return;
     model.staging[table][word] = value;
@@ -412,6 +569,14 @@ void sptr_m_commit(int table, int index, int bad_parity)
     entry_t *entry;
     int w;
 
+    ensure_state();
+    if (table == TABLE_OOT) {
+        if (handle_ok(index)) {
+            words_to_oot(model.oot_staging, &model.oot[index]);
+            model.oot[index].bad = bad_parity != 0;
+        }
+        return;
+    }
     if (!table_ok(table) || index < 0 || index >= model.size[table])
         return;
     entry = &model.entries[table][index];
@@ -424,6 +589,17 @@ void sptr_m_readback(int table, int index, int word, uint32_t *value, int *perr)
 {
     *value = 0;
     *perr = 0;
+    ensure_state();
+    if (table == TABLE_OOT) {
+        if (handle_ok(index)) {
+            oot_to_words(&model.oot[index], model.oot_readback);
+            model.oot_readback_perr = model.oot[index].bad;
+        }
+        if (word >= 0 && word < OOT_WORDS)
+            *value = model.oot_readback[word];
+        *perr = model.oot_readback_perr;
+        return;
+    }
     if (!table_ok(table))
         return;
     if (index >= 0 && index < model.size[table]) {
@@ -488,13 +664,57 @@ static uint64_t add_saturating(uint64_t value, uint64_t delta)
     }
 }
 
+static uint64_t add_signed_saturating(uint64_t value, uint64_t delta)
+{
+    int64_t current = (int64_t)value;
+    int64_t signed_delta = (int64_t)delta;
+    if (signed_delta > 0 && current > INT64_MAX - signed_delta)
+        return (uint64_t)INT64_MAX;
+    if (signed_delta < 0 && current < INT64_MIN - signed_delta)
+        return (uint64_t)INT64_MIN;
+    return (uint64_t)(current + signed_delta);
+}
+
+/* Gate-X targets 2 (reservation by handle) and 3 (filled net by account) */
+static void xacc_state_word(int op, int target, int index, uint64_t a, int bad_parity)
+{
+    state_word_t *word;
+
+    if (target == 2 && !handle_ok(index))
+        return;
+    if (target == 3 && (!model.gate_x || index < 0 || index >= model.size[TABLE_ACCT]))
+        return;
+    word = target == 2 ? &model.reservation[index] : &model.filled_net[index];
+    model.xacc_perr = word->bad;
+    model.xacc_ra = word->value;
+    model.xacc_rb = 0;
+    if (op == 1) {
+        word->value = a;
+        word->bad = bad_parity != 0;
+        if (!model.xacc_perr)
+            model.xacc_ra = a;
+    } else if (op == 2 && !word->bad) {
+        if (target == 2)
+            word->value = add_saturating(word->value, a);
+        else
+            word->value = add_signed_saturating(word->value, a);
+        word->bad = bad_parity != 0;
+        model.xacc_ra = word->value;
+    }
+}
+
 void sptr_m_xacc(int op, int target, int index, uint64_t a, uint64_t b, int bad_parity,
                  uint64_t *ra, uint64_t *rb, int *perr)
 {
     int in_range;
 
     ensure_state();
-    if (target == 0)
+    if (op == 3 || target < 0 || target > 3) {
+        in_range = 0;
+    } else if (target >= 2) {
+        xacc_state_word(op, target, index, a, bad_parity);
+        in_range = 0;
+    } else if (target == 0)
         in_range = index >= 0 && index < model.size[TABLE_ACCT];
     else
         in_range = index >= 0 && index < model.size[TABLE_ISSUER];
@@ -544,6 +764,12 @@ void sptr_m_inject_bucket(void)
 {
     ensure_state();
     model.inject_bucket = 1;
+}
+
+void sptr_m_inject_bucket_withdraw(void)
+{
+    ensure_state();
+    model.inject_bucket = 0;
 }
 
 void sptr_m_bucket(int acct, int *level, uint64_t *last_tick, int *perr)
@@ -795,8 +1021,65 @@ static int limit_reason(const lookup_t *lookup, uint64_t notional, uint32_t leve
     return RSN_PASS;
 }
 
+/* FREE-HANDLE LIST */
+
+static void push_handle(int handle)
+{
+    free_word_t *word;
+    if (model.free_count >= model.handles) {
+        model.free_overflow = 1;
+        return;
+    }
+    word = &model.free_list[(model.free_head + model.free_count) % model.handles];
+    word->handle = handle;
+    word->bad = model.inject_free;
+    model.inject_free = 0;
+    model.free_count++;
+}
+
+static free_word_t pop_handle(void)
+{
+    free_word_t word = model.free_list[model.free_head];
+    model.free_head = (model.free_head + 1) % model.handles;
+    model.free_count--;
+    return word;
+}
+
+/* A pass in Gate-X takes the head of the list; a corrupt head rejects the order and is lost */
+static int take_handle(int *handle)
+{
+    free_word_t head;
+    if (model.free_count == 0)
+        return RSN_NO_HANDLE;
+    model.lost_position = model.free_head;
+    head = pop_handle();
+    if (head.bad) {
+        model.lost++;
+        return RSN_PARITY;
+    }
+    *handle = head.handle;
+    return RSN_PASS;
+}
+
+static void open_order(const lookup_t *lookup, int handle, uint64_t notional)
+{
+    oot_t *entry = &model.oot[handle];
+    entry->open = 1;
+    entry->side = lookup->order.side;
+    entry->acct = lookup->order.acct;
+    entry->instr = lookup->order.instr;
+    entry->issuer = lookup->instr.issuer;
+    entry->remaining = lookup->order.qty;
+    entry->price = lookup->order.price;
+    entry->settle = lookup->order.settle;
+    entry->bad = 0;
+    model.reservation[handle].value = notional;
+    model.reservation[handle].bad = 0;
+}
+
 static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
 {
+    int handle = -1;
     lookup_t lookup = order_lookup();
     bucket_t *bucket = lookup.bucket;
     uint32_t level = 0;
@@ -814,7 +1097,18 @@ static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
         price_order(&lookup, principal, accrued);
         notional = *principal + *accrued;
         reason = limit_reason(&lookup, notional, level);
+        if (reason == RSN_PASS && model.gate_x) {
+            reason = take_handle(&handle);
+            if (reason == RSN_PARITY) {
+                *principal = 0;
+                *accrued = 0;
+            }
+        }
         if (reason == RSN_PASS) {
+            if (model.gate_x) {
+                open_order(&lookup, handle, notional);
+                model.last_handle = handle;
+            }
             if (lookup.order.side)
                 lookup.acct_expo->sell += notional;
             else
@@ -830,6 +1124,21 @@ static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
     return reason;
 }
 
+/* The pass as sent: in Gate-X the handle in bytes 40-41 and a CRC over the new bytes 0-59 */
+static void stamp_pass(void)
+{
+    uint8_t bytes[8 * ORDER_BEATS];
+    int i;
+    for (i = 0; i < ORDER_BEATS; i++)
+        model.pass_beat[i] = model.beat[i];
+    if (model.last_handle < 0)
+        return;
+    model.pass_beat[5] = (model.pass_beat[5] & ~UINT64_C(0xFFFF)) | (uint64_t)model.last_handle;
+    beats_to_bytes(model.pass_beat, bytes);
+    model.pass_beat[7] = (model.pass_beat[7] & UINT64_C(0xFFFFFFFF)) |
+                         (uint64_t)crc_update(0, bytes, 60) << 32;
+}
+
 void sptr_m_msg_end(uint64_t tick, int *is_pass, uint64_t *r0, uint64_t *r1, uint64_t *r2,
                     uint64_t *r3)
 {
@@ -840,6 +1149,7 @@ void sptr_m_msg_end(uint64_t tick, int *is_pass, uint64_t *r0, uint64_t *r1, uin
     int reason;
 
     ensure_state();
+    model.last_handle = -1;
     if (stored == 0)
         reason = RSN_FRAMING;
     else
@@ -848,6 +1158,7 @@ void sptr_m_msg_end(uint64_t tick, int *is_pass, uint64_t *r0, uint64_t *r1, uin
         reason = order_verdict(tick, &principal, &accrued);
 
     *is_pass = reason == RSN_PASS;
+    stamp_pass();
     *r0 = clid;
     *r1 = principal;
     *r2 = accrued;
@@ -859,3 +1170,284 @@ void sptr_m_msg_end(uint64_t tick, int *is_pass, uint64_t *r0, uint64_t *r1, uin
 }
 
 int sptr_m_msg_count(void) { return (int)model.ingress; }
+
+/* PASS STAMPING */
+
+int sptr_m_last_handle(void) { return model.last_handle; }
+
+uint64_t sptr_m_pass_beat(int index)
+{
+    if (index < 0 || index >= ORDER_BEATS)
+        return 0;
+    return model.pass_beat[index];
+}
+
+/* EXECUTION REPORTS */
+
+void sptr_m_rpt_beat(uint64_t data, int keep, int last)
+{
+    ensure_state();
+    if (model.rbeats < REPORT_BEATS) {
+        model.rbeat[model.rbeats] = data;
+        model.rkeep[model.rbeats] = keep & 0xFF;
+        model.rlast[model.rbeats] = last != 0;
+    }
+    model.rbeats++;
+}
+
+static int report_verdict(void)
+{
+    uint8_t bytes[8 * REPORT_BEATS];
+    int type, i;
+
+    if (model.rbeats != REPORT_BEATS || !model.rlast[REPORT_BEATS - 1])
+        return XOUT_FRAMING;
+    for (i = 0; i < REPORT_BEATS; i++)
+        if (model.rkeep[i] != 0xFF)
+            return XOUT_FRAMING;
+    type = (int)(model.rbeat[0] & 0xFF);
+    if (type < 0x11 || type > 0x14 || ((model.rbeat[0] >> 8) & 0xFF) != 32)
+        return XOUT_FRAMING;
+    for (i = 0; i < 8 * REPORT_BEATS; i++)
+        bytes[i] = (uint8_t)(model.rbeat[i / 8] >> (8 * (i % 8)));
+    if (crc_update(0, bytes, 28) != (uint32_t)(model.rbeat[3] >> 32))
+        return XOUT_CRC;
+    return -1;
+}
+
+/* Principal plus accrued of a report job; zero when the pricing is invalid */
+static int price_report(const oot_t *entry, uint64_t qty, uint32_t price, uint64_t *amount)
+{
+    const entry_t *instr_entry;
+    instr_t instr;
+    uint32_t prev, next, start;
+    uint64_t principal, accrued;
+    int n, d;
+
+    *amount = 0;
+    if (entry->instr >= (uint32_t)model.size[TABLE_INSTR])
+        return 0;
+    instr_entry = &model.entries[TABLE_INSTR][entry->instr];
+    instr = decode_instr(instr_entry);
+    if (instr_entry->bad)
+        return 0;
+    if (!sptr_m_date_ok(entry->settle) || !sptr_m_date_ok(instr.maturity) ||
+        !sptr_m_date_ok(instr.dated) || !sptr_m_date_ok(instr.first) || entry->settle < instr.dated)
+        return 0;
+    if (instr.conv > 4 || (instr.conv == 4 && entry->settle < instr.first))
+        return 0;
+    sptr_m_coupon_dates(entry->settle, instr.maturity, instr.freq_code, instr.eom, &prev, &next);
+    start = entry->settle < instr.first ? instr.dated : prev;
+    sptr_m_day_count(instr.conv, instr.freq_code, start, entry->settle, prev, next, &n, &d);
+    sptr_m_amounts(qty, price, instr.coupon, n, d, &principal, &accrued);
+    *amount = principal + accrued;
+    return 1;
+}
+
+/* A report up to its classification: the open-order entry changes here and both jobs are
+   priced with the instrument entry as it stands. A dropped report is counted and its outcome
+   returned; a report that applies waits for sptr_m_rpt_apply and -1 is returned. */
+int sptr_m_rpt_classify(void)
+{
+    pending_report_t report;
+    oot_t *entry;
+    uint64_t qty, after;
+    uint32_t handle;
+    int kind, outcome, ok_a, ok_b;
+
+    ensure_state();
+    outcome = report_verdict();
+    model.rbeats = 0;
+    if (outcome < 0) {
+        handle = (uint32_t)(model.rbeat[0] >> 16) & 0xFFFF;
+        if (!handle_ok((int)handle)) {
+            outcome = XOUT_NOT_OPEN;
+        } else if (model.oot[handle].bad) {
+            /* a dropped closing type strands its handle, whose order the venue has closed */
+            outcome = XOUT_ENTRY_PARITY;
+            if ((model.rbeat[0] & 0xFF) != 0x12)
+                model.lost++;
+        } else if (!model.oot[handle].open)
+            outcome = XOUT_NOT_OPEN;
+    }
+    if (outcome >= 0) {
+        model.xcount[outcome]++;
+        return outcome;
+    }
+    if (model.pending_count >= PENDING_MAX)
+        return -2;
+
+    entry = &model.oot[handle];
+    kind = (int)(model.rbeat[0] & 0xFF) - 0x11;
+    qty = model.rbeat[1] & ((UINT64_C(1) << 40) - 1);
+    memset(&report, 0, sizeof report);
+    report.handle = (int)handle;
+    report.side = entry->side;
+    report.acct = entry->acct;
+    report.issuer = entry->issuer;
+    report.fill = kind == RPT_FILL || kind == RPT_PARTIAL;
+    if (!report.fill)
+        qty = 0;
+    if (report.fill && qty > entry->remaining) {
+        report.outcome = XOUT_OVERFILL;
+        report.closing = 1;
+    } else if (kind == RPT_FILL) {
+        report.outcome = XOUT_FILL;
+        report.closing = 1;
+    } else if (kind == RPT_PARTIAL) {
+        report.outcome = XOUT_PARTIAL;
+        report.closing = qty == entry->remaining;
+    } else {
+        report.outcome = kind == RPT_CANCEL ? XOUT_CANCEL : XOUT_VENUE_REJECT;
+        report.closing = 1;
+    }
+    after = report.closing ? 0 : entry->remaining - qty;
+
+    ok_a = price_report(entry, qty, (uint32_t)(model.rbeat[0] >> 32), &report.amount_a);
+    ok_b = price_report(entry, after, entry->price, &report.amount_b);
+    report.price_ok = ok_a && ok_b;
+
+    entry->remaining = after;
+    if (report.closing)
+        entry->open = 0;
+    model.pending[(model.pending_head + model.pending_count) % PENDING_MAX] = report;
+    model.pending_count++;
+    return -1;
+}
+
+int sptr_m_rpt_pending(void) { return model.pending_count; }
+
+static uint64_t subtract_saturating(uint64_t value, uint64_t amount)
+{
+    return amount > value ? 0 : value - amount;
+}
+
+static uint64_t book_filled(uint64_t value, uint64_t amount, int sell)
+{
+    s128 sum = (s128)(int64_t)value + (sell ? -(s128)amount : (s128)amount);
+    if (sum > (s128)INT64_MAX)
+        return (uint64_t)INT64_MAX;
+    if (sum < (s128)INT64_MIN)
+        return (uint64_t)INT64_MIN;
+    return (uint64_t)(int64_t)sum;
+}
+
+/* The exposure stage of the oldest classified report: reservation, release, filled net and
+   the handle's return. Returns its outcome, which is also counted. */
+int sptr_m_rpt_apply(void)
+{
+    pending_report_t *report;
+    state_word_t *reservation;
+    uint64_t new_reservation, release = 0;
+    int expo_bad = 0, outcome;
+
+    ensure_state();
+    if (model.pending_count == 0)
+        return -1;
+    report = &model.pending[model.pending_head];
+    model.pending_head = (model.pending_head + 1) % PENDING_MAX;
+    model.pending_count--;
+
+    reservation = &model.reservation[report->handle];
+    if (report->closing)
+        new_reservation = report->price_ok ? report->amount_b : 0;
+    else
+        new_reservation = report->price_ok ? report->amount_b : reservation->value;
+    if (reservation->bad) {
+        expo_bad = 1;
+        if (report->closing || report->price_ok) {
+            reservation->value = new_reservation;
+            reservation->bad = 0;
+        }
+    } else if (reservation->value >= new_reservation) {
+        release = reservation->value - new_reservation;
+        reservation->value = new_reservation;
+    }
+
+    if (report->acct < (uint32_t)model.size[TABLE_ACCT]) {
+        acct_expo_t *word = &model.acct_expo[report->acct];
+        state_word_t *net = &model.filled_net[report->acct];
+        if (word->bad)
+            expo_bad = 1;
+        else if (report->side)
+            word->sell = subtract_saturating(word->sell, release);
+        else
+            word->buy = subtract_saturating(word->buy, release);
+        if (net->bad)
+            expo_bad = 1;
+        else if (report->price_ok && report->fill)
+            net->value = book_filled(net->value, report->amount_a, report->side);
+    }
+    if (report->issuer < (uint32_t)model.size[TABLE_ISSUER]) {
+        issuer_expo_t *word = &model.issuer_expo[report->issuer];
+        if (word->bad)
+            expo_bad = 1;
+        else
+            word->open = subtract_saturating(word->open, release);
+    }
+
+    if (report->closing)
+        push_handle(report->handle);
+    outcome = expo_bad ? XOUT_EXPO_PARITY : !report->price_ok ? XOUT_UNPRICED : report->outcome;
+    model.xcount[outcome]++;
+    return outcome;
+}
+
+/* GATE-X STATE */
+
+void sptr_m_inject_free(void)
+{
+    ensure_state();
+    model.inject_free = 1;
+}
+
+void sptr_m_rsv(int handle, uint64_t *value, int *perr)
+{
+    *value = 0;
+    *perr = 0;
+    ensure_state();
+    if (!handle_ok(handle))
+        return;
+    *value = model.reservation[handle].value;
+    *perr = model.reservation[handle].bad;
+}
+
+void sptr_m_fnet(int acct, uint64_t *value, int *perr)
+{
+    *value = 0;
+    *perr = 0;
+    ensure_state();
+    if (!model.gate_x || acct < 0 || acct >= model.size[TABLE_ACCT])
+        return;
+    *value = model.filled_net[acct].value;
+    *perr = model.filled_net[acct].bad;
+}
+
+int sptr_m_free_count(void) { return model.free_count; }
+
+int sptr_m_free_handle(int position)
+{
+    if (position < 0 || position >= model.free_count)
+        return -1;
+    return model.free_list[(model.free_head + position) % model.handles].handle;
+}
+
+int sptr_m_free_bad(int position)
+{
+    if (position < 0 || position >= model.free_count)
+        return 0;
+    return model.free_list[(model.free_head + position) % model.handles].bad;
+}
+
+int sptr_m_lost(void) { return model.lost; }
+
+int sptr_m_lost_position(void) { return model.lost_position; }
+
+int sptr_m_free_overflow(void) { return model.free_overflow; }
+
+uint32_t sptr_m_xcount(int outcome)
+{
+    if (outcome < 0 || outcome >= XOUT_COUNT)
+        return 0;
+    return model.xcount[outcome];
+}

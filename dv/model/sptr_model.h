@@ -42,6 +42,7 @@ void sptr_m_readback(int table, int index, int word, uint32_t *value, int *perr)
 void sptr_m_xacc(int op, int target, int index, uint64_t a, uint64_t b, int bad_parity,
                  uint64_t *ra, uint64_t *rb, int *perr);
 void sptr_m_inject_bucket(void);
+void sptr_m_inject_bucket_withdraw(void); /* a write of zero to INJECT bit 5 before it is taken */
 void sptr_m_bucket(int acct, int *level, uint64_t *last_tick, int *perr);
 
 /* Messages: every beat in order, then the end with the tick of its job cycle. The expected
@@ -54,6 +55,32 @@ int sptr_m_msg_count(void);
 /* Running sums, for the invariant checks after each pass. */
 uint64_t sptr_m_acct_open(int acct, int sell);
 uint64_t sptr_m_issuer_open(int issuer);
+
+/* Gate-X: reset with 2^handle_aw handles. Table 6 of the table calls is the open-order table
+   (staging words 0 to 5); targets 2 (reservation) and 3 (filled net) extend the exposure
+   access. A pass takes the head of the free list; its stamped beats follow sptr_m_msg_end. */
+void sptr_m_reset_x(int instr_aw, int acct_aw, int issuer_aw, int handle_aw);
+int sptr_m_last_handle(void);               /* handle of the last message, -1 unless it passed */
+uint64_t sptr_m_pass_beat(int index);       /* beat of the last pass as sent */
+
+/* Reports: every beat, then the classification at the report's open-order stage, then, in
+   order, the exposure stage of each report that applies. Both return the outcome code;
+   classify returns -1 for a report that waits for its exposure stage. */
+void sptr_m_rpt_beat(uint64_t data, int keep, int last);
+int sptr_m_rpt_classify(void);
+int sptr_m_rpt_apply(void);
+int sptr_m_rpt_pending(void);
+
+void sptr_m_inject_free(void);
+void sptr_m_rsv(int handle, uint64_t *value, int *perr);
+void sptr_m_fnet(int acct, uint64_t *value, int *perr);   /* signed value as 64 bits */
+int sptr_m_free_count(void);
+int sptr_m_free_handle(int position);       /* from the head, -1 past the tail */
+int sptr_m_free_bad(int position);
+int sptr_m_lost(void);
+int sptr_m_lost_position(void);             /* list RAM position of the last corrupt head taken */
+int sptr_m_free_overflow(void);
+uint32_t sptr_m_xcount(int outcome);
 
 #ifdef __cplusplus
 }

@@ -31,6 +31,7 @@ import "DPI-C" function void sptr_m_xacc(input int op, input int target, input i
                                          input int bad_parity, output longint unsigned ra,
                                          output longint unsigned rb, output int perr);
 import "DPI-C" function void sptr_m_inject_bucket();
+import "DPI-C" function void sptr_m_inject_bucket_withdraw();
 import "DPI-C" function void sptr_m_bucket(input int acct, output int level,
                                            output longint unsigned last_tick, output int perr);
 import "DPI-C" function void sptr_m_msg_beat(input longint unsigned data, input int keep, input int last);
@@ -40,3 +41,21 @@ import "DPI-C" function void sptr_m_msg_end(input longint unsigned tick, output 
 import "DPI-C" function int sptr_m_msg_count();
 import "DPI-C" function longint unsigned sptr_m_acct_open(input int acct, input int sell);
 import "DPI-C" function longint unsigned sptr_m_issuer_open(input int issuer);
+import "DPI-C" function void sptr_m_reset_x(input int instr_aw, input int acct_aw, input int issuer_aw,
+                                           input int handle_aw);
+import "DPI-C" function int sptr_m_last_handle();
+import "DPI-C" function longint unsigned sptr_m_pass_beat(input int index);
+import "DPI-C" function void sptr_m_rpt_beat(input longint unsigned data, input int keep, input int last);
+import "DPI-C" function int sptr_m_rpt_classify();
+import "DPI-C" function int sptr_m_rpt_apply();
+import "DPI-C" function int sptr_m_rpt_pending();
+import "DPI-C" function void sptr_m_inject_free();
+import "DPI-C" function void sptr_m_rsv(input int handle, output longint unsigned value, output int perr);
+import "DPI-C" function void sptr_m_fnet(input int acct, output longint unsigned value, output int perr);
+import "DPI-C" function int sptr_m_free_count();
+import "DPI-C" function int sptr_m_free_handle(input int position);
+import "DPI-C" function int sptr_m_free_bad(input int position);
+import "DPI-C" function int sptr_m_lost();
+import "DPI-C" function int sptr_m_lost_position();
+import "DPI-C" function int sptr_m_free_overflow();
+import "DPI-C" function int unsigned sptr_m_xcount(input int outcome);
