@@ -75,6 +75,8 @@ localparam ACT_SEQ = 2;
 localparam ACT_COMMIT = 3;
 localparam ACT_XACC = 4;
 localparam ACT_INJ_BKT = 5;
+localparam ACT_OOT_COMMIT = 6;
+localparam ACT_INJ_BKT_WITHDRAW = 7;
 
 localparam KEY_B0 = 0;
 localparam KEY_B1 = 1;
@@ -101,6 +103,7 @@ longint      prev_done;         // cycle of the last handshake of the previous r
 bit          out_active;        // head record has started
 int          missed_id;         // record already reported as not offered
 int          out_beat;
+bit [63:0]   pass_seen[8];
 bit          pass_hold;         // pass tvalid seen and not yet accepted
 bit [63:0]   pass_hold_data;
 bit          rej_hold;
@@ -155,6 +158,7 @@ int unsigned sh_xacc_a_lo;
 int unsigned sh_xacc_a_hi;
 int unsigned sh_xacc_b_lo;
 int unsigned sh_xacc_b_hi;
+int unsigned sh_oot_stage[6];
 
 // committed entries as applied to the model, for stimulus choice only
 int unsigned tb_ins[int][7];
@@ -206,6 +210,7 @@ function automatic int sweep_cycles();
   m = INSTR_AW;
   if (ACCT_AW > m) m = ACCT_AW;
   if (ISSUER_AW > m) m = ISSUER_AW;
+  if (GATE_X && HANDLE_AW > m) m = HANDLE_AW;
   return 1 << m;
 endfunction
 
@@ -267,6 +272,7 @@ task automatic apply_action(sptr_action a);
     ACT_BUSDATE: sptr_m_set_busdate(a.value);
     ACT_SEQ: sptr_m_set_seq_last(a.value);
     ACT_INJ_BKT: sptr_m_inject_bucket();
+    ACT_INJ_BKT_WITHDRAW: sptr_m_inject_bucket_withdraw();
     ACT_COMMIT: begin
       for (int w = 0; w < a.nwords; w++) sptr_m_stage_word(a.table_id, w, a.words[w]);
       sptr_m_commit(a.table_id, a.index, a.bad);
@@ -276,7 +282,12 @@ task automatic apply_action(sptr_action a);
         if (a.table_id == 2) tb_iss[a.index][w] = a.words[w];
       end
     end
+    ACT_OOT_COMMIT: begin
+      for (int w = 0; w < 6; w++) sptr_m_stage_word(6, w, a.words[w]);
+      sptr_m_commit(6, a.index, a.bad);
+    end
     ACT_XACC: begin
+      if (GATE_X) flush_reports(a.hcyc - RPT_XACC_BEFORE);
       sptr_m_xacc(a.op, a.target, a.index, a.a, a.b, a.bad, ra, rb, perr);
       a.ra = ra;
       a.rb = rb;
@@ -346,6 +357,9 @@ task automatic model_message(sptr_in_rec m);
   e.is_pass = (is_pass != 0);
   e.rec = {r3, r2, r1, r0};
   for (int i = 0; i < 8; i++) e.beats[i] = m.data[i];
+
+  // Gate-X stamps the handle and a new CRC; the model gives the pass as sent
+  if (GATE_X && e.is_pass) for (int i = 0; i < 8; i++) e.beats[i] = sptr_m_pass_beat(i);
   e.b0 = m.b0;
   e.due = m.anchor + 49 - n;
   e.reason = e.is_pass ? 0 : e.rec[255:248];
@@ -361,6 +375,7 @@ task automatic model_message(sptr_in_rec m);
 endtask
 
 task automatic sequencer_step();
+  venue_seq_early();
   apply_ready_actions();
   foreach (in_q[i]) begin
     if (in_q[i].anchored && !in_q[i].ticked && in_q[i].anchor + JOB_OFS <= cyc) begin
@@ -386,6 +401,7 @@ task automatic sequencer_step();
     model_message(m);
     apply_ready_actions();
   end
+  venue_seq_late();
 endtask
 
 // INPUT MONITOR
@@ -543,8 +559,9 @@ task automatic output_step();
       out_beat = 0;
     end
     if (m_pass_tdata !== e.beats[out_beat])
-      out_fail($sformatf("message %0d pass beat %0d is %h, input %h", e.id, out_beat,
-                         m_pass_tdata, e.beats[out_beat]));
+      out_fail($sformatf("message %0d pass beat %0d is %h, %s %h", e.id, out_beat,
+                         m_pass_tdata, GATE_X ? "model" : "input", e.beats[out_beat]));
+    if (out_beat < 8) pass_seen[out_beat] = m_pass_tdata;
     if (m_pass_tlast !== (out_beat == 7))
       out_fail($sformatf("message %0d pass tlast %b on beat %0d", e.id, m_pass_tlast, out_beat));
     out_beat++;
@@ -555,6 +572,7 @@ task automatic output_step();
       release_slots(e);
       n_pass_out++;
       tally[0]++;
+      venue_on_pass(pass_seen);
     end
     return;
   end
@@ -665,11 +683,12 @@ always @(posedge clk) begin
   if (!rst_n) begin
     // From a random start state the first edge under reset still shows the start values
     // behind the reset synchronizer, so the check starts at the second edge.
-    if (cyc > 0 && (s_ord_tready !== 1'b0 || m_pass_tvalid !== 1'b0 || m_rej_tvalid !== 1'b0 ||
+    if (cyc > 0 && (s_ord_tready !== 1'b0 || s_exe_tready !== 1'b0 || m_pass_tvalid !== 1'b0 ||
+        m_rej_tvalid !== 1'b0 ||
         s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0 ||
         s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0)) begin
-      $error("a port is ready or valid in reset at cycle %0d: ord %b pass %b rej %b aw %b w %b ar %b b %b r %b",
-             cyc, s_ord_tready, m_pass_tvalid, m_rej_tvalid, s_axil_awready, s_axil_wready,
+      $error("a port is ready or valid in reset at cycle %0d: ord %b exe %b pass %b rej %b aw %b w %b ar %b b %b r %b",
+             cyc, s_ord_tready, s_exe_tready, m_pass_tvalid, m_rej_tvalid, s_axil_awready, s_axil_wready,
              s_axil_arready, s_axil_bvalid, s_axil_rvalid);
       n_err++;
     end
@@ -713,6 +732,7 @@ always @(posedge clk) begin
       if (tick_hist.exists(cyc - 4096)) tick_hist.delete(cyc - 4096);
     end
     input_step();
+    venue_input_step();
     write_monitor_step();
     sequencer_step();
     output_step();
@@ -723,7 +743,7 @@ always @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready || s_axil_arvalid && s_axil_arready ||
         s_axil_bvalid && s_axil_bready || s_axil_rvalid && s_axil_rready)
       last_progress = cyc;
-    if (exp_q.size() == 0 && in_q.size() == 0 && !drv_busy && !axil_busy)
+    if (exp_q.size() == 0 && in_q.size() == 0 && !drv_busy && !axil_busy && venue_idle())
       last_progress = cyc;
     if (cyc - last_progress > wd_limit) begin
       $error("watchdog: no progress for %0d cycles at cycle %0d (expected %0d, input %0d)",
@@ -826,15 +846,19 @@ endtask
 // Wait until every message sent has left and every register effect reached the model
 task automatic wait_quiet();
   wait_driver();
-  while (in_q.size() > 0 || exp_q.size() > 0 || act_q.size() > 0 || out_active) @(posedge clk);
+  wait_reports();
+  while (in_q.size() > 0 || exp_q.size() > 0 || act_q.size() > 0 || out_active || !venue_idle())
+    @(posedge clk);
   @(posedge clk);
 endtask
 
 // REGISTER PORT
 
+// Address bits 1:0 are ignored, so these take the word that contains the address
+
 function automatic bit addr_mapped(int unsigned a);
   /* verilator no_inline_task */
-  if (a[1:0] != 0) return 0;
+  a = a & ~32'h3;
   if (a <= 12'h028) return 1;
   if (a >= 12'h100 && a <= 12'h118) return 1;
   if (a >= 12'h140 && a <= 12'h168) return 1;
@@ -846,13 +870,22 @@ function automatic bit addr_mapped(int unsigned a);
   if (a == 12'h300 || a == 12'h304) return 1;
   if (a >= 12'h310 && a <= 12'h32C) return 1;
   if (a >= 12'h400 && a <= 12'h44C) return 1;
+  if (GATE_X) begin
+    if (a == 12'h030 || a == 12'h034 || a == 12'h1CC) return 1;
+    if (a >= 12'h1A0 && a <= 12'h1B4) return 1;
+    if (a >= 12'h2C0 && a <= 12'h2D4) return 1;
+    if (a >= 12'h480 && a <= 12'h4A8) return 1;
+  end
   return 0;
 endfunction
 
 function automatic bit addr_ro(int unsigned a);
   /* verilator no_inline_task */
+  a = a & ~32'h3;
   if (a == 12'h000 || a == 12'h004 || a == 12'h00C || a == 12'h024 || a == 12'h028) return 1;
+  if (a == 12'h030 || a == 12'h034) return 1;
   if (a >= 12'h200 && a <= 12'h288) return 1;
+  if (a >= 12'h2C0 && a <= 12'h2D4) return 1;
   if (a == 12'h304) return 1;
   if (a >= 12'h320 && a <= 12'h32C) return 1;
   if (a >= 12'h400) return 1;
@@ -860,7 +893,8 @@ function automatic bit addr_ro(int unsigned a);
 endfunction
 
 function automatic bit addr_cmd(int unsigned a);
-  return a == 12'h1C0 || a == 12'h1C4 || a == 12'h1C8 || a == 12'h300;
+  a = a & ~32'h3;
+  return a == 12'h1C0 || a == 12'h1C4 || a == 12'h1C8 || a == 12'h300 || (GATE_X && a == 12'h1CC);
 endfunction
 
 function automatic bit [1:0] exp_wresp(int unsigned a, bit [3:0] strb);
@@ -986,6 +1020,7 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
                             output sptr_action act);
   sptr_action a;
   act = null;
+  addr[1:0] = 2'b00;
   if (!addr_mapped(addr) || addr_ro(addr)) return;
   if (addr_cmd(addr) && strb != 4'hF) return;
   case (addr)
@@ -1023,11 +1058,23 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
       prescale_pend = 1;
     end
     12'h014: begin
-      sh_inject = merge_strb(sh_inject, data, strb) & 32'h3F;
+      sh_inject = merge_strb(sh_inject, data, strb) & (GATE_X ? 32'h3FF : 32'h3F);
+      if (sh_inject[9]) begin
+        sh_inject[9] = 0;
+        inj_free_thr.push_back(h - RPT_INJ_FREE_LEAD);
+      end
       if (sh_inject[5]) begin
         sh_inject[5] = 0;
         a = new();
         a.kind = ACT_INJ_BKT;
+        a.key = KEY_ANCHOR;
+        a.thr = h + 1 - JOB_OFS - J_DECIDE;
+        push_action(a);
+      end else if (strb[0]) begin
+        // a pending bucket injection is withdrawn, and a bucket write in this cycle still
+        // takes it
+        a = new();
+        a.kind = ACT_INJ_BKT_WITHDRAW;
         a.key = KEY_ANCHOR;
         a.thr = h + 1 - JOB_OFS - J_DECIDE;
         push_action(a);
@@ -1051,6 +1098,21 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
         push_action(a);
       end
     end
+    12'h1CC: begin
+      // after the entry write of every order anchored 34 or more cycles before the handshake
+      if (data[31] == 0) begin
+        a = new();
+        a.kind = ACT_OOT_COMMIT;
+        a.key = KEY_ANCHOR;
+        a.thr = h - 33;
+        a.hcyc = h;
+        a.index = data[15:0];
+        for (int w = 0; w < 6; w++) a.words[w] = sh_oot_stage[w];
+        a.bad = sh_inject[6];
+        sh_inject[6] = 0;
+        push_action(a);
+      end
+    end
     12'h300: begin
       a = new();
       // after every order anchored 30 or more cycles before the handshake, and before
@@ -1065,9 +1127,16 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
       a.a = {sh_xacc_a_hi, sh_xacc_a_lo};
       a.b = {sh_xacc_b_hi, sh_xacc_b_lo};
       a.bad = 0;
+
+      // Gate-X: after every order anchored 2 or more cycles before, with two more targets
+      if (GATE_X) begin
+        a.thr = h - 1;
+        a.target = {data[19], data[16]};
+        if (a.target == 2) a.index = data[13:0];
+      end
       if (a.op == 1 || a.op == 2) begin
-        a.bad = sh_inject[3+a.target];
-        sh_inject[3+a.target] = 0;
+        a.bad = sh_inject[(a.target < 2) ? 3 + a.target : 5 + a.target];
+        sh_inject[(a.target < 2) ? 3 + a.target : 5 + a.target] = 0;
       end
       push_action(a);
     end
@@ -1082,6 +1151,8 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
         sh_stage[1][(addr-12'h140)/4] = merge_strb(sh_stage[1][(addr-12'h140)/4], data, strb);
       if (addr >= 12'h180 && addr <= 12'h188)
         sh_stage[2][(addr-12'h180)/4] = merge_strb(sh_stage[2][(addr-12'h180)/4], data, strb);
+      if (addr >= 12'h1A0 && addr <= 12'h1B4)
+        sh_oot_stage[(addr-12'h1A0)/4] = merge_strb(sh_oot_stage[(addr-12'h1A0)/4], data, strb);
     end
   endcase
   act = a;

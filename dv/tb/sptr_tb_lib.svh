@@ -328,11 +328,13 @@ task automatic check_readback(int t, int idx);
   sptr_action act;
   longint h, s;
   bit [11:0] base;
+  bit [11:0] cmd;
   wait_quiet();
-  nwords = (t == 0) ? 7 : (t == 1) ? 11 : 3;
-  base = (t == 0) ? 12'h200 : (t == 1) ? 12'h240 : 12'h280;
-  reg_write_strb(12'h1C0 + 4 * t, 32'h8000_0000 | idx, 4'hF, act, h);
-  wait_cmd_clear(12'h1C0 + 4 * t, 0, s);
+  nwords = (t == 0) ? 7 : (t == 1) ? 11 : (t == 2) ? 3 : 6;
+  base = (t == 0) ? 12'h200 : (t == 1) ? 12'h240 : (t == 2) ? 12'h280 : 12'h2C0;
+  cmd = (t == 6) ? 12'h1CC : 12'h1C0 + 4 * t;
+  reg_write_strb(cmd, 32'h8000_0000 | idx, 4'hF, act, h);
+  wait_cmd_clear(cmd, 0, s);
   for (int w = 0; w < nwords; w++) begin
     sptr_m_readback(t, idx, w, mv, perr);
     reg_rd(base + 4 * w, d);
@@ -342,7 +344,7 @@ task automatic check_readback(int t, int idx);
     end
   end
   sptr_m_readback(t, idx, 0, mv, perr);
-  reg_rd(12'h1C0 + 4 * t, d);
+  reg_rd(cmd, d);
   if (d[1] !== (perr != 0)) begin
     $error("read-back parity bit of table %0d entry %0d: %b, model %0d", t, idx, d[1], perr);
     n_err++;
@@ -361,7 +363,8 @@ task automatic xacc(int op, int target, int idx, bit [63:0] a, bit [63:0] b,
   reg_wr(12'h314, a[63:32]);
   reg_wr(12'h318, b[31:0]);
   reg_wr(12'h31C, b[63:32]);
-  reg_write_strb(12'h300, (op << 17) | (target << 16) | (idx & 12'hFFF), 4'hF, act, h);
+  reg_write_strb(12'h300, (target[1] << 19) | (op << 17) | (target[0] << 16) |
+                 (idx & ((target == 2) ? 14'h3FFF : 12'hFFF)), 4'hF, act, h);
   wait_cmd_clear(12'h304, 0, s);
   reg_rd(12'h320, lo);
   reg_rd(12'h324, hi);
@@ -479,7 +482,10 @@ task automatic flush_tb_state();
   tb_ins.delete();
   tb_acc.delete();
   tb_iss.delete();
-  sptr_m_reset(INSTR_AW, ACCT_AW, ISSUER_AW);
+  for (int w = 0; w < 6; w++) sh_oot_stage[w] = 0;
+  venue_flush();
+  if (GATE_X) sptr_m_reset_x(INSTR_AW, ACCT_AW, ISSUER_AW, HANDLE_AW);
+  else sptr_m_reset(INSTR_AW, ACCT_AW, ISSUER_AW);
 endtask
 
 // Assert reset in the middle of a cycle, hold it, release it in the middle of a cycle
@@ -564,6 +570,7 @@ task automatic final_report();
   if (n_out > 0)
     $display("latency min %0d max %0d spread %0d over %0d records", lat_min, lat_max,
              lat_max - lat_min, n_out);
+  venue_report();
 endtask
 
 task automatic end_test();
@@ -703,9 +710,20 @@ task automatic commit_in_traffic(int t, int idx, int unsigned w[11]);
   if (t == 2) lock_issuer[idx] = lock_issuer.exists(idx) ? lock_issuer[idx] + 1 : 1;
   n_before = msg_sent;
   while (msg_b1_seen < n_before && rst_n) @(posedge clk);
+
+  // reports on the instrument sent before the lock have their lookup behind them
+  if (GATE_X && t == 0) begin
+    n_before = rpt_sent;
+    while (n_rpt_in < n_before && rst_n) @(posedge clk);
+    wait_cycles(8);
+  end
   wait_cycles(LKP_OFS + 2);
   commit(t, idx, w);
   @(posedge clk);
+
+  // orders that looked up the old entry are still ahead of the model, and a report on the
+  // instrument must not be classified before them
+  if (GATE_X && t == 0) wait_cycles(48);
   if (t == 0) lock_instr[idx]--;
   if (t == 1) lock_acct[idx]--;
   if (t == 2) lock_issuer[idx]--;
@@ -720,6 +738,13 @@ task automatic xacc_in_traffic(int op, int target, int idx, bit [63:0] a, bit [6
   else lock_issuer[idx] = lock_issuer.exists(idx) ? lock_issuer[idx] + 1 : 1;
   n_before = msg_sent;
   while (msg_started < n_before && rst_n) @(posedge clk);
+
+  // reports sent before the lock have their exposure stage behind them
+  if (GATE_X) begin
+    n_before = rpt_sent;
+    while (n_rpt_in < n_before && rst_n) @(posedge clk);
+    wait_cycles(RPT_APPLY_LAG + 4);
+  end
   wait_cycles(48);
   xacc(op, target, idx, a, b, ra, rb, perr);
   @(posedge clk);
