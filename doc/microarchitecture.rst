@@ -211,8 +211,8 @@ signal                           dir   width meaning
 ``expo_perr``                    out   1     j32, an in-range exposure word failed parity
 ``csr_xacc_req``                 in    1     held until done
 ``csr_xacc_op``                  in    2     ``XOP_*``
-``csr_xacc_target``              in    1     0 account, 1 issuer
-``csr_xacc_index``               in    12    always in range
+``csr_xacc_target``              in    2     ``XTGT_*``, 0 account, 1 issuer
+``csr_xacc_index``               in    14    always in range, bits 13:12 zero
 ``csr_xacc_a``, ``_b``           in    64
 ``csr_xacc_inject``              in    1     store inverted parity on a write
 ``expo_xacc_done``               out   1     pulse, exactly 3 cycles after arrival
@@ -462,27 +462,47 @@ Reservation and release
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 The reservation loop runs one stage before the exposure select, on its own forward register.
-At r31 the newest reservation is taken from the forward register, the reservation write
-buffer, or the RAM word read at r29. The forward register holds the last reservation result,
-from a report's reservation select or an access's select. It is used when it is for the same
-handle and its commit had not entered the write buffer when the search at r30 ran, which
-happens when the previous arrival, 2 cycles earlier, used the same handle. With
-d = R − B, the stage writes B as the new reservation and d as the release when d ≥ 0, and
-otherwise keeps R and releases 0. A closing report or invalid pricing on a closing report
-uses B = 0, and invalid pricing on a partial fill uses B = R, so it releases nothing. The
-release is registered, and at r32 the account and issuer select subtracts it from the side's
-open notional and from the issuer's open notional with saturation at zero. The reservation
-commit enters the write buffer at r32 and the exposure commits at r33.
+A reservation is read, searched in the buffer one cycle later, selected one cycle after that
+and committed into the buffer in the next cycle. A report reads at r29 and selects at r31, an
+access to target 2 reads at its arrival and selects 2 cycles later, like the other words.
+
+At the select the newest reservation is taken from the forward register, the reservation
+write buffer, or the RAM word. The forward register is loaded by every reservation write: a
+report's or an access's select result, and an order's notional in its commit cycle. It
+therefore always holds the newest value of its own handle, and the select takes it whenever
+its handle matches. The decision is made in the search cycle, including a load in that cycle,
+so the select sees a registered mux control. In general a select must take a write that was
+not yet in the buffer at its search, that is, one committed in the search cycle or in the
+select cycle itself. These are the cases:
+
+* an order 2 cycles before an access to target 2 on its handle (committed in the access's
+  search cycle);
+* an access 2 cycles before a report (committed in the report's select cycle), or 3 cycles
+  before (committed in its search cycle);
+* a report 2 cycles before a report (committed in the later one's search cycle).
+
+A report after an order never uses the order's handle within these gaps, because the handle
+was free at the order's decision. An order and a select load the forward register in one
+cycle only when a report arrives 2 cycles after the order, and then no search needs the
+order's value, so the select wins.
+
+With d = R − B, the stage writes B as the new reservation and d as the release when d ≥ 0,
+and otherwise keeps R and releases 0. A closing report uses B = 0 whatever its pricing, and a
+partial fill with invalid pricing keeps R and releases nothing. The release is registered, and
+at r32 the exposure select subtracts it from the side's open notional and from the issuer's
+open notional with saturation at zero. The reservation commit enters the write buffer at r32
+and the exposure commits at r33.
 
 When the reservation word fails parity, the release is forced to 0 and B is written as the new
-reservation. When the account word or the issuer word fails parity, that word's commit is
-suppressed and the other still commits. The filled-net commit is suppressed when its word
-fails or the pricing is invalid.
+reservation with good parity, 0 for a closing report. A partial fill with invalid pricing has
+no B and leaves the corrupt word as stored. When the account word or the issuer word fails
+parity, that word's commit is suppressed and the other still commits. The filled-net commit
+is suppressed when its word fails or the pricing is invalid.
 
 An order writes its handle's reservation, equal to its notional, at its commit (j32), with no
-read. No report can be using that handle then: the handle was free at the order's decision,
-so every report that was classified open on it has already passed its exposure stage and
-returned it.
+read. No report can be selecting that handle then: the handle was free at the order's
+decision, so every report that was classified open on it has already passed its exposure
+stage and returned it. The checker asserts this.
 
 Job scheduler
 ~~~~~~~~~~~~~
@@ -659,13 +679,40 @@ Reservations and filled net
 ``sptr_expo_wbuf``:
 
 * the reservations, 2\ :sup:`HANDLE_AW` words of 65 bits, keyed by handle, write buffer depth
-  ``RSV_WBUF_DEPTH`` = 2. Reads come from reports at r29 and from accesses to target 2 at their
-  arrival; writes from report reservation commits at r32, order commits at j32 and accesses.
-  A report read and an order write can fall in one cycle, and a write waits in the buffer
-  while reads come every 2 cycles, hence the depth of 2;
+  ``RSV_WBUF_DEPTH`` = 2. Reads come from reports at r29 (arrival − 1) and from accesses to
+  target 2 at their arrival. Commits come from reports at r32 (arrival + 2), from orders at
+  j32 and from accesses at arrival + 3, so no two fall in one cycle. An access and a report 2
+  cycles later read in consecutive cycles and commit in consecutive cycles, so an entry can
+  wait 2 cycles for the port. An exhaustive count over every arrival sequence of up to 9
+  arrivals (gaps 2 to 4, orders 8 or more apart, one access) gave at most 2 entries, and the
+  checker asserts that the buffer never overflows;
 * the filled net, 2\ :sup:`ACCT_AW` words of 65 bits, keyed by account, write buffer depth
   ``FNET_WBUF_DEPTH`` = 1. Reads come from reports and accesses to target 3 at their arrival
-  and writes at their commit, like the account words.
+  and commits at arrival + 3, like the account words, so the depth-1 argument of the write
+  buffer holds for it too.
+
+The reservation words and the report context are in ``sptr_expo_report``, with the select
+stage in ``sptr_expo_rsv``. The filled net is read, searched and forwarded beside the account
+words, and the exposure select (``sptr_expo_sel``) forms all three new words of a report: the
+side less the release, the issuer less the release, both saturating at zero, and the filled
+net plus the signed A, saturating at −2\ :sup:`63` and 2\ :sup:`63` − 1. A is registered at
+r30 and signed at r31, buy positive, so the select adds one prepared operand. For an access
+to target 3 the operand is A of the command.
+
+A report's context (handle, account, side, issuer, outcome and closing flag) arrives once, with
+job B at r1, and is written into a queue of 16 entries in flops. The handle is read at r29 and
+the rest at r30, when the entry leaves. Reports arrive at least ``EXPO_GAP`` = 2 cycles apart,
+so at most 15 entries are live over those 29 cycles at any report rate, and the checker asserts
+that no push finds the queue full. From r30 on, the report moves through the same one-deep
+stage registers as an order or an access, which arrivals 2 apart never overwrite. The order
+context of the Gate build is written for order jobs only, which stay 8 cycles apart.
+
+A report is counted at r33 as EXPO_PARITY when any of its four words fails, else UNPRICED
+when its pricing is invalid, else with the outcome of its record. A closing report pushes its
+handle at r34. The unit raises at most one parity event a cycle, lowest table first (account,
+issuer, reservation, filled net), each word's event waiting in a register of its table. A word
+that fails while an event of its own table still waits replaces that event, which PARITY, as
+it keeps only the first event, would not have recorded.
 
 The filled net has its own RAM, not a third field of the account word, so that a parity error
 in one leaves the other usable and each is repaired by its own access set. The Gate build's
@@ -708,9 +755,11 @@ time. Against the stage rule:
   an 8-bit stage, and classifies with compares of a few bits.
 * The reservation select at r31 holds the newest-value mux, a 64-bit subtract and the muxes on
   its sign. It is a second stated exception of the same shape as the exposure select, and is
-  its own module (``sptr_expo_rsv``) so that it is synthesized and timed alone. B comes from
-  ``sptr_accr`` at r31, so the subtract cannot be split over two stages without moving the
-  exposure select.
+  its own module (``sptr_expo_rsv``) so that it is synthesized and timed alone
+  (``make synth-expo-rsv``). Issuing job B before job A would bring B one cycle earlier and let
+  the subtract be split into two 32-bit stages. We kept the job order because the stage alone
+  meets 2,083 ps with a wide margin: it also meets at 1,400 ps at the slow corner
+  (``CLOCK_PERIOD_PS=1400 make synth-expo-rsv``).
 * The exposure select at r32 holds three saturating 64-bit adds side by side (side, issuer,
   filled net) after the newest-value mux. That is the stated exception, widened by the
   parallel adds, and ``make synth-expo-sel`` must time it with them.
@@ -870,8 +919,8 @@ signal                           dir   width meaning
 ``tbl_x_ins_entry``              out   W     held from request + ``XLKP_LAT_MAX``
 ``tbl_x_ins_perr``               out   1     parity failed or instrument out of range
 **sptr_expo**
-``sched_job_valid``, ``_kind``   in          j0, replaces ``rx_job_valid``
-``sched_rpt_*``                  in          j0 of job B
+``rx_job_valid``                 in    1     j0 of an order job only, as in the Gate
+``sched_rpt_*``                  in          j0 of job B, the report's only job signal
 ``chk_price_ok``                 in    1     j30 of job B
 ``oot_hdl_valid``, ``_perr``,    in          j32
 ``_head``

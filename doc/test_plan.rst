@@ -186,6 +186,41 @@ not built yet.
        rewritten with other entries whose commands stall; read-back and orders show each
        index holding its own whole entry.
      - S3
+   * - counter_wrap
+     - Counters preloaded just under 2\ :sup:`32` (the register is forced, because that many
+       records cannot be simulated), then passes, one-beat runts in every cycle and mixed
+       traffic take them across the wrap. A counter of the Gate-X reason keeps its value, and
+       reset clears wrapped counters.
+     -
+   * - tick_wrap
+     - The tick preloaded under the carry into bit 32 and under the 48-bit wrap. TICK_HI keeps
+       what the last TICK_LO read latched, and read pairs straddle the carry. Buckets refill
+       across it: a one-token bucket under a stream of orders, an account idle across the
+       carry, and, with the tick held by the largest PRESCALE, elapsed counts of exactly
+       2\ :sup:`32` and 2\ :sup:`16` ticks and a tick below the bucket's last one.
+     -
+   * - reg_unaligned
+     - Reads and writes at offsets 1 to 3 of read-write, read-only, command and unmapped words,
+       with byte strobes. TICK_LO latching, a commit with injected parity, read-back, PARITY
+       clear and an exposure access all go through unaligned addresses.
+     -
+   * - parity_traffic
+     - INJECT of every table written while orders run at line rate: two commands of one table
+       with INJECT written between them, exposure sets beside a commit, a bucket write in
+       mid-traffic, and a bucket injected twice so that its empty rewrite takes the second bit.
+       Records, PARITY, read-back and each repair are checked against the model, with latency
+       48 and ``s_ord_tready`` high throughout.
+     -
+   * - inject_withdraw
+     - INJECT bit 5 cleared by a write before a bucket write takes it, with and without byte 0
+       strobed, moved to another table, and swept across the cycle of an order's bucket write.
+     -
+   * - reset_ports
+     - Reset while orders run at line rate, a read waits with its data held, an exposure set
+       waits with its response held and a second write waits to be accepted. As reset ends an
+       order, a TICK_LO read and a SEQ_LAST write are offered together. The lost set must not
+       apply after the sweep.
+     -
 
 Unit benches
 ------------
@@ -275,19 +310,125 @@ completes. An order that races a commit may therefore be counted under the other
 Gate-X cases
 ------------
 
-Gate-X is not built. These cases from the design review are planned for its testbench, and
-their rules are already in the specification:
+Gate-X is not built. The tests below are planned for its testbench, with the report table,
+the parity rules and the meeting windows of the specification as their expected results.
+Besides the common checks, the scoreboard compares every handle stamped into a pass and the
+CRC of every pass with the model, and the tests end by reading the reservations, the filled
+net of every account and the report counters (``check_reports``).
 
-* R1: orders with random nonzero handle fields; the scoreboard recomputes the CRC of every
-  stamped pass.
-* R6: parity injection on each exposure and reservation RAM with a cancel and a partial fill
-  in flight; the open-order update stands, the reservation is cleared and a closing report
-  frees the handle.
-* S1: after a reset alone, reports for handles issued before the reset arrive while new
-  orders reuse those handles; with the global kill held engaged as the specification requires,
-  they must change nothing.
-* S4: a closing report whose instrument read fails parity releases the whole reservation and
-  frees the handle, and a partial fill in the same case keeps its reservation.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 12
+
+   * - test
+     - scenario
+     - design review
+   * - x_stamp
+     - Orders with random nonzero handle fields, including 0xFFFF; the model recomputes the
+       CRC of every stamped pass from its bytes.
+     - R1
+   * - x_reports
+     - Fills, partial fills, cancels and venue rejects on open handles, for buy and sell, with
+       the filled net and every release compared with the model.
+     -
+   * - x_closed_handle
+     - A fill, a partial fill and a cancel for a handle whose order is already fully filled,
+       and for one closed by a cancel. They are counted as NOT_OPEN and change nothing.
+     -
+   * - x_rejected_handle
+     - A fill naming the handle field of an order that was rejected (for a limit and for
+       NO_HANDLE), while that handle is free.
+     -
+   * - x_never_opened
+     - Reports for handles never opened since the sweep, and handle fields at and above
+       2\ :sup:`HANDLE_AW`.
+     -
+   * - x_overfill
+     - A fill and a partial fill above the remaining quantity, after partial fills; the
+       reported fill is booked, the whole reservation released and the handle returned.
+     -
+   * - x_no_handle
+     - ``HANDLE_AW`` = 3: eight passes empty the free list, the next order that passes every
+       other check is rejected with NO_HANDLE and takes no token. A closing report and an
+       order 8 to 10 and 15 to 17 cycles apart, on both sides of the window of the
+       specification, give NO_HANDLE and the returned handle. Offsets inside the window are
+       not run, because the scoreboard cannot take either a pass or a reject for one record.
+     -
+   * - x_handle_reuse
+     - Handles closed and taken again many times at a small ``HANDLE_AW``, in the first-in,
+       first-out order of the list, half of the rounds with random backpressure on both
+       output ports. A report on the old order after reuse applies to the new one, as
+       specified.
+     -
+   * - x_expo_meet
+     - A report and an order of one account, and of one issuer, with their exposure arrivals
+       two cycles apart and swept across the window on both sides; the order is at its limit,
+       so the release decides its outcome.
+     -
+   * - x_limit_commit
+     - An account limit commit and an instrument commit landing between an order and its
+       partial fill and closing fill; the closing fill still releases exactly the order's
+       notional.
+     -
+   * - x_report_race
+     - Two reports of one handle 4 cycles apart (partial then fill, fill then fill), a fill
+       swept from 26 to 38 cycles after the anchor of the order that takes its handle (at 32
+       with a partial fill on another handle 4 cycles before it), and an open-order commit 6
+       to 16 cycles after the anchor of a partial fill on the same handle.
+     -
+   * - x_reset_old
+     - A reset alone with live orders at the venue; their reports arrive after the sweep
+       while the kill is engaged and are counted as NOT_OPEN; after the kill is released new
+       orders start again at handle 0.
+     - S1
+   * - x_ins_parity
+     - Instrument parity injected under a closing fill, a cancel and a partial fill: the
+       closing reports release the whole reservation and return the handle, the partial fill
+       keeps its reservation, and each is counted as UNPRICED.
+     - S4
+   * - x_expo_parity
+     - Parity injected into the account word under a closing fill: the issuer is released
+       correctly, the account word is left as stored and set by software. Then the same for
+       the issuer word, the filled net and the reservation word (rewritten as B, nothing
+       released), with a cancel and a partial fill in flight.
+     - R6
+   * - x_parity_changed
+     - A partial fill with its instrument word corrupt, followed 4 cycles later by a fill on
+       the same handle, and a partial fill with its account word corrupt whose entry an
+       open-order commit rewrites before its exposure stage; each report's exposure effect
+       follows its own classification.
+     -
+   * - x_entry_parity
+     - An open-order entry with injected parity: reports on it are dropped and counted, and
+       after a read-back and commit the next report applies. A free-handle word with injected
+       parity rejects the order with PARITY and XLOST counts it.
+     -
+   * - x_starve
+     - Reports at one every 4 cycles and orders at one every 8 in the phase that leaves no
+       free exposure arrival, with exposure accesses requested back to back; every access
+       completes within the bound of the specification and neither input ready falls.
+     -
+   * - x_oot_starve
+     - Open-order commits and read-backs back to back while reports run at one every 4
+       cycles and orders at one every 8, the report stream started at four phases of the
+       order stream. Every command's busy bit clears within the bound of the specification,
+       read-backs match the model and neither input ready falls.
+     -
+   * - x_rsv_access
+     - A reservation read and adjust whose write handshake falls 2 to 12 cycles after the
+       anchor of the order that takes that handle. The access sees the order's reservation,
+       and the closing fill releases what the reservation then holds.
+     -
+   * - x_reset_ports
+     - Reset while orders and reports run at full rate and an exposure set waits with its
+       response held. As reset ends an order, a report, a TICK_LO read and a SEQ_LAST write
+       are offered together. The order and the report are taken in the cycle the sweep ends,
+       the report counts as NOT_OPEN and the lost set does not apply.
+     -
+   * - x_line_rate
+     - One report every 4 cycles with orders at one every 8, runts on both inputs and
+       commits among them; the order latency spread is zero and neither ``tready`` falls.
+     -
 
 Coverage
 --------
