@@ -13,7 +13,7 @@ import re
 import subprocess
 import sys
 
-UNITS = ["rx", "tx", "tbl", "csr", "date", "accr", "expo", "chk"]
+UNITS = ["rx", "tx", "tbl", "csr", "date", "accr", "expo", "chk", "xrx", "oot", "scheduler"]
 
 # Suites and the test each unit's rows run, before the keyword rules below.
 UNIT_SUITE = {"date": "date:bench:1", "accr": "accr:bench:1"}
@@ -24,6 +24,9 @@ UNIT_DEFAULT_TEST = {
     "csr": "random",
     "expo": "random",
     "chk": "random",
+    "xrx": "random",
+    "oot": "random",
+    "scheduler": "random",
 }
 
 # First matching rule picks the top-level test (unit, regular expression on the statement).
@@ -343,7 +346,7 @@ def read_seeds(tests_list):
     with open(tests_list) as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
-            if len(words) >= 2 and len(words) == 2 and words[0] not in seeds:
+            if len(words) >= 2 and words[0] not in seeds:
                 seeds[words[0]] = words[1]
     return seeds
 
@@ -373,6 +376,8 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--seed", default="soissons-ptr-mutants-1")
     parser.add_argument("--list", action="store_true", help="print the candidates only")
+    parser.add_argument("--test", default="",
+                        help="suite:name given to every row drawn, its seed from --tests")
     parser.add_argument("--since", default="",
                         help="draw only from lines added since this git revision")
     args = parser.parse_args()
@@ -413,8 +418,8 @@ def main():
         choices = [op for op in applicable if op != "stuck_zero"] or applicable
         op = run_shuf(choices, 1, f"{args.seed}-{ident}")[0]
         unit = unit_of(rel)
-        test = pick_test(unit, os.path.basename(rel) + " " + statement)
-        if test.startswith("top:"):
+        test = args.test or pick_test(unit, os.path.basename(rel) + " " + statement)
+        if test.count(":") == 1:
             name = test.split(":")[1]
             test = f"{test}:{seeds[name]}"
         new_rows.append({"id": ident, "unit": f"sptr_{unit}", "file": rel, "line": str(number),
