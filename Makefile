@@ -163,11 +163,12 @@ clean:
 # Outside CI. For each build, synthesis at the top parameters of syn/pnr/<build>/config.mk,
 # place and route in the stock OpenROAD flow with that config and syn/pnr/<build>.sdc,
 # equivalence of the routed netlist with the RTL, and two gate-level runs of the synthesized
-# netlist: one top-level test and a reset from unknown values. scripts/pnr_report.py prints
-# the figures and fails on a miss or a missing report.
+# netlist: the top-level tests of dv/gate/<build>_tests.list and a reset from unknown values
+# (dv/gate/<build>_reset_x.list). scripts/pnr_report.py prints the figures and fails on a miss
+# or a missing report.
 include tools/pnr.mk
 
-PNR_BUILDS  ?= sptr_gate
+PNR_BUILDS  ?= sptr_gate sptr_gate_x
 PNR_THREADS ?= 4
 PNR_EQ_WALL ?= 3600
 
@@ -219,6 +220,6 @@ pnr-gate-%:
 	sed 's/^module $*(/module $*_netlist(/' $(call pnr_dir,$*)/syn/$*.v > $(call pnr_dir,$*)/gate/$*_netlist.v
 	grep -q '^module $*_netlist(' $(call pnr_dir,$*)/gate/$*_netlist.v
 	$(PYTHON) scripts/run_tests.py --sim-cmd '$(PNR_GATE_SIM_CMD)' --param-fmt='$(SIM_PARAM)' \
-	  --suite "gate|$(call PNR_GATE_FILES,$(call pnr_dir,$*)/gate/$*_netlist.v,$(call pnr_params,$*)) $(MACROS_V) dv/gate/$*_shell.sv -f dv/tb/sptr_tb.f $(MODEL_C)|sptr_tb|$*|dv/gate/tests.list" \
-	  --suite "gatex|$(call PNR_GATE_FILES,$(call pnr_dir,$*)/gate/$*_netlist.v,$(call pnr_params,$*)) $(MACROS_V) dv/gate/$*_shell.sv dv/gate/$*_xcheck.sv|$*_xcheck|$*|dv/gate/reset_x.list" \
+	  --suite "gate|$(call PNR_GATE_FILES,$(call pnr_dir,$*)/gate/$*_netlist.v,$(call pnr_params,$*)) $(MACROS_V) dv/gate/$*_shell.sv -f dv/tb/sptr_tb.f $(MODEL_C)|sptr_tb|$*|dv/gate/$*_tests.list" \
+	  --suite "reset|$(call PNR_GATE_FILES,$(call pnr_dir,$*)/gate/$*_netlist.v,$(call pnr_params,$*)) $(MACROS_V) dv/gate/$*_shell.sv dv/gate/$*_xcheck.sv|$*_xcheck|$*|dv/gate/$*_reset_x.list" \
 	  --build $(call pnr_dir,$*)/gate --jobs 2 --label gate 2>&1 | tee $(call pnr_dir,$*)/gate/summary.txt
