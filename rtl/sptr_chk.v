@@ -529,14 +529,14 @@ module sptr_chk #(
 
   // DECISION, j32
   // In Gate-X an order that passes every other check also needs the handle at the head of
-  // the free list. A corrupt head outranks an empty list.
+  // the free list. The head's parity flag counts only while the list holds a handle.
   wire                job_dec;
   wire                handle_perr;
   wire                handle_none;
   reg  [REASON_W-1:0] reason_final;
 
   assign job_dec     = job_stage[J_DECIDE];
-  assign handle_perr = (GATE_X != 0) & oot_hdl_perr;
+  assign handle_perr = (GATE_X != 0) & oot_hdl_valid & oot_hdl_perr;
   assign handle_none = (GATE_X != 0) & ~oot_hdl_valid;
 
   always @(*) begin

@@ -137,11 +137,10 @@ module sptr_core #(
   wire                   tbl_perr_valid;
   wire [   TBL_ID_W-1:0] tbl_perr_table;
   wire [TBL_INDEX_W-1:0] tbl_perr_index;
+  // The report lookup result is read in Gate-X only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      INS_W-1:0] tbl_x_ins_entry;  // read in Gate-X only
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                   tbl_x_ins_perr;  // read in Gate-X only
+  wire [      INS_W-1:0] tbl_x_ins_entry;
+  wire                   tbl_x_ins_perr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CSR OUTPUTS
@@ -242,7 +241,7 @@ module sptr_core #(
   wire [TBL_INDEX_W-1:0] chk_perr_index;
 
   // GATE-X UNIT OUTPUTS
-  // The Gate build ties these off, and a few of them are read by the Gate-X units only.
+  // The Gate build ties these off.
   localparam XCOUNT_W = 15;  // XSTATUS and XLOST fields
   wire                      oot_hdl_valid;
   wire                      oot_hdl_perr;
@@ -269,7 +268,6 @@ module sptr_core #(
   wire                      oot_perr_valid;
   wire [      TBL_ID_W-1:0] oot_perr_table;
   wire [   TBL_INDEX_W-1:0] oot_perr_index;
-
 
   // JOB BUS
   // The Gate issues order jobs only. In Gate-X the scheduler merges report jobs into the

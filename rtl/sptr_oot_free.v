@@ -212,7 +212,9 @@ module sptr_oot_free (
   end
 
   assign head_valid  = pf_level != 0;
-  assign head_perr   = pf_perr[0];
+  // Entry 0 keeps its last values when the prefetch empties, so its parity flag is gated to
+  // keep an empty list from looking like a corrupt head.
+  assign head_perr   = head_valid & pf_perr[0];
   assign head_handle = pf_handle[0];
   assign free_count  = total;
 

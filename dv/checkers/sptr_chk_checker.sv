@@ -129,12 +129,12 @@ module sptr_chk_checker #(
   a_no_handle_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
                    chk_dec_valid && chk_dec_reason == RSN_NO_HANDLE |-> $past(
-      chk_other_ok && expo_acct_ok && expo_iss_ok && !expo_perr && !oot_hdl_valid && !oot_hdl_perr
+      chk_other_ok && expo_acct_ok && expo_iss_ok && !expo_perr && !oot_hdl_valid
   ));
 
   a_handle_parity_reason :
   assert property (@(posedge clk) disable iff (!rst_n) chk_dec_valid && GATE_X != 0 && $past(
-      chk_other_ok && expo_acct_ok && expo_iss_ok && !expo_perr && oot_hdl_perr
+      chk_other_ok && expo_acct_ok && expo_iss_ok && !expo_perr && oot_hdl_valid && oot_hdl_perr
   ) |-> chk_dec_reason == RSN_PARITY);
 
   a_pass_handle :

@@ -105,6 +105,7 @@ bind sptr_expo_report sptr_expo_report_checker #(
     .rpt_read       (rpt_stage[R_RSV_RD]),
     .xacc_go        (xacc_go),
     .ord_write      (ord_write),
+    .ord_handle     (ord_handle),
     .pick_valid     (pick_valid),
     .pick_access    (pick_access),
     .pick_key       (pick_key),

@@ -483,6 +483,7 @@ module sptr_expo_report_checker #(
     input logic                 rpt_read,
     input logic                 xacc_go,
     input logic                 ord_write,
+    input logic [         13:0] ord_handle,
     input logic                 pick_valid,
     input logic                 pick_access,
     input logic [HANDLE_AW-1:0] pick_key,
@@ -544,6 +545,12 @@ module sptr_expo_report_checker #(
 
   a_one_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(post_write && ord_write));
+  // An order takes a free handle, so no report is selecting that handle's reservation when the
+  // order writes it. A software commit that opens a free handle breaks this.
+  a_order_handle_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(ord_write && pick_valid && !pick_access &&
+                     pick_key == ord_handle[HANDLE_AW-1:0]));
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(xacc_go && rpt_read));
   a_wbuf_room :

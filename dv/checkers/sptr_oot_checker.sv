@@ -154,21 +154,26 @@ module sptr_oot_checker #(
   logic [HANDLE_AW-1:0] cap_key;
 
   logic rdbk_seen1;
+  logic [DEPTH-1:0] shadow_open;  // open flag of every shadow word
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow.delete();
       rdbk_seen1 <= 1'b0;
+      shadow_open = '0;
     end else begin
       rdbk_seen1 <= rdbk_go;
       if (rpt_push) begin
         shadow[int'(rpt_wr_key)] = {^rpt_wr_entry, rpt_wr_entry};
+        shadow_open[rpt_wr_key]  = rpt_wr_entry[OOT_OPEN];
       end
       if (commit_go) begin
         shadow[int'(cmd_index)] = {(^csr_oot_wdata) ^ csr_oot_inject, csr_oot_wdata};
+        shadow_open[cmd_index]  = csr_oot_wdata[OOT_OPEN];
       end
       if (job_dec && expo_ord_commit) begin
         shadow[int'(oot_hdl_head[HANDLE_AW-1:0])] = {^ord_entry, ord_entry};
+        shadow_open[oot_hdl_head[HANDLE_AW-1:0]]  = 1'b1;
       end
       if (rd_a3) begin
         exp_word_a4 <= shadow_word(int'(rpt_key));
@@ -390,7 +395,14 @@ module sptr_oot_checker #(
   // is held until a report returns it. A handle is in exactly one place: the list, held by
   // one open order or a report in flight, or lost to parity.
   int unsigned free_model[$];
+  bit free_bad[$];  // injected parity of each queued handle, in list order
   logic [DEPTH-1:0] held;
+  logic [DEPTH-1:0] listed;  // in the free list
+  logic [DEPTH-1:0] returning;  // closing record seen, push not yet
+  logic [DEPTH-1:0] closing;  // closed at classification, push not yet
+  logic rec_held;
+  logic front_bad;
+  logic hold_held;  // the report's handle was held at its select
   int held_count;
   int lost_count;  // handles gone from circulation
   int xlost_count;  // what XLOST must show
@@ -404,15 +416,24 @@ module sptr_oot_checker #(
 
   assign pop = expo_ord_take && oot_hdl_valid;
   // A closing-type report on a corrupt entry is counted in XLOST; it takes a handle out of
-  // circulation only when the handle was held, which is the case the count is meant for.
+  // circulation only when, at the report's select, the handle was held and not already on
+  // its way back after an earlier closing report, which is the case the count is meant for.
+  // An order can take the handle in the same cycle, after the select.
   assign entry_lost = rd_a6_seen && hold_bad && hold_kind != RPT_PARTIAL;
-  assign entry_lost_held = entry_lost && held[hold_key];
+  assign entry_lost_held = entry_lost && hold_held;
   assign list_full = free_size == DEPTH;
   assign push_ok = expo_rpt_free && !list_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_model.delete();
+      free_bad.delete();
+      listed      <= '0;
+      returning   <= '0;
+      closing     <= '0;
+      rec_held    <= 1'b0;
+      front_bad   <= 1'b0;
+      hold_held   <= 1'b0;
       held        <= '0;
       held_count  <= 0;
       lost_count  <= 0;
@@ -423,10 +444,26 @@ module sptr_oot_checker #(
       if ($rose(oot_sweep_done)) begin
         for (int h = 0; h < DEPTH; h++) begin
           free_model.push_back(h);
+          free_bad.push_back(1'b0);
         end
+        listed <= '1;
       end
       if (pop) begin
+        listed[oot_hdl_head[HANDLE_AW-1:0]] <= 1'b0;
         void'(free_model.pop_front());
+        void'(free_bad.pop_front());
+      end
+      if (rd_a4) begin
+        hold_held <= held[cap_key] && !closing[cap_key];
+      end
+      if (rd_a6_seen) begin
+        rec_held <= hold_held;
+      end
+      if (rd_a6_seen && hold_applied && hold_close) begin
+        closing[hold_key] <= 1'b1;
+      end
+      if (oot_rpt_valid && oot_rpt_close) begin
+        returning[oot_rpt_handle[HANDLE_AW-1:0]] <= 1'b1;
       end
       lost_count  <= lost_count + int'(pop && oot_hdl_perr) + int'(entry_lost_held);
       xlost_count <= xlost_count + int'(pop && oot_hdl_perr) + int'(entry_lost);
@@ -436,15 +473,34 @@ module sptr_oot_checker #(
       if (expo_ord_commit) begin
         held[oot_hdl_head[HANDLE_AW-1:0]] <= 1'b1;
       end
+      if (expo_rpt_free) begin
+        returning[expo_rpt_free_handle[HANDLE_AW-1:0]] <= 1'b0;
+        closing[expo_rpt_free_handle[HANDLE_AW-1:0]]   <= 1'b0;
+      end
       if (push_ok) begin
         free_model.push_back(int'(expo_rpt_free_handle));
-        held[expo_rpt_free_handle[HANDLE_AW-1:0]] <= 1'b0;
+        free_bad.push_back(csr_inject_free);
+        held[expo_rpt_free_handle[HANDLE_AW-1:0]]   <= 1'b0;
+        listed[expo_rpt_free_handle[HANDLE_AW-1:0]] <= 1'b1;
       end
       held_count <= held_count + int'(expo_ord_commit) - int'(push_ok) - int'(entry_lost_held);
       free_size  <= free_model.size();
       free_front <= (free_model.size() != 0) ? free_model[0] : 0;
+      front_bad  <= (free_bad.size() != 0) ? free_bad[0] : 1'b0;
     end
   end
+
+  // No handle in the list, or on its way back to it, has an open entry; a record names only a
+  // handle that was held and not already closed at the report's select; the list never holds
+  // a handle twice; a popped head fails parity exactly when it was pushed with injection.
+  a_list_closed :
+  assert property (((listed | returning) & shadow_open) == '0);
+  a_record_held :
+  assert property (oot_rpt_valid |-> rec_held);
+  a_list_distinct :
+  assert property (push_ok |-> !listed[expo_rpt_free_handle[HANDLE_AW-1:0]]);
+  a_head_parity :
+  assert property (pop |-> oot_hdl_perr == front_bad);
 
   a_head_in_order :
   assert property (pop |-> free_size > 0 && int'(oot_hdl_head) == free_front);
@@ -476,6 +532,8 @@ module sptr_oot_checker #(
       oot_hdl_valid && oot_hdl_head == $past(
       expo_rpt_free_handle, 3
   ));
+  a_head_perr_with_head :
+  assert property (oot_hdl_perr |-> oot_hdl_valid);
   a_head_valid_only_free :
   assert property (oot_hdl_valid |-> free_size > 0);
   // A table-6 event of the same cycle takes the place of the free-list event.
