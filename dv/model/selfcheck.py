@@ -84,6 +84,7 @@ def load(library):
         "sptr_m_reset_x": (None, [i32, i32, i32, i32]),
         "sptr_m_last_handle": (i32, []),
         "sptr_m_pass_beat": (u64, [i32]),
+        "sptr_m_order_flip": (i32, [i32]),
         "sptr_m_rpt_beat": (None, [u64, i32, i32]),
         "sptr_m_rpt_classify": (i32, []),
         "sptr_m_rpt_apply": (i32, []),
@@ -1372,6 +1373,35 @@ def check_gate_x_directed(lib, chk, rng):
     chk.check(group, lib.sptr_m_lost_position() == 0, f"list position {lib.sptr_m_lost_position()}")
     result = gate.send(order_bytes(seq=11))
     chk.check(group, result["pass"] and lib.sptr_m_last_handle() == 6, "next handle")
+
+    # The other side of the closing-report window: a pass given back, a NO_HANDLE made a pass
+    gate = GateX(lib)
+    gate.standard()
+    gate.account(rate=1000, burst=60000)
+    for seq in range(1, 9):
+        gate.send(order_bytes(seq=seq))
+    gate.report(report_bytes(0x13, 2))
+    lib.sptr_m_rpt_apply()
+    level = gate.bucket()[0]
+    open_before = lib.sptr_m_acct_open(3, 0)
+    beats = order_bytes(seq=9)
+    result = gate.send(beats)
+    chk.check(group, result["pass"] and lib.sptr_m_last_handle() == 2, "pass on the returned handle")
+    chk.check(group, lib.sptr_m_order_flip(7) == -1, "only the last order can be turned")
+    chk.check(group, lib.sptr_m_order_flip(8) == REASONS["NO_HANDLE"], "pass turned to NO_HANDLE")
+    chk.check(group, gate.free_list() == [(2, 0)] and gate.rsv(2) == (0, 0) and
+              gate.oot_words(2)[0][0] & 1 == 0 and lib.sptr_m_acct_open(3, 0) == open_before
+              and gate.bucket()[0] == level, f"booking undone {gate.free_list()} {gate.rsv(2)}")
+    chk.check(group, lib.sptr_m_order_flip(8) == REASONS["PASS"] and gate.free_list() == [] and
+              stamped_ok(beats, gate.pass_beats(), 2) and gate.rsv(2) == (notional, 0) and
+              lib.sptr_m_acct_open(3, 0) == open_before + notional, "NO_HANDLE turned to a pass again")
+    result = gate.send(order_bytes(seq=10))
+    chk.check(group, result["reason"] == REASONS["NO_HANDLE"] and lib.sptr_m_order_flip(9) == -1,
+              "no handle to take")
+    gate.report(report_bytes(0x14, 3))
+    lib.sptr_m_rpt_apply()
+    chk.check(group, lib.sptr_m_order_flip(9) == REASONS["PASS"] and lib.sptr_m_last_handle() == 3 and
+              gate.free_list() == [], "NO_HANDLE turned to a pass on the handle returned after it")
 
     # A commit that opens a free handle can overfill the list
     gate = GateX(lib)

@@ -123,6 +123,26 @@ typedef struct {
     uint64_t amount_b;
 } pending_report_t;
 
+/* The last Gate-X order that passed every check but the handle, kept so that its verdict can
+   be turned to the other side of the closing-report window */
+typedef struct {
+    int valid;
+    uint32_t ingress;
+    int passed;
+    int handle;
+    int side;
+    uint32_t acct;
+    uint32_t instr;
+    uint32_t issuer;
+    uint64_t qty;
+    uint32_t price;
+    uint32_t settle;
+    uint64_t notional;
+    oot_t old_entry;
+    state_word_t old_reservation;
+    uint64_t beat[8];
+} handle_check_t;
+
 typedef struct {
     uint32_t level;
     uint64_t tick;
@@ -198,6 +218,7 @@ static struct {
     int oot_readback_perr;
     uint32_t xcount[XOUT_COUNT];
     int last_handle;
+    handle_check_t check;
     uint64_t pass_beat[ORDER_BEATS];
     uint64_t rbeat[REPORT_BEATS];
     int rkeep[REPORT_BEATS];
@@ -1061,20 +1082,48 @@ static int take_handle(int *handle)
     return RSN_PASS;
 }
 
-static void open_order(const lookup_t *lookup, int handle, uint64_t notional)
+static void open_entry(const handle_check_t *check, int handle)
 {
     oot_t *entry = &model.oot[handle];
     entry->open = 1;
-    entry->side = lookup->order.side;
-    entry->acct = lookup->order.acct;
-    entry->instr = lookup->order.instr;
-    entry->issuer = lookup->instr.issuer;
-    entry->remaining = lookup->order.qty;
-    entry->price = lookup->order.price;
-    entry->settle = lookup->order.settle;
+    entry->side = check->side;
+    entry->acct = check->acct;
+    entry->instr = check->instr;
+    entry->issuer = check->issuer;
+    entry->remaining = check->qty;
+    entry->price = check->price;
+    entry->settle = check->settle;
     entry->bad = 0;
-    model.reservation[handle].value = notional;
+    model.reservation[handle].value = check->notional;
     model.reservation[handle].bad = 0;
+}
+
+/* Note the order at its handle check, before its entry is written */
+static void note_handle_check(const lookup_t *lookup, int handle, uint64_t notional, int passed)
+{
+    handle_check_t *check = &model.check;
+    memset(check, 0, sizeof *check);
+    check->valid = 1;
+    check->passed = passed;
+    check->handle = handle;
+    check->side = lookup->order.side;
+    check->acct = lookup->order.acct;
+    check->instr = lookup->order.instr;
+    check->issuer = lookup->instr.issuer;
+    check->qty = lookup->order.qty;
+    check->price = lookup->order.price;
+    check->settle = lookup->order.settle;
+    check->notional = notional;
+    if (passed) {
+        check->old_entry = model.oot[handle];
+        check->old_reservation = model.reservation[handle];
+    }
+    memcpy(check->beat, model.beat, sizeof check->beat);
+}
+
+static void open_order(int handle)
+{
+    open_entry(&model.check, handle);
 }
 
 static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
@@ -1102,11 +1151,13 @@ static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
             if (reason == RSN_PARITY) {
                 *principal = 0;
                 *accrued = 0;
+            } else {
+                note_handle_check(&lookup, handle, notional, reason == RSN_PASS);
             }
         }
         if (reason == RSN_PASS) {
             if (model.gate_x) {
-                open_order(&lookup, handle, notional);
+                open_order(handle);
                 model.last_handle = handle;
             }
             if (lookup.order.side)
@@ -1125,12 +1176,12 @@ static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
 }
 
 /* The pass as sent: in Gate-X the handle in bytes 40-41 and a CRC over the new bytes 0-59 */
-static void stamp_pass(void)
+static void stamp_beats(const uint64_t *beats)
 {
     uint8_t bytes[8 * ORDER_BEATS];
     int i;
     for (i = 0; i < ORDER_BEATS; i++)
-        model.pass_beat[i] = model.beat[i];
+        model.pass_beat[i] = beats[i];
     if (model.last_handle < 0)
         return;
     model.pass_beat[5] = (model.pass_beat[5] & ~UINT64_C(0xFFFF)) | (uint64_t)model.last_handle;
@@ -1150,6 +1201,7 @@ void sptr_m_msg_end(uint64_t tick, int *is_pass, uint64_t *r0, uint64_t *r1, uin
 
     ensure_state();
     model.last_handle = -1;
+    model.check.valid = 0;
     if (stored == 0)
         reason = RSN_FRAMING;
     else
@@ -1158,7 +1210,8 @@ void sptr_m_msg_end(uint64_t tick, int *is_pass, uint64_t *r0, uint64_t *r1, uin
         reason = order_verdict(tick, &principal, &accrued);
 
     *is_pass = reason == RSN_PASS;
-    stamp_pass();
+    stamp_beats(model.beat);
+    model.check.ingress = model.ingress;
     *r0 = clid;
     *r1 = principal;
     *r2 = accrued;
@@ -1450,4 +1503,58 @@ uint32_t sptr_m_xcount(int outcome)
     if (outcome < 0 || outcome >= XOUT_COUNT)
         return 0;
     return model.xcount[outcome];
+}
+
+/* Turn the verdict of message ingress, the last order that passed every check but the
+   handle, to the other side: a pass gives its handle back to the head of the list and undoes
+   its booking, and a NO_HANDLE takes the head. Returns the new reason, or -1 when that order
+   is not the last one or the list does not allow it. */
+int sptr_m_order_flip(int ingress)
+{
+    handle_check_t *check = &model.check;
+    bucket_t *bucket;
+    acct_expo_t *expo;
+    issuer_expo_t *issuer;
+
+    if (!model.gate_x || !check->valid || check->ingress != (uint32_t)ingress)
+        return -1;
+    bucket = &model.buckets[check->acct];
+    expo = &model.acct_expo[check->acct];
+    issuer = &model.issuer_expo[check->issuer];
+    if (check->passed) {
+        if (model.free_count >= model.handles)
+            return -1;
+        model.free_head = (model.free_head + model.handles - 1) % model.handles;
+        model.free_list[model.free_head].handle = check->handle;
+        model.free_list[model.free_head].bad = 0;
+        model.free_count++;
+        model.oot[check->handle] = check->old_entry;
+        model.reservation[check->handle] = check->old_reservation;
+        if (check->side)
+            expo->sell -= check->notional;
+        else
+            expo->buy -= check->notional;
+        issuer->open -= check->notional;
+        bucket->level = (bucket->level + 1) & 0xFFFF;
+        check->passed = 0;
+        model.last_handle = -1;
+        stamp_beats(check->beat);
+        return RSN_NO_HANDLE;
+    }
+    if (model.free_count == 0 || model.free_list[model.free_head].bad || bucket->level == 0)
+        return -1;
+    check->handle = pop_handle().handle;
+    check->old_entry = model.oot[check->handle];
+    check->old_reservation = model.reservation[check->handle];
+    open_entry(check, check->handle);
+    if (check->side)
+        expo->sell += check->notional;
+    else
+        expo->buy += check->notional;
+    issuer->open += check->notional;
+    bucket->level--;
+    check->passed = 1;
+    model.last_handle = check->handle;
+    stamp_beats(check->beat);
+    return RSN_PASS;
 }

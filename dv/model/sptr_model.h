@@ -62,6 +62,7 @@ uint64_t sptr_m_issuer_open(int issuer);
 void sptr_m_reset_x(int instr_aw, int acct_aw, int issuer_aw, int handle_aw);
 int sptr_m_last_handle(void);               /* handle of the last message, -1 unless it passed */
 uint64_t sptr_m_pass_beat(int index);       /* beat of the last pass as sent */
+int sptr_m_order_flip(int ingress);         /* other side of the closing-report window */
 
 /* Reports: every beat, then the classification at the report's open-order stage, then, in
    order, the exposure stage of each report that applies. Both return the outcome code;

@@ -45,6 +45,7 @@ class sptr_exp_rec;
   int          stored;
   bit          has_alt;    // either of two records is correct
   bit [255:0]  rec_alt;
+  bit          flip_ok;    // Gate-X: a pass or NO_HANDLE either way, see handle_window
 endclass
 
 // A register effect waiting for its place in the message order
@@ -364,6 +365,7 @@ task automatic model_message(sptr_in_rec m);
   e.due = m.anchor + 49 - n;
   e.reason = e.is_pass ? 0 : e.rec[255:248];
   m.reason = e.reason;
+  if (GATE_X) e.flip_ok = handle_window(m, e);
   e.acct = msg_acct(m);
   e.side = m.data[1][16];
   e.stored = n;
@@ -522,6 +524,7 @@ task automatic output_step();
     return;
   end
   e = exp_q[0];
+  if (e.flip_ok && !out_active && (e.is_pass ? rv : pv)) flip_record(e);
   if (!out_active) begin
     offer = (e.due > prev_done + 1) ? e.due : prev_done + 1;
     if (cyc < offer)
@@ -746,8 +749,9 @@ always @(posedge clk) begin
     if (exp_q.size() == 0 && in_q.size() == 0 && !drv_busy && !axil_busy && venue_idle())
       last_progress = cyc;
     if (cyc - last_progress > wd_limit) begin
-      $error("watchdog: no progress for %0d cycles at cycle %0d (expected %0d, input %0d)",
-             wd_limit, cyc, exp_q.size(), in_q.size());
+      $error("watchdog: no progress for %0d cycles at cycle %0d (expected %0d, input %0d, actions %0d, order driver %0d, register port %0d%s)",
+             wd_limit, cyc, exp_q.size(), in_q.size(), act_q.size(), drv_busy, axil_busy,
+             venue_state());
       n_err++;
       final_report();
       $finish;

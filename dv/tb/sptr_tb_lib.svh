@@ -621,8 +621,10 @@ function automatic sptr_msg rand_bad();
   case (k)
     0: m = runt(1 + $urandom % 7);
     1: begin
+      int crc_bit;
       m = rand_order();
-      m.data[7][32+($urandom%32)] ^= 1;
+      crc_bit = 32 + $urandom % 32;
+      m.data[7][crc_bit] ^= 1;
     end
     2: begin
       m = rand_order();

@@ -42,6 +42,8 @@ sptr_rpt_rec    rpt_cur;
 sptr_rpt_rec    rpt_in_q[$];       // seen at the input, not classified yet
 sptr_rpt_rec    rpt_wait_q[$];     // classified, waiting for their exposure stage
 sptr_rpt_rec    rpt_hist[$];       // the last reports seen, newest last
+longint         closing_anchors[$];  // anchors of the last reports that returned a handle
+int             n_flips;
 longint         inj_free_thr[$];   // free-list injections waiting for their report
 int             n_rpt_in;
 longint         rpt_first_b0;
@@ -57,6 +59,7 @@ bit             touched_handle[int];
 sptr_live_order live[int];         // open at the venue, by handle
 int             closed_recent[$];  // handles the venue closed, newest last
 bit             orders_hold;       // the Gate-X feeder waits while set
+int             lock_handle[int];  // reports keep away from a reservation under access
 int             venue_closes;
 int             venue_deferred;    // closing reports put off while the free list ran low
 int             venue_reuse_seen;  // passes on a handle the venue still held (see venue_on_pass)
@@ -128,7 +131,13 @@ function automatic sptr_msg bad_report(int handle);
       m.data[0][15:8] = 8'd33 + $urandom % 200;
       fix_report_crc(m);
     end
-    default: m.data[$urandom%4][$urandom%64] ^= 1;
+    default: begin
+      // indices first: Verilator evaluates them twice in a compound assignment
+      int beat, bit_index;
+      beat = $urandom % 4;
+      bit_index = $urandom % 64;
+      m.data[beat][bit_index] ^= 1;
+    end
   endcase
   return m;
 endfunction
@@ -155,12 +164,15 @@ endtask
 
 initial begin : exe_driver
   sptr_msg m;
-  exe_pending  = 0;
-  exe_busy     = 0;
-  s_exe_tvalid = 0;
-  s_exe_tdata  = 0;
-  s_exe_tkeep  = 0;
-  s_exe_tlast  = 0;
+  exe_pending = 0;
+  exe_busy    = 0;
+
+  // Only nonblocking assignments drive the port, so that Verilator keeps tvalid and tdata
+  // in step for the monitor at the same edge.
+  s_exe_tvalid <= 0;
+  s_exe_tdata  <= 0;
+  s_exe_tkeep  <= 0;
+  s_exe_tlast  <= 0;
   forever begin
     @(posedge clk);
     if (exe_q.size() == 0 || !rst_n) begin
@@ -291,10 +303,11 @@ task automatic classify_report(sptr_rpt_rec r);
 endtask
 
 task automatic apply_report(sptr_rpt_rec r);
-  int outcome;
+  int outcome, free_before;
   bit [63:0] acct_before, issuer_before;
   acct_before = sptr_m_acct_open(r.acct, r.side);
   issuer_before = sptr_m_issuer_open(r.issuer);
+  free_before = sptr_m_free_count();
   while (inj_free_thr.size() > 0 && inj_free_thr[0] <= r.anchor) begin
     sptr_m_inject_free();
     void'(inj_free_thr.pop_front());
@@ -308,6 +321,10 @@ task automatic apply_report(sptr_rpt_rec r);
   r.outcome = outcome;
   rpt_tally[outcome]++;
   n_rpt_applied++;
+  if (sptr_m_free_count() > free_before) begin
+    closing_anchors.push_back(r.anchor);
+    if (closing_anchors.size() > 32) void'(closing_anchors.pop_front());
+  end
   touched_handle[r.handle] = 1;
   check_report_sums(r, acct_before, issuer_before);
 endtask
@@ -374,11 +391,19 @@ function automatic bit venue_idle();
                      rpt_in_q.size() == 0 && rpt_wait_q.size() == 0);
 endfunction
 
+function automatic string venue_state();
+  if (!GATE_X) return "";
+  return $sformatf(", report driver %0d with %0d queued, report at the port %0d, reports to classify %0d, to apply %0d",
+                   exe_busy, exe_q.size(), rpt_cur != null, rpt_in_q.size(), rpt_wait_q.size());
+endfunction
+
 task automatic venue_flush();
   rpt_cur = null;
   rpt_in_q.delete();
   rpt_wait_q.delete();
   rpt_hist.delete();
+  closing_anchors.delete();
+  n_flips = 0;
   inj_free_thr.delete();
   exe_in_msg = 0;
   n_rpt_in = 0;
@@ -394,7 +419,41 @@ task automatic venue_flush();
   touched_handle.delete();
   live.delete();
   closed_recent.delete();
+  lock_handle.delete();
   orders_hold = 0;
+endtask
+
+// CLOSING REPORT AND ORDER ON AN EMPTY LIST
+
+// An order anchored 11 to 14 cycles after a closing report may take the returned handle or
+// be rejected NO_HANDLE (Where requests meet). The model takes one side and the record may
+// show the other, so such an order is marked; a pass counts only when the list was empty.
+function automatic bit handle_window(sptr_in_rec m, sptr_exp_rec e);
+  if (!(e.is_pass || e.reason == RSN_NO_HANDLE)) return 0;
+  if (e.is_pass && sptr_m_free_count() != 0) return 0;
+  foreach (closing_anchors[i])
+    if (closing_anchors[i] >= m.anchor - 14 && closing_anchors[i] <= m.anchor - 11) return 1;
+  foreach (rpt_wait_q[i])
+    if (rpt_wait_q[i].anchor >= m.anchor - 14 && rpt_wait_q[i].anchor <= m.anchor - 11) return 1;
+  return 0;
+endfunction
+
+// The record came out on the other side: the model follows it
+task automatic flip_record(sptr_exp_rec e);
+  int reason;
+  e.flip_ok = 0;
+  reason = sptr_m_order_flip(e.id);
+  if (reason < 0) begin
+    $error("message %0d left as %s, and the model cannot take that side of the handle window",
+           e.id, e.is_pass ? "a reject" : "a pass");
+    n_err++;
+    return;
+  end
+  n_flips++;
+  e.is_pass = (reason == RSN_PASS);
+  e.reason = reason;
+  if (e.is_pass) for (int i = 0; i < 8; i++) e.beats[i] = sptr_m_pass_beat(i);
+  else e.rec[255:248] = reason;
 endtask
 
 // VENUE
@@ -451,7 +510,7 @@ function automatic int pick_live();
   int keys[$];
   foreach (live[h])
     if (!held_by_lock(live[h].instr, lock_instr) && !held_by_lock(live[h].acct, lock_acct) &&
-        !held_by_lock(ins_issuer_of(live[h].instr), lock_issuer))
+        !held_by_lock(ins_issuer_of(live[h].instr), lock_issuer) && !held_by_lock(h, lock_handle))
       keys.push_back(h);
   if (keys.size() == 0) return -1;
   return keys[$urandom%keys.size()];
@@ -540,17 +599,22 @@ function automatic sptr_msg venue_next(int bad_pct, int stray_pct);
   return m;
 endfunction
 
-// Close open orders while no order is in flight, so that the free list fills up again
+// Close open orders while no order is in flight, so that the free list fills up again. Orders
+// under an update's lock wait for a later round.
 task automatic venue_make_room(int n);
   int keys[$];
   orders_hold = 1;
   while (orders_in_flight() > 0 && rst_n) @(posedge clk);
-  foreach (live[h]) keys.push_back(h);
+  foreach (live[h])
+    if (!held_by_lock(live[h].instr, lock_instr) && !held_by_lock(live[h].acct, lock_acct) &&
+        !held_by_lock(ins_issuer_of(live[h].instr), lock_issuer) && !held_by_lock(h, lock_handle))
+      keys.push_back(h);
   keys.shuffle();
   for (int i = 0; i < keys.size() && i < n; i++) send_report(live_report_closing(keys[i]));
   wait_reports();
   while (!venue_idle() && rst_n) @(posedge clk);
   orders_hold = 0;
+  if (keys.size() == 0) wait_cycles(20);
 endtask
 
 function automatic sptr_msg live_report_closing(int h);
@@ -608,6 +672,62 @@ task automatic commit_oot(int handle, int unsigned w[11]);
   wait_cmd_clear(12'h1CC, 0, s);
 endtask
 
+// Exposure access while orders and reports run. A set or adjust only raises a word, because a
+// word below the reservations it holds makes a later release saturate, and then the order of a
+// report and an order inside their window would decide the result.
+task automatic x_xacc_in_traffic(int op, int target, int idx);
+  int n_orders, n_reports, perr;
+  bit [63:0] a, b, ra, rb;
+  longint unsigned value;
+  if (target == 0 || target == 3) lock_acct[idx] = lock_acct.exists(idx) ? lock_acct[idx] + 1 : 1;
+  if (target == 1) lock_issuer[idx] = lock_issuer.exists(idx) ? lock_issuer[idx] + 1 : 1;
+  if (target == 2) lock_handle[idx] = lock_handle.exists(idx) ? lock_handle[idx] + 1 : 1;
+  n_orders = msg_sent;
+  n_reports = rpt_sent;
+  while ((msg_started < n_orders || n_rpt_in < n_reports) && rst_n) @(posedge clk);
+  wait_cycles(RPT_APPLY_LAG + 48);
+
+  a = 64'($urandom % 1_000_000) * 1000;
+  b = 64'($urandom % 1_000_000) * 1000;
+  if (op == 1) begin
+    case (target)
+      0: begin
+        a += sptr_m_acct_open(idx, 0);
+        b += sptr_m_acct_open(idx, 1);
+      end
+      1: a += sptr_m_issuer_open(idx);
+      default: begin
+        sptr_m_fnet(idx, value, perr);
+        a = value + a;
+      end
+    endcase
+  end
+  xacc(op, target, idx, a, b, ra, rb, perr);
+  @(posedge clk);
+  if (target == 0 || target == 3) lock_acct[idx]--;
+  if (target == 1) lock_issuer[idx]--;
+  if (target == 2) lock_handle[idx]--;
+endtask
+
+task automatic x_accesses_during_traffic(int spacing);
+  int keys[$];
+  int target, idx;
+  while (traffic_on && rst_n) begin
+    wait_cycles(spacing / 2 + $urandom % spacing);
+    if (!traffic_on) break;
+    target = $urandom % 4;
+    keys.delete();
+    if (target == 0 || target == 3) foreach (tb_acc[k]) keys.push_back(k);
+    if (target == 1) foreach (tb_iss[k]) keys.push_back(k);
+    if (target == 2) foreach (live[k]) keys.push_back(k);
+    if (keys.size() == 0) continue;
+    idx = keys[$urandom%keys.size()];
+
+    // a raised reservation would release more than its order booked, so it is only read
+    x_xacc_in_traffic((target == 2) ? 0 : $urandom % 3, target, idx);
+  end
+endtask
+
 // CHECKS
 
 // Reservations of every handle used and the filled net of every account touched, read
@@ -653,8 +773,8 @@ endtask
 task automatic venue_report();
   string line;
   if (!GATE_X) return;
-  $display("reports in %0d, applied %0d, venue closes %0d, closes deferred %0d, handles reused while held %0d",
-           n_rpt_in, n_rpt_applied, venue_closes, venue_deferred, venue_reuse_seen);
+  $display("reports in %0d, applied %0d, venue closes %0d, closes deferred %0d, handles reused while held %0d, orders taken on the other side of the handle window %0d",
+           n_rpt_in, n_rpt_applied, venue_closes, venue_deferred, venue_reuse_seen, n_flips);
   line = "reports by outcome since the last reset:";
   for (int k = 0; k < 11; k++)
     if (rpt_tally[k] != 0) line = {line, $sformatf(" %0d:%0d", k, rpt_tally[k])};

@@ -135,6 +135,52 @@ task automatic t_x_lost_head();
   check_gatex_end();
 endtask
 
+// CLOSING REPORT AND ORDER ON AN EMPTY LIST
+
+// The order's anchor is swept from 8 to 17 cycles after the closing report's anchor: it is
+// rejected NO_HANDLE up to 10, takes the returned handle from 15, and may do either between,
+// where the model follows the record (handle_window)
+task automatic t_x_handle_window();
+  int h, keys[$], took[int], passes_before;
+  bit passed;
+  longint c, a, o;
+  sptr_rpt_rec r;
+  sptr_in_rec m;
+  setup_gatex();
+  for (int i = 0; i < handle_count(); i++) order_to_venue(order_ok(1 + i % 2, 2 + i % 4), h);
+  for (int pass = 0; pass < 3; pass++) begin
+    for (int d = 8; d <= 17; d++) begin
+      keys.delete();
+      foreach (live[k]) keys.push_back(k);
+      h = keys[$urandom%keys.size()];
+      c = cyc + 4;
+      passes_before = n_pass_out;
+      wait_until(c);
+      send_report(live_report_closing(h));
+      wait_until(c + d - 4);
+      send(order_ok(1, 2));
+      wait_quiet();
+      r = rpt_hist[$];
+      m = hist_q[$];
+      a = r.anchor;
+      o = m.anchor;
+      passed = n_pass_out > passes_before;
+      took[o - a] = passed;
+      if ((o - a <= 10 && passed) || (o - a >= 15 && !passed)) begin
+        $error("order anchored %0d cycles after a closing report %s", o - a,
+               passed ? "took the handle" : "was rejected");
+        n_err++;
+      end
+
+      // empty the list again
+      if (!passed) order_to_venue(order_ok(1, 2), h);
+    end
+  end
+  foreach (took[k]) $display("handle window: order %0d cycles after the report %s", k,
+                             took[k] ? "took the handle" : "was rejected NO_HANDLE");
+  check_gatex_end();
+endtask
+
 // RANDOM VENUE
 
 task automatic t_x_venue();
@@ -150,7 +196,7 @@ task automatic t_x_venue();
       x_feed(700, 20, 15, 3);
       venue_run(0, 6, 10, 40, 12, 15);
       if (round == 2) commits_during_traffic(600);
-      if (round == 2) accesses_during_traffic(900);
+      if (round == 2) x_accesses_during_traffic(900);
     join
     wait_quiet();
     check_counters();
@@ -231,6 +277,7 @@ task automatic run_gatex(input string name, output bit found);
   case (name)
     "x_smoke": t_x_smoke();
     "x_lost_head": t_x_lost_head();
+    "x_handle_window": t_x_handle_window();
     "x_venue": t_x_venue();
     "x_rate": t_x_rate();
     default: found = 0;

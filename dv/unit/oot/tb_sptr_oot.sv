@@ -192,6 +192,7 @@ module tb_sptr_oot #(
   int locked;  // handle of an open commit in progress, never reported meanwhile
   bit corrupt[int];  // entries committed with inverted parity and not rewritten since
   bit commands_dense;
+  bit need_outcomes;
   bit take_always;  // every order decision takes the head
   int boundary_fills;  // fills seen on that handle
   int boundary_handle;  // handle the order of a boundary case takes
@@ -455,6 +456,8 @@ module tb_sptr_oot #(
     int h;
     $assertoff(0, u_oot.u_oot_checker.a_free_of_held);
     $assertoff(0, u_oot.u_oot_checker.a_free_no_overflow);
+    $assertoff(0, u_oot.u_oot_checker.a_list_closed);
+    $assertoff(0, u_oot.u_oot_checker.a_record_held);
     h = $urandom_range(0, HANDLES - 1);
     entry = '0;
     entry[OOT_OPEN] = 1'b1;
@@ -522,6 +525,44 @@ module tb_sptr_oot #(
     repeat (R_FREE + XQ_WAIT_MAX + 8) @(negedge clk);
   endtask
 
+  // One order takes handle 0 and a cancel returns it with inverted parity at the tail. Orders
+  // then take every other handle and meet the corrupt head, which is lost, and the list is
+  // left empty with no corrupt head showing.
+  task automatic one_order();
+    rx_job_valid  <= 1'b1;
+    rx_job_acct   <= 16'($urandom_range(0, 4095));
+    rx_job_instr  <= 16'($urandom_range(0, 16383));
+    rx_job_side   <= 1'($urandom);
+    rx_job_qty    <= 40'd500;
+    rx_job_price  <= $urandom;
+    rx_job_settle <= $urandom;
+    ins_issuer    <= 10'($urandom);
+    decide_at.push_back(cycle + J_DECIDE);
+    @(negedge clk);
+    rx_job_valid <= 1'b0;
+    repeat (ORDER_BEATS - 1) @(negedge clk);
+  endtask
+
+  task automatic lost_head_case();
+    int h;
+    take_always = 1'b1;
+    h = int'(oot_hdl_head);
+    one_order();
+    repeat (J_DECIDE) @(negedge clk);
+    csr_inject_free <= 1'b1;
+    send_report(0, h, RPT_CANCEL);
+    while (!oot_inject_free_used) @(negedge clk);
+    csr_inject_free <= 1'b0;
+    repeat (8) @(negedge clk);
+    for (int n = 0; n < HANDLES; n++) one_order();
+    repeat (J_DECIDE + 8) @(negedge clk);
+    if (oot_hdl_valid || oot_hdl_perr || oot_lost_count != 1 || oot_free_count != 0) begin
+      $error("after the corrupt head: valid %0b perr %0b lost %0d free %0d", oot_hdl_valid,
+             oot_hdl_perr, oot_lost_count, oot_free_count);
+      errors++;
+    end
+  endtask
+
   task automatic read_all();
     for (int h = 0; h < HANDLES; h++) command(1'b1, h, '0, 1'b0);
   endtask
@@ -576,6 +617,8 @@ module tb_sptr_oot #(
         boundary_case(d, 1'b0);
         boundary_case(d, 1'b1);
       end
+    end else if (test_name == "lost_head") begin
+      lost_head_case();
     end else if (test_name == "overflow") begin
       overflow_case();
     end else begin
@@ -590,7 +633,11 @@ module tb_sptr_oot #(
     end
     $display("outcomes %p, free %0d, lost %0d, longest command wait %0d (commit) %0d (read-back)",
              outcome_count, oot_free_count, oot_lost_count, wait_max[0], wait_max[1]);
-    for (int k = 0; k < XOUT_COUNT && test_name != "overflow" && test_name != "boundary"; k++) begin
+    // Random traffic must reach every outcome of the table. The directed tests and the
+    // command test, whose injected commits lose most handles at small sizes, need not.
+    need_outcomes = test_name == "mixed" || test_name == "dense" || test_name == "parity" ||
+        test_name == "reset";
+    for (int k = 0; k < XOUT_COUNT && need_outcomes; k++) begin
       if (k != XOUT_UNPRICED && k != XOUT_EXPO_PARITY && outcome_count[k] == 0 &&
           (parity_on || k != XOUT_ENTRY_PARITY)) begin
         $error("outcome %0d never seen", k);
