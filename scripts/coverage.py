@@ -13,7 +13,7 @@ import time
 from testlist import read_list
 
 TARGET = 90.0  # percent of lines and of branches, from the requirements
-COVER_FILE = "dv/coverage/sptr_cover.sv"
+COVER_DIR = "dv/coverage"  # every cover module of the test plan lives here
 PASS_PATTERN = re.compile(r"^TEST PASSED", re.M)
 BRANCH_LINE_POINTS = ("if", "else", "elsif", "case")
 
@@ -183,10 +183,10 @@ def read_branches(points):
 
 
 def read_cover_points(all_points):
-    """Cover points of the cover module, summed over builds and instances."""
+    """Cover points of the cover modules, summed over builds and instances."""
     points = collections.OrderedDict()
     for fields, count in all_points:
-        if os.path.normpath(fields.get("f", "")) != COVER_FILE:
+        if os.path.dirname(os.path.normpath(fields.get("f", ""))) != COVER_DIR:
             continue
         if fields.get("t") == "user":
             name = fields.get("o", "?")
@@ -205,7 +205,8 @@ def main():
     parser.add_argument("--cover-f", action="append", default=[],
                         help="suite=file.f, a file list added to that suite's build")
     parser.add_argument("--known", default="", help="known failures, as for the test runner")
-    parser.add_argument("--rtl", required=True, help=".f list of the RTL measured")
+    parser.add_argument("--rtl", required=True, action="append",
+                        help=".f list of the RTL measured, once per build")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=2)
@@ -296,7 +297,7 @@ def main():
             return 1
 
     # LINES AND BRANCHES
-    rtl = sorted(set(f for f in read_f(args.rtl) if f.endswith(".v")))
+    rtl = sorted(set(f for path in args.rtl for f in read_f(path) if f.endswith(".v")))
     lines = read_info(info)
     all_points = read_dat(merged)
     branches = read_branches(all_points)
