@@ -155,6 +155,11 @@ module sptr_expo_formal (
 
   assign accr_valid = job_at[J_ACCR_OUT] || rpt_at[R_ARRIVE] || rpt_at[R_RSV_SEL];
 
+  // An order issued k cycles ago is at job_at[k], a report at rpt_at[k + 1].
+  logic [J_DECIDE-1:1] issued;
+
+  assign issued = job_at[J_DECIDE-1:1] | rpt_at[J_DECIDE:2];
+
   // EXPOSURE ACCESS BOOKKEEPING
   logic       done_seen;
   logic [4:0] wait_count;
@@ -265,6 +270,16 @@ module sptr_expo_formal (
     end
   end
 
+`ifdef COVERX
+  // The Gate-X covers fix the amounts and limits. That only removes behaviours, so a cover that
+  // is reached is reachable with free data too, and the solver is spared the 64-bit words.
+  always_comb begin
+    assume (accr_notional == 64'd100 && acc_buy_limit == 64'd1000 &&
+            acc_sell_limit == 64'd1000 && iss_limit == 64'd1000 && csr_xacc_a == 64'd7 &&
+            csr_xacc_b == 64'd0);
+  end
+`endif
+
   // An order takes a handle that was free, so no report of that handle can be selecting its
   // reservation in the order's commit cycle (the open-order rules of the specification).
 `ifdef GATEX
@@ -360,6 +375,15 @@ module sptr_expo_formal (
   assign sel_of_order  = job_at[J_EXPO_SEL];
   assign sel_of_report = rpt_at[R_SEL];
 
+  // Which kind of arrival made the account commit of the last cycle.
+  logic order_commit_q;
+  logic report_commit_q;
+
+  always_ff @(posedge clk) begin
+    order_commit_q  <= rst_n && u_dut.job_commit;
+    report_commit_q <= rst_n && u_dut.rpt_j32 && u_dut.acct_wr;
+  end
+
 `ifdef GATEX
   // RESERVATIONS
   // The shadow of the watched handle is written by the sweep and by every commit into the
@@ -439,12 +463,19 @@ module sptr_expo_formal (
 
       // one done per request, within the bound of the Gate build
       ap_done_once : `CONTROL (!expo_xacc_done || (csr_xacc_req && !done_seen));
-      ap_done_bound : `CONTROL (GATE_X != 0 || wait_count <= XACC_BOUND);
+`ifndef GATEX
+      ap_done_bound : `CONTROL (wait_count <= XACC_BOUND);
+`endif
 
       // the harness timelines are the unit's own
       ap_stage_match : `CONTROL (job_at == u_dut.job_stage);
-      ap_report_match : `CONTROL (u_dut.rpt_arrive == rpt_at[R_ARRIVE] &&
-          u_dut.rpt_j31 == rpt_at[R_SEL]);
+`ifdef GATEX
+      ap_report_match : `CONTROL (u_dut.g_gate_x.u_report.rpt_stage == rpt_at[R_ARRIVE:2] &&
+          u_dut.rpt_j30 == rpt_at[R_RSV_SEL] && u_dut.rpt_j31 == rpt_at[R_SEL] &&
+          u_dut.rpt_j32 == rpt_at[R_COMMIT]);
+`else
+      ap_report_match : `CONTROL (!u_dut.rpt_arrive && !u_dut.rpt_j31);
+`endif
 
 `ifdef GATEX
       // Gate-X: the filled-net and reservation buffers, their ports and the report context
@@ -458,7 +489,17 @@ module sptr_expo_formal (
           u_dut.g_gate_x.u_report.buf_drain));
       ap_rsv_wbuf_room : `CONTROL (rsv_level + 2'(u_dut.g_gate_x.u_report.buf_push) -
           2'(u_dut.g_gate_x.u_report.buf_drain) <= 2'(RSV_WBUF_DEPTH));
-      ap_rsv_wbuf_level : `CONTROL (u_dut.g_gate_x.u_report.buf_head_valid == (rsv_level != 2'd0));
+      ap_rsv_wbuf_level : `CONTROL (u_dut.g_gate_x.u_report.buf_head_valid == (rsv_level != 2'd0) &&
+          u_dut.g_gate_x.u_report.u_rsv_wbuf.level == rsv_level);
+      // lemma: an access in flight is the one the harness booked, for a held request
+      ap_access_match : `CONTROL (xacc_booked == (u_dut.xacc_stage30 || u_dut.xacc_stage31 ||
+          u_dut.xacc_stage32) && !(u_dut.xacc_stage30 && u_dut.xacc_stage31) &&
+          !(u_dut.xacc_stage30 && u_dut.xacc_stage32) &&
+          !(u_dut.xacc_stage31 && u_dut.xacc_stage32) &&
+          (!xacc_booked || (csr_xacc_req && !done_seen)));
+      // lemma: order and report issues, as seen in the harness timelines, keep their spacing
+      ap_issue_spacing : `CONTROL (!(|(issued[J_DECIDE-1:2] & issued[J_DECIDE-2:1])) &&
+          !(|(job_at[J_DECIDE-1:1] & rpt_at[J_DECIDE:2])));
       ap_context_room : `CONTROL (!sched_rpt_valid || u_dut.g_gate_x.u_report.ctx_level < 5'd16 ||
           u_dut.g_gate_x.u_report.ctx_pop);
       // the context queue holds one entry for each report between r2 and r30, which are
@@ -541,12 +582,15 @@ module sptr_expo_formal (
       cp_acct_forward : cover (acct_watched && u_dut.sel_acct_fwd);
       cp_acct_buffer_hit : cover (u_dut.arrival30 && u_dut.acct_find_hit);
       cp_drain_waits : cover (u_dut.acct_head_valid && u_dut.acct_rd);
-      cp_longest_wait : cover (GATE_X != 0 || wait_count == XACC_BOUND);
+`ifndef GATEX
+      cp_longest_wait : cover (wait_count == XACC_BOUND);
+`endif
 `ifdef GATEX
       // a report selects an account word that an order committed two cycles before
-      cp_order_then_report : cover (acct_watched && sel_of_report && u_dut.sel_acct_fwd);
+      cp_order_then_report : cover (acct_watched && sel_of_report && u_dut.sel_acct_fwd &&
+          order_commit_q);
       cp_report_then_order : cover (acct_watched && sel_of_order && u_dut.sel_acct_fwd &&
-          u_dut.rpt_j32);
+          report_commit_q);
       cp_rsv_forward : cover (rsv_watched && u_dut.g_gate_x.u_report.pick_fwd);
       cp_rsv_release : cover (u_dut.rpt_j31 && u_dut.rpt_release != 64'd0);
 `endif
