@@ -58,13 +58,16 @@ def unit_files(copy_rtl, path):
     return [name] + others
 
 
-def rewrite_list(path, root, copy_rtl):
+def rewrite_list(path, root, copy_rtl, work):
     """Return the lines of a file list with RTL paths on the copy and the rest absolute."""
     out = []
     with open(os.path.join(root, path)) as handle:
         for line in handle:
             entry = line.strip()
             if not entry or entry.startswith("//") or entry.startswith("#"):
+                continue
+            if entry.startswith("-f "):
+                out.append("-f " + write_list(entry[3:].strip(), root, copy_rtl, work))
                 continue
             prefix = ""
             if entry.startswith("+incdir+"):
@@ -77,6 +80,15 @@ def rewrite_list(path, root, copy_rtl):
     return out
 
 
+def write_list(path, root, copy_rtl, work):
+    """Write the rewritten list into the run's folder and return its path."""
+    listed = rewrite_list(path, root, copy_rtl, work)
+    name = os.path.join(work, os.path.basename(path))
+    with open(name, "w") as handle:
+        handle.write("\n".join(listed) + "\n")
+    return name
+
+
 def build_files(files, root, copy_rtl, work):
     """Rewrite the suite's file arguments so that the RTL comes from the copy."""
     words = shlex.split(files)
@@ -85,11 +97,7 @@ def build_files(files, root, copy_rtl, work):
     while i < len(words):
         word = words[i]
         if word == "-f" and i + 1 < len(words):
-            listed = rewrite_list(words[i + 1], root, copy_rtl)
-            name = os.path.join(work, os.path.basename(words[i + 1]))
-            with open(name, "w") as handle:
-                handle.write("\n".join(listed) + "\n")
-            result += ["-f", name]
+            result += ["-f", write_list(words[i + 1], root, copy_rtl, work)]
             i += 2
             continue
         if word.startswith("rtl/"):

@@ -21,7 +21,7 @@ MUTANTS = {
     "m36": [],
 }
 
-COVER_DEPTH = 10
+COVER_OPTIONS = "cover: mode cover\ncover: depth 10\n"
 
 SBY = """[tasks]
 {tasks}
@@ -29,9 +29,7 @@ SBY = """[tasks]
 [options]
 prove: mode prove
 prove: depth {depth}
-cover: mode cover
-cover: depth {cover_depth}
-timeout {timeout}
+{cover_options}timeout {timeout}
 
 [engines]
 {engine}
@@ -87,7 +85,8 @@ def main():
         tasks = ["prove", "cover"] if MUTANTS[ident] else ["prove"]
         with open(os.path.join(work, "miter.sby"), "w") as handle:
             handle.write(SBY.format(tasks="\n".join(tasks), depth=args.depth,
-                                    cover_depth=COVER_DEPTH, engine=args.engine,
+                                    cover_options=COVER_OPTIONS if "cover" in tasks else "",
+                                    engine=args.engine,
                                     timeout=args.timeout,
                                     defines=defines, gold=" ".join(UNIT_FILES),
                                     gate="gate/sptr_expo_mutant.v sptr_expo_miter.sv",
