@@ -30,7 +30,7 @@ SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
           --suite "gatex|$(GATEX_FILES)|sptr_tb|sptr_gate_x|dv/tb/tests_gatex.list"
 
 
-.PHONY: all ci formal lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim test-sim-x coverage mutants synth synth-expo-sel synth-expo-rsv clean
+.PHONY: all ci formal formal-slow lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim test-sim-x coverage mutants synth synth-expo-sel synth-expo-rsv clean
 
 all: lint elab test
 
@@ -94,20 +94,28 @@ test-sim-x:
 COVER_F := dv/coverage/sptr_cover.f
 
 coverage:
-	$(PYTHON) scripts/coverage.py --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt \
-	  --cover-f top=$(COVER_F) --known dv/known_failures.list --build $(BUILD)/coverage \
+	$(PYTHON) scripts/coverage.py --rtl $(RTL_F) --rtl rtl/sptr_gate_x.f --exclusions dv/coverage/exclusions.txt \
+	  --cover-f top=$(COVER_F) --cover-f gatex=dv/coverage/sptr_cover_x.f --known dv/known_failures.list --build $(BUILD)/coverage \
 	  --jobs $(JOBS) $(SUITES)
 
 # FORMAL
 # SymbiYosys proofs at small sizes; each run is one task with its own folder, and a failed,
 # undecided or timed-out proof fails the target.
-FORMAL_RUNS := sptr_expo.prove sptr_expo.newest sptr_expo.cover sptr_csr_tbl.prove sptr_csr_tbl.cover \
+FORMAL_RUNS := sptr_expo.prove sptr_expo.newest sptr_expo.cover sptr_expo.xprove sptr_expo.xnewest sptr_expo.xrsv sptr_csr_tbl.prove sptr_csr_tbl.cover \
                sptr_tx.prove sptr_tx.cover sptr_rxtx.rx sptr_rxtx.due sptr_rxtx.frame \
-               sptr_rxtx.cover
+               sptr_rxtx.cover sptr_oot.prove
+
+# Covers that run outside CI: the open-order cover needs five orders in one trace and takes
+# over 20 minutes of CPU, and the Gate-X exposure cover has not finished in 15 minutes.
+FORMAL_SLOW_RUNS := sptr_oot.cover sptr_expo.xcover
 
 formal:
 	$(MAKE) -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUNS)) || true
 	$(PYTHON) scripts/formal_summary.py $(BUILD)/formal $(FORMAL_RUNS)
+
+formal-slow:
+	$(MAKE) -k -j$(JOBS) $(addprefix formal-,$(FORMAL_SLOW_RUNS)) || true
+	$(PYTHON) scripts/formal_summary.py $(BUILD)/formal $(FORMAL_SLOW_RUNS)
 
 formal-%:
 	mkdir -p $(BUILD)/formal
@@ -117,7 +125,7 @@ formal-%:
 # MUTANTS
 # The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/ and run
 # against its test; the units listed here have joined CI.
-MUTANT_UNITS ?= rx,tx,tbl,csr,date,accr,expo,chk
+MUTANT_UNITS ?= rx,tx,tbl,csr,date,accr,expo,chk,xrx,oot,scheduler
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \
@@ -136,11 +144,13 @@ MACRO_LIBS := $(foreach macro,fakeram7_2048x39 fakeram7_256x34 fakeram7_256x32 f
                 fakeram7_128x64 fakeram7_256x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
                 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46,$(ASAP7_LIB)/$(macro).lib)
 
-# The whole Gate build at full size, macros last.
-synth:
+# Both builds at full size, macros last.
+synth: synth-sptr_gate synth-sptr_gate_x
+
+synth-%:
 	mkdir -p $(BUILD)/syn
-	$(call SYNTH_CMD,sptr_gate,$(SLOW_LIBS) $(MACRO_LIBS),syn/sptr.sdc,$(JOBS),$(BUILD)/syn/sptr_gate.v,$(RTL_F)) \
-	  2>&1 | tee $(BUILD)/syn/sptr_gate.log
+	$(call SYNTH_CMD,$*,$(SLOW_LIBS) $(MACRO_LIBS),syn/sptr.sdc,$(JOBS),$(BUILD)/syn/$*.v,rtl/$*.f) \
+	  2>&1 | tee $(BUILD)/syn/$*.log
 
 # The exposure select stage alone, the one stated timing exception.
 synth-expo-sel:
