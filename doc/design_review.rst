@@ -4,9 +4,11 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in it and were given
 only the customer's requirements and the plan. They worked concrete cases through it step by
 step and recomputed its budgets, and reported only faults they could show with a failing case.
-A second review of the plan later added cases S1 to S4. Every fault below was fixed in the plan
-or the specification before the affected RTL was written. The last column names the test or
-run that shows the fix; Gate-X rows wait for that build.
+A second review of the plan later added cases S1 to S4. The Gate-X plan and the exposure
+write buffer were reviewed the same way before their RTL was written, by a reviewer given only
+the requirements and those parts of the specification, and added cases X1 to X7. Every fault
+below was fixed in the plan or the specification before the affected RTL was written. The last
+column names the test or run that shows the fix.
 
 .. list-table::
    :header-rows: 1
@@ -24,8 +26,8 @@ run that shows the fix; Gate-X rows wait for that build.
      - high
      - The CRC is patched with the map of the input field XOR the stamped field, the input
        field read from the hold ring.
-     - Gate-X, not built yet: a top-level test with random nonzero handle fields whose
-       scoreboard recomputes the CRC of every pass.
+     - Gate-X test ``x_stamp`` (random nonzero input handle fields); the Gate-X scoreboard
+       recomputes the CRC of every pass, and the tx checker asserts it.
    * - R2
      - An exposure access or a report reaching the exposure stage in the cycle an order of the
        same account commits selects the stale value and overwrites the order's addition.
@@ -65,11 +67,13 @@ run that shows the fix; Gate-X rows wait for that build.
      - Gate-X: a cancel closes a handle and its reservation word then fails parity, so the
        exposure stays booked and the handle is lost.
      - medium
-     - A report whose exposure or reservation words fail parity applies to none of them, its
-       open-order update stands, its reservation is cleared and a closing report frees the
+     - When the reservation word is good, the reservation is updated and the release is applied
+       to every exposure word with good parity, skipping only a corrupt word, which software
+       then sets. A corrupt reservation word releases nothing and is rewritten as the priced
+       remaining (0 when closing). The open-order update stands and a closing report frees the
        handle.
-     - Gate-X, not built yet: parity injection on each exposure RAM with a cancel and a partial
-       fill in flight.
+     - Gate-X tests ``x_expo_parity`` (parity injection on each exposure word with a cancel
+       and a partial fill in flight) and ``x_parity_changed``.
    * - R7
      - One flipped bit in a bucket word rejects every order of the account with PARITY until a
        reset; the same holds for open-order and free-handle words.
@@ -116,7 +120,8 @@ run that shows the fix; Gate-X rows wait for that build.
      - high
      - The specification keeps the global kill engaged after reset until software confirms that
        every earlier order is closed at the venue and its reports have drained.
-     - Gate-X, not built yet: old reports arriving after a reset must change nothing.
+     - Gate-X test ``x_reset_old`` (old reports after a reset with live orders change nothing
+       and are counted as NOT_OPEN).
    * - S2
      - A 30/360 bond paying at maturity (dated 2020-01-15, maturity and first coupon
        2030-01-15) settled on 2026-01-15 accrues over N = 2,160 and was rejected as UNSUPPORTED
@@ -141,4 +146,66 @@ run that shows the fix; Gate-X rows wait for that build.
      - medium
      - The report still reaches the exposure stage with its pricing marked invalid; a closing
        report releases the whole reservation and frees the handle, a partial fill keeps it.
-     - Gate-X, not built yet: parity injection on the instrument read of a closing report.
+     - Gate-X test ``x_ins_parity`` (instrument parity on a closing fill and on a partial
+       fill).
+   * - X1
+     - Gate-X: with valid reports every 4 cycles, each blocking the open-order port from its
+       select to its write-back, an open-order commit never finds its window, so OOT_CMD stays
+       busy and holds the register write channel, a kill write behind it included.
+     - high
+     - A commit takes the port in any cycle without another write; the write-back of a report
+       on the same handle whose select came before the commit is dropped, and a later report
+       sees the commit through the newest-entry select. Read-back uses a free read slot. The
+       busy bound is stated.
+     - Gate-X test ``x_oot_starve`` (commits and read-backs against reports at full rate);
+       the oot checker asserts the command's bound.
+   * - X2
+     - Gate-X: a reservation access arriving two cycles after an order on the same handle
+       searches the write buffer in the cycle the order's reservation enters it and misses
+       it, so an adjust overwrites the order's notional.
+     - medium
+     - The order's reservation write also loads the reservation forward register.
+     - Gate-X test ``x_rsv_access``; the exposure checker asserts that every select uses the
+       newest value of its key.
+   * - X3
+     - Gate-X: parity errors break "a closed order releases exactly what it reserved". A
+       corrupt reservation word on a closing report leaks its notional, an entry parity error
+       on a closing report loses the handle uncounted, and a partial fill with invalid
+       pricing would rewrite a corrupt reservation with good parity.
+     - medium
+     - Stated as the specification's parity rules: the notional of a corrupt reservation stays
+       booked and software removes it by an exposure-access adjust, taking the handle from
+       PARITY; a handle lost to entry parity is counted in XLOST; a partial fill with invalid
+       pricing leaves a corrupt reservation word as stored.
+     - Gate-X tests ``x_expo_parity``, ``x_parity_changed`` and ``x_lost_head``.
+   * - X4
+     - Gate-X: a report issues two jobs one cycle apart, so five jobs can fall in eight cycles,
+       while per-job contexts were sized for jobs eight cycles apart.
+     - medium
+     - Every shared unit accepts a job every cycle; the microarchitecture gives each context's
+       depth, and the checkers assert that no live context is overwritten.
+     - Gate-X test ``x_rate`` (one report every 4 cycles beside one order every 8, over
+       10,000 reports) with the checkers bound.
+   * - X5
+     - Gate-X: the scheduler's worked example was wrong, and the branch for an access that has
+       waited 8 cycles looked unreachable.
+     - low
+     - The example is corrected and the wait bounds of reports and accesses are stated and
+       asserted. A search of the booking rule over every legal traffic found no access that
+       ages, so the aged branch stays as a guard that no test takes.
+     - Gate-X tests ``x_starve``, ``x_arrivals`` and ``x_rate`` reach the longest waits; the
+       scheduler checker asserts the wait bounds.
+   * - X6
+     - Gate-X: the reservation forward was stated for a previous arrival two cycles earlier
+       only, but an access commits three cycles after its arrival, so a report three cycles
+       after an access on the same handle needs it too.
+     - low
+     - The forward condition is stated generally and holds at gaps of 2 and 3 cycles.
+     - Gate-X test ``x_rsv_access``; the exposure checker's newest-value assertion.
+   * - X7
+     - Gate-X: the 64-bit subtract of the reservation select was declared a second timing
+       exception without a measurement.
+     - low
+     - Measured: the reservation select alone meets 2,083 ps at the slow corner (and
+       1,400 ps), so the exception stands with its figure.
+     - ``make synth-expo-rsv``.

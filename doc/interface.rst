@@ -730,7 +730,8 @@ has no B, so it leaves the corrupt reservation word as stored. In every case the
 update stands and a closing report returns its handle. The notional that a corrupt
 reservation word held stays booked on the account side and the issuer, and software removes
 it with an exposure-access adjust, taking the handle from PARITY. A report with any of the four words failing is counted as
-EXPO_PARITY, and each failing word sets PARITY (tables 3, 4, 7 and 8).
+EXPO_PARITY, and each failing word sets PARITY (tables 3, 4, 7 and 8). When several words of
+one report fail, PARITY records the lowest table ID among them.
 
 A report's exposure stage uses the values that its own classification produced (side,
 account, issuer, closing or not), even when a later report or commit has changed the entry

@@ -652,8 +652,10 @@ with handle i and leaves the list full with head and tail at 0.
 Every pushed handle goes through the RAM, so its parity result is formed when the prefetch
 reads it, and a handle pushed with inverted parity fails at its pop like any corrupt word.
 
-``oot_hdl_valid``, ``oot_hdl_perr`` and ``oot_hdl_head`` are the registers of the prefetch
-head, so the decision at j32 only ANDs them in. Pushes come at most every 2 cycles,
+``oot_hdl_valid``, ``oot_hdl_perr`` and ``oot_hdl_head`` come from the registers of the
+prefetch head, so the decision at j32 only ANDs them in. The head keeps its last values when
+the list empties, so ``oot_hdl_perr`` is gated by ``oot_hdl_valid`` and an empty list never
+shows a corrupt head. Pushes come at most every 2 cycles,
 because report arrivals are 2 apart, and pops at most every 8, so the prefetch is refilled
 within 3 cycles of a pop, long before the next order's j31. A handle pushed at cycle F is
 valid at the head from F + 3 when the list was empty (written at F, read at F + 1, in the
@@ -668,9 +670,9 @@ sees it closed through the forwarding, so each pop is matched by at most one pus
 count never exceeds 2\ :sup:`HANDLE_AW`. A report of a closing type that finds its entry
 failing parity leaves its handle held for good, and ``XLOST`` counts it at a + 7 with the
 corrupt list words. The one exception is a software commit that opens a free handle, or that
-races a closing report of its handle, against which the specification warns. A push into a full list is then
-discarded and sets XSTATUS bit 17, and the checker asserts that it does not happen in any
-test that follows the rule.
+races a closing report of its handle, against which the specification warns. A push into a
+full list is then discarded and sets XSTATUS bit 17, and the checker asserts that it does not
+happen in any test that follows the rule.
 
 Reservations and filled net
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -960,6 +962,7 @@ signal                           dir   width meaning
 report job on without a bucket update or a decision. ``chk_dec_pass`` and the bucket take also
 require ``oot_hdl_valid`` and not ``oot_hdl_perr``, and the reason of an order that passes
 everything else is PARITY when the head failed and NO_HANDLE when the list is empty.
+``oot_hdl_perr`` counts only while ``oot_hdl_valid`` is set, because an empty list has no head.
 ``chk_price_ok`` is clear when ``sched_ins_perr`` is set (instrument parity or an instrument at
 or above the table size), when the settlement, maturity, dated or first coupon date is invalid,
 when settlement is before the dated date, for a convention code above 4, and for ACT/ACT ICMA

@@ -236,12 +236,15 @@ counts.
 Cover points
 ------------
 
-The cover points sit in a coverage-only module bound to the gate. It watches only the gate's
-ports, so the points describe what a test did at the ports rather than inside a unit.
-``make coverage`` reads their hit counts from the Verilator coverage data and fails if any
-point is never hit.
+The cover points sit in coverage-only modules. The one bound to the gate watches only the
+gate's ports, so its points describe what a test did at the ports rather than inside a unit.
+The points of the exposure stage and of the Gate-X units watch the ports of those units, which
+the unit tables of the microarchitecture note list, and each write buffer has a cover that
+counts its occupancy from its own push and pop ports. The Gate-X points are bound in the
+Gate-X build only. ``make coverage`` reads the hit counts from the Verilator coverage data,
+summed over builds and instances, and fails if any point is never hit.
 
-To tie an output record to its input, the module keeps the account, instrument, settlement
+To tie an output record to its input, the module bound to the gate keeps the account, instrument, settlement
 date and framing faults of each message, indexed by the ingress count that the reject record
 carries (a pass takes the index after the previous record). It also keeps the convention,
 frequency and end-of-month flag of each committed instrument, taken when the commit's write
@@ -306,12 +309,48 @@ completes. An order that races a commit may therefore be counted under the other
      - settlement on 29 February 2000 is priced, and on 29 February 2100 is rejected as
        DATE_QTY
      - pricing_feb29
+   * - ``c_account_wbuf_full``, ``c_issuer_wbuf_full``
+     - the account or issuer write buffer holds its depth of 1 entry, in either build
+     - every test with a passing order
+   * - ``c_account_wbuf_wait``, ``c_issuer_wbuf_wait``
+     - the oldest entry of that buffer stays for a cycle because its RAM is read
+     - xacc_offsets, random, x_starve, x_rate
+   * - ``c_access_wait_max``
+     - Gate build: an exposure access arrives 3 cycles after its request rises, so
+       ``expo_xacc_done`` comes at the bound of 6 cycles
+     - xacc_offsets, xacc_limit_pair, random
+   * - ``c_filled_net_wbuf_full``, ``c_reservation_wbuf_full``, ``c_open_order_wbuf_full``
+     - Gate-X: the filled-net buffer holds its 1 entry, the reservation and open-order
+       buffers their 2 entries
+     - x_arrivals, x_starve, x_rate, x_venue
+   * - ``c_filled_net_wbuf_wait``, ``c_reservation_wbuf_wait``, ``c_open_order_wbuf_wait``
+     - Gate-X: the oldest entry of that buffer stays for a cycle because its RAM is read
+     - x_arrivals, x_starve, x_rate, x_venue
+   * - ``x_report_state`` (16 bins)
+     - Gate-X: a report of each type with verdict OK finds its handle open, closed or free
+       after an earlier order, never opened since the sweep, or out of range. A report is
+       classed when its drop would be counted (a + 7), and one not dropped then is open.
+     - x_smoke, x_closed_handle, x_never_opened, x_rejected_handle, x_venue
+   * - ``cp_order_then_report``, ``cp_report_then_order`` (4 bins each)
+     - Gate-X: an order and a report of one account reach the exposure stage 2, 3, 4, or 5 to
+       16 cycles apart, in each order (the order's j0 against job B's j0)
+     - x_expo_meet, x_starve, x_rate, x_venue
+   * - ``c_free_empty``, ``c_free_full_again``, ``c_order_no_handle``
+     - Gate-X: the free list is empty, is full again after an order took a handle, and an
+       order at its decision finds it empty
+     - x_no_handle, x_handle_reuse, x_expo_meet, x_venue
+   * - ``c_report_wait_max``, ``c_access_wait_max_x``
+     - Gate-X: a report waits ``XQ_WAIT_MAX`` = 4 cycles at the queue head, and an access
+       books 7 cycles after its request rose, the longest waits of the booking rule in legal
+       traffic
+     - x_arrivals, x_starve
 
 Gate-X cases
 ------------
 
-Gate-X is not built. The tests below are planned for its testbench, with the report table,
-the parity rules and the meeting windows of the specification as their expected results.
+The Gate-X tests run in the suite ``gatex`` of ``make test`` (``dv/tb/tests_gatex.list``), with
+the report table, the parity rules and the meeting windows of the specification as their
+expected results.
 Besides the common checks, the scoreboard compares every handle stamped into a pass and the
 CRC of every pass with the model, and the tests end by reading the reservations, the filled
 net of every account and the report counters (``check_reports``).
@@ -327,9 +366,15 @@ net of every account and the report counters (``check_reports``).
      - Orders with random nonzero handle fields, including 0xFFFF; the model recomputes the
        CRC of every stamped pass from its bytes.
      - R1
-   * - x_reports
-     - Fills, partial fills, cancels and venue rejects on open handles, for buy and sell, with
-       the filled net and every release compared with the model.
+   * - x_smoke
+     - Four passes take handles 0 to 3, then one report of each type, a report on a closed
+       handle, one out of range, a bad CRC and an overfill; the next order takes handle 4.
+     -
+   * - x_venue
+     - The venue model answers every pass by its stamped handle with random fills, partial
+       fills, cancels, venue rejects and overfills, plus malformed reports and reports on
+       closed, never opened and out-of-range handles, with idle cycles, random backpressure,
+       commits and exposure accesses; run at 8, 32 and 16,384 handles.
      -
    * - x_closed_handle
      - A fill, a partial fill and a cancel for a handle whose order is already fully filled,
@@ -399,9 +444,10 @@ net of every account and the report counters (``check_reports``).
        follows its own classification.
      -
    * - x_entry_parity
-     - An open-order entry with injected parity: reports on it are dropped and counted, and
-       after a read-back and commit the next report applies. A free-handle word with injected
-       parity rejects the order with PARITY and XLOST counts it.
+     - Not written at the top level. An open-order entry with injected parity: reports on it
+       are dropped and counted, and after a read-back and commit the next report applies. The
+       unit testbench of the report front end (``dv/unit/oot``) injects entry parity, and
+       ``x_lost_head`` covers the free-handle word.
      -
    * - x_starve
      - Reports at one every 4 cycles and orders at one every 8 in the phase that leaves no
@@ -425,18 +471,28 @@ net of every account and the report counters (``check_reports``).
        are offered together. The order and the report are taken in the cycle the sweep ends,
        the report counts as NOT_OPEN and the lost set does not apply.
      -
-   * - x_line_rate
-     - One report every 4 cycles with orders at one every 8, runts on both inputs and
-       commits among them; the order latency spread is zero and neither ``tready`` falls.
+   * - x_rate
+     - One report every 4 cycles beside one order every 8 with both ports ready for more than
+       10,000 reports, then one-beat reports in every cycle; latency 48 for every record and
+       neither ``tready`` falls.
+     - X4
+   * - x_lost_head
+     - A handle returned with a corrupt word; the order that meets it is rejected PARITY and
+       XLOST counts it, and the next one on the empty list is rejected NO_HANDLE.
+     - X3
+   * - x_handle_window
+     - A closing report and an order on an empty list, the order's anchor swept from 8 to 17
+       cycles after the report's, across the window in which either outcome is allowed.
      -
 
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench (once per set of table sizes in the test
-list) and both unit benches under Verilator with line and branch coverage, runs every line of
-the three test lists with its seed and a random start state, and merges the results. It
-reports lines and branches per RTL file and in total, and fails below 90% of either, on any
+``make coverage`` builds the top-level testbench of both builds (once per set of top
+parameters in their test lists) and the four unit benches under Verilator with line and branch
+coverage, runs every line of their test lists with its seed and a random start state, and
+merges the results. It measures the RTL of both builds together. It reports lines and branches
+per RTL file and in total, and fails below 90% of either, on any
 failed run, or on a cover point never hit. Branches are the arms of ``if``, ``case`` and
 ``?:``. Exclusions are listed with a reason each in ``dv/coverage/exclusions.txt``. The
 script fails if an exclusion matches nothing.
