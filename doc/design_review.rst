@@ -206,6 +206,6 @@ column names the test or run that shows the fix.
      - Gate-X: the 64-bit subtract of the reservation select was declared a second timing
        exception without a measurement.
      - low
-     - Measured: the reservation select alone meets 2,083 ps at the slow corner (and
-       1,400 ps), so the exception stands with its figure.
+     - Measured: the reservation select alone meets 2,083 ps at the slow corner with 6 ps to
+       spare, and the full Gate-X build meets it too, so the exception stands with its figure.
      - ``make synth-expo-rsv``.

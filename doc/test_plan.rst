@@ -484,6 +484,23 @@ net of every account and the report counters (``check_reports``).
      - A closing report and an order on an empty list, the order's anchor swept from 8 to 17
        cycles after the report's, across the window in which either outcome is allowed.
      -
+   * - x_arrivals
+     - A partial fill, an order, a second partial fill and an exposure read swept over their
+       relative offsets, so that a report waits 4 cycles in the report queue, an access waits 7
+       cycles for its booking, an order, a report and a reservation access reach the exposure
+       stage 2 cycles apart, and an order entry meets a report write-back and a report read of
+       the open-order table. Every access result is compared with the model.
+     - X5
+   * - x_oot_stage
+     - Every OOT_STAGE word written with three patterns and read back under the field mask of
+       the staging word table, then committed as a closed entry to a free handle and read back
+       from the table against the model; a fill on that handle is NOT_OPEN.
+     -
+   * - x_rsv_repair
+     - A reservation corrupted by injection, read, then set: the access returns the stored
+       word with the parity bit, PARITY records table 7 and the handle, and the closing fill
+       releases the value set.
+     -
 
 Coverage
 --------
