@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 # Equivalence of the exposure mutants m31, m32 and m36 with the design, by a SymbiYosys miter.
 # Run from the top of the repository after the mutant run: dv/mutants/expo_miter.py m31 m32 m36
+# The units are built as in the Gate build (GATE_X = 0, the Gate-X inputs tied off as sptr_core
+# ties them), or with --gatex as in Gate-X (GATE_X = 1, HANDLE_AW = 2, the Gate-X inputs free).
 import argparse
 import concurrent.futures
 import os
@@ -9,9 +11,11 @@ import shutil
 import subprocess
 import sys
 
-UNIT_FILES = ["sptr_ram_sp.v", "sptr_expo_wbuf.v", "sptr_expo_sel.v", "sptr_expo.v"]
-INCLUDES = ["sptr_msg.vh", "sptr_tbl.vh", "sptr_stage.vh"]
-MODULES = re.compile(r"\b(sptr_expo|sptr_expo_sel|sptr_expo_wbuf|sptr_ram_sp)\b")
+UNIT_FILES = ["sptr_ram_sp.v", "sptr_expo_wbuf.v", "sptr_expo_sel.v", "sptr_expo_rsv.v",
+              "sptr_expo_report.v", "sptr_expo.v"]
+INCLUDES = ["sptr_msg.vh", "sptr_tbl.vh", "sptr_stage.vh", "sptr_reason.vh"]
+MODULES = re.compile(r"\b(sptr_expo|sptr_expo_sel|sptr_expo_wbuf|sptr_expo_rsv|sptr_expo_report|"
+                     r"sptr_ram_sp)\b")
 
 # The hold rule is the register block's own guarantee. It is needed only where the mutant
 # changes the new word of an access, whose write is decided a cycle after the select.
@@ -61,6 +65,9 @@ def main():
     parser.add_argument("--depth", type=int, default=4)
     parser.add_argument("--engine", default="smtbmc bitwuzla")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per proof")
+    parser.add_argument("--gatex", action="store_true",
+                        help="GATE_X = 1 and HANDLE_AW = 2, the Gate-X inputs free")
+    parser.add_argument("--jobs", type=int, default=0, help="proofs at once, default all")
     args = parser.parse_args()
 
     here = os.path.dirname(os.path.abspath(__file__))
@@ -69,7 +76,8 @@ def main():
         gate_rtl = os.path.join(args.mutants, ident, "rtl")
         if not os.path.isdir(gate_rtl):
             return False, f"{ident}: no mutant copy at {gate_rtl}"
-        work = os.path.abspath(os.path.join(args.build, ident, "miter"))
+        work = os.path.abspath(os.path.join(args.build, ident,
+                                            "miter_gatex" if args.gatex else "miter"))
         if os.path.exists(work):
             shutil.rmtree(work)
         os.makedirs(work)
@@ -80,7 +88,7 @@ def main():
         files += [f"{name} {os.path.abspath(os.path.join(args.gold, name))}" for name in UNIT_FILES]
         files += [f"gate/sptr_expo_mutant.v {os.path.join(work, 'sptr_expo_mutant.v')}",
                   f"sptr_expo_miter.sv {os.path.join(here, 'expo_miter.sv')}"]
-        defines = " ".join(f"-D {name}" for name in MUTANTS[ident])
+        defines = " ".join(f"-D {name}" for name in MUTANTS[ident] + ["GATEX"] * args.gatex)
         # Where an input rule is assumed, covers show that it still lets accesses through.
         tasks = ["prove", "cover"] if MUTANTS[ident] else ["prove"]
         with open(os.path.join(work, "miter.sby"), "w") as handle:
@@ -104,11 +112,13 @@ def main():
         passed = result.returncode == 0 and all(state.endswith(" PASS") for state in states)
         rules = " ".join(MUTANTS[ident]) or "no input rule"
         verdict = "equivalent" if passed else "NOT proved"
-        return passed, (f"{ident}: {verdict} ({', '.join(states)}, depth {args.depth}, {rules})"
+        build = "Gate-X" if args.gatex else "Gate"
+        return passed, (f"{ident}: {verdict} ({', '.join(states)}, {build} build, depth "
+                        f"{args.depth}, {rules})"
                         f"  {work}")
 
     failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(args.ids)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs or len(args.ids)) as pool:
         for passed, line in pool.map(prove, args.ids):
             print(line)
             failures += not passed

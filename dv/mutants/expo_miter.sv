@@ -15,11 +15,26 @@ module sptr_expo_miter (
     input logic        chk_other_ok,
     input logic        csr_xacc_req,
     input logic [ 1:0] csr_xacc_op,
-    input logic        csr_xacc_target,
-    input logic [11:0] csr_xacc_index,
+    input logic [ 1:0] csr_xacc_target,
+    input logic [13:0] csr_xacc_index,
     input logic [63:0] csr_xacc_a,
     input logic [63:0] csr_xacc_b,
     input logic        csr_xacc_inject
+`ifdef GATEX
+    ,
+    input logic        sched_rpt_valid,
+    input logic [13:0] sched_rpt_handle,
+    input logic [11:0] sched_rpt_acct,
+    input logic        sched_rpt_side,
+    input logic [ 9:0] sched_rpt_issuer,
+    input logic [ 3:0] sched_rpt_outcome,
+    input logic        sched_rpt_close,
+    input logic        chk_price_ok,
+    input logic [13:0] oot_hdl_head,
+    input logic        sched_xacc_go,
+    input logic        oot_hdl_valid,
+    input logic        oot_hdl_perr
+`endif
 );
 
   localparam INSTR_AW = 3;
@@ -27,6 +42,42 @@ module sptr_expo_miter (
   localparam ISSUER_AW = 2;
   localparam ACCT_DEPTH = 1 << ACCT_AW;
   localparam ISS_DEPTH = 1 << ISSUER_AW;
+  localparam HANDLE_AW = 2;
+`ifdef GATEX
+  // GATE-X BUILD
+  // Every Gate-X input is free, beyond what the port tables state.
+  localparam GATE_X = 1;
+`else
+  // GATE BUILD
+  // The Gate-X inputs are tied off as sptr_core ties them in the Gate build.
+  localparam GATE_X = 0;
+
+  logic        sched_rpt_valid;
+  logic [13:0] sched_rpt_handle;
+  logic [11:0] sched_rpt_acct;
+  logic        sched_rpt_side;
+  logic [ 9:0] sched_rpt_issuer;
+  logic [ 3:0] sched_rpt_outcome;
+  logic        sched_rpt_close;
+  logic        chk_price_ok;
+  logic [13:0] oot_hdl_head;
+  logic        sched_xacc_go;
+  logic        oot_hdl_valid;
+  logic        oot_hdl_perr;
+
+  assign sched_rpt_valid   = 1'b0;
+  assign sched_rpt_handle  = 14'd0;
+  assign sched_rpt_acct    = 12'd0;
+  assign sched_rpt_side    = 1'b0;
+  assign sched_rpt_issuer  = 10'd0;
+  assign sched_rpt_outcome = 4'd0;
+  assign sched_rpt_close   = 1'b0;
+  assign chk_price_ok      = 1'b0;
+  assign oot_hdl_head      = 14'd0;
+  assign sched_xacc_go     = 1'b0;
+  assign oot_hdl_valid     = 1'b1;
+  assign oot_hdl_perr      = 1'b0;
+`endif
 
   // BOTH UNITS
   // The two copies share every input. Reset is free, so it may also come under traffic.
@@ -41,6 +92,12 @@ module sptr_expo_miter (
   logic        gold_perr_valid;
   logic [ 3:0] gold_perr_table;
   logic [15:0] gold_perr_index;
+  logic        gold_ord_take;
+  logic        gold_ord_commit;
+  logic        gold_rpt_cnt_valid;
+  logic [ 3:0] gold_rpt_cnt_code;
+  logic        gold_rpt_free;
+  logic [13:0] gold_rpt_free_handle;
   logic        gate_sweep_done;
   logic        gate_acct_ok;
   logic        gate_iss_ok;
@@ -52,11 +109,19 @@ module sptr_expo_miter (
   logic        gate_perr_valid;
   logic [ 3:0] gate_perr_table;
   logic [15:0] gate_perr_index;
+  logic        gate_ord_take;
+  logic        gate_ord_commit;
+  logic        gate_rpt_cnt_valid;
+  logic [ 3:0] gate_rpt_cnt_code;
+  logic        gate_rpt_free;
+  logic [13:0] gate_rpt_free_handle;
 
   sptr_expo #(
       .INSTR_AW (INSTR_AW),
       .ACCT_AW  (ACCT_AW),
-      .ISSUER_AW(ISSUER_AW)
+      .ISSUER_AW(ISSUER_AW),
+      .GATE_X   (GATE_X),
+      .HANDLE_AW(HANDLE_AW)
   ) u_gold (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -79,6 +144,24 @@ module sptr_expo_miter (
       .csr_xacc_op    (csr_xacc_op),
       .csr_xacc_target(csr_xacc_target),
       .csr_xacc_index (csr_xacc_index),
+      .sched_rpt_valid (sched_rpt_valid),
+      .sched_rpt_handle(sched_rpt_handle),
+      .sched_rpt_acct  (sched_rpt_acct),
+      .sched_rpt_side  (sched_rpt_side),
+      .sched_rpt_issuer(sched_rpt_issuer),
+      .sched_rpt_outcome(sched_rpt_outcome),
+      .sched_rpt_close (sched_rpt_close),
+      .chk_price_ok    (chk_price_ok),
+      .oot_hdl_head    (oot_hdl_head),
+      .sched_xacc_go   (sched_xacc_go),
+      .oot_hdl_valid   (oot_hdl_valid),
+      .oot_hdl_perr    (oot_hdl_perr),
+      .expo_ord_take   (gold_ord_take),
+      .expo_ord_commit (gold_ord_commit),
+      .expo_rpt_cnt_valid(gold_rpt_cnt_valid),
+      .expo_rpt_cnt_code(gold_rpt_cnt_code),
+      .expo_rpt_free   (gold_rpt_free),
+      .expo_rpt_free_handle(gold_rpt_free_handle),
       .csr_xacc_a     (csr_xacc_a),
       .csr_xacc_b     (csr_xacc_b),
       .csr_xacc_inject(csr_xacc_inject),
@@ -94,7 +177,9 @@ module sptr_expo_miter (
   sptr_expo_mutant #(
       .INSTR_AW (INSTR_AW),
       .ACCT_AW  (ACCT_AW),
-      .ISSUER_AW(ISSUER_AW)
+      .ISSUER_AW(ISSUER_AW),
+      .GATE_X   (GATE_X),
+      .HANDLE_AW(HANDLE_AW)
   ) u_gate (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -117,6 +202,24 @@ module sptr_expo_miter (
       .csr_xacc_op    (csr_xacc_op),
       .csr_xacc_target(csr_xacc_target),
       .csr_xacc_index (csr_xacc_index),
+      .sched_rpt_valid (sched_rpt_valid),
+      .sched_rpt_handle(sched_rpt_handle),
+      .sched_rpt_acct  (sched_rpt_acct),
+      .sched_rpt_side  (sched_rpt_side),
+      .sched_rpt_issuer(sched_rpt_issuer),
+      .sched_rpt_outcome(sched_rpt_outcome),
+      .sched_rpt_close (sched_rpt_close),
+      .chk_price_ok    (chk_price_ok),
+      .oot_hdl_head    (oot_hdl_head),
+      .sched_xacc_go   (sched_xacc_go),
+      .oot_hdl_valid   (oot_hdl_valid),
+      .oot_hdl_perr    (oot_hdl_perr),
+      .expo_ord_take   (gate_ord_take),
+      .expo_ord_commit (gate_ord_commit),
+      .expo_rpt_cnt_valid(gate_rpt_cnt_valid),
+      .expo_rpt_cnt_code(gate_rpt_cnt_code),
+      .expo_rpt_free   (gate_rpt_free),
+      .expo_rpt_free_handle(gate_rpt_free_handle),
       .csr_xacc_a     (csr_xacc_a),
       .csr_xacc_b     (csr_xacc_b),
       .csr_xacc_inject(csr_xacc_inject),
@@ -177,6 +280,7 @@ module sptr_expo_miter (
   logic same_acct_fwd;
   logic same_iss_fwd;
   logic same_outputs;
+  logic same_gate_x;
 
   always_comb begin
     same_ctx = u_gold.ctx_wr_ptr == u_gate.ctx_wr_ptr && u_gold.ctx_rd_ptr == u_gate.ctx_rd_ptr;
@@ -225,7 +329,13 @@ module sptr_expo_miter (
                  u_gold.acct_index_j32 == u_gate.acct_index_j32 &&
                  u_gold.acct_in_range_j32 == u_gate.acct_in_range_j32 &&
                  u_gold.iss_index_j32 == u_gate.iss_index_j32 &&
-                 u_gold.iss_in_range_j32 == u_gate.iss_in_range_j32;
+                 u_gold.iss_in_range_j32 == u_gate.iss_in_range_j32 &&
+                 u_gold.fnet_in_range_j30 == u_gate.fnet_in_range_j30 &&
+                 u_gold.fnet_in_range_j31 == u_gate.fnet_in_range_j31 &&
+                 u_gold.fnet_in_range_j32 == u_gate.fnet_in_range_j32 &&
+                 u_gold.rpt_j30 == u_gate.rpt_j30 &&
+                 u_gold.rpt_j31 == u_gate.rpt_j31 &&
+                 u_gold.rpt_j32 == u_gate.rpt_j32;
 
     same_select = u_gold.sel_valid == u_gate.sel_valid &&
                   u_gold.sel_acct_fwd == u_gate.sel_acct_fwd &&
@@ -243,13 +353,102 @@ module sptr_expo_miter (
                   u_gold.u_sel.sel_iss_ok == u_gate.u_sel.sel_iss_ok &&
                   u_gold.u_sel.sel_ra == u_gate.u_sel.sel_ra &&
                   u_gold.u_sel.sel_rb == u_gate.u_sel.sel_rb &&
-                  u_gold.dec_perr == u_gate.dec_perr;
+                  u_gold.sel_fnet_fwd == u_gate.sel_fnet_fwd &&
+                  u_gold.sel_fnet_word == u_gate.sel_fnet_word &&
+                  u_gold.sel_fnet_bad == u_gate.sel_fnet_bad &&
+                  u_gold.sel_fnet_delta == u_gate.sel_fnet_delta &&
+                  u_gold.rpt_amount_a == u_gate.rpt_amount_a &&
+                  u_gold.fwd_fnet_word == u_gate.fwd_fnet_word &&
+                  u_gold.u_sel.sel_fnet_new == u_gate.u_sel.sel_fnet_new &&
+                  u_gold.dec_perr == u_gate.dec_perr &&
+                  u_gold.dec_acct_bad == u_gate.dec_acct_bad &&
+                  u_gold.dec_iss_bad == u_gate.dec_iss_bad &&
+                  u_gold.dec_fnet_bad == u_gate.dec_fnet_bad &&
+                  u_gold.dec_price_ok == u_gate.dec_price_ok &&
+                  u_gold.dec_close == u_gate.dec_close &&
+                  u_gold.dec_handle == u_gate.dec_handle;
 
     same_events = u_gold.expo_perr_valid == u_gate.expo_perr_valid &&
                   u_gold.expo_perr_table == u_gate.expo_perr_table &&
                   u_gold.expo_perr_index == u_gate.expo_perr_index &&
-                  u_gold.perr_iss_pending == u_gate.perr_iss_pending &&
-                  u_gold.perr_iss_index == u_gate.perr_iss_index;
+                  u_gold.perr_pending == u_gate.perr_pending &&
+                  u_gold.pend_acct_index == u_gate.pend_acct_index &&
+                  u_gold.pend_iss_index == u_gate.pend_iss_index &&
+                  u_gold.pend_rsv_index == u_gate.pend_rsv_index &&
+                  u_gold.pend_fnet_index == u_gate.pend_fnet_index &&
+                  u_gold.expo_rpt_cnt_valid == u_gate.expo_rpt_cnt_valid &&
+                  u_gold.expo_rpt_cnt_code == u_gate.expo_rpt_cnt_code &&
+                  u_gold.expo_rpt_free == u_gate.expo_rpt_free &&
+                  u_gold.expo_rpt_free_handle == u_gate.expo_rpt_free_handle;
+
+    // The filled net and the report unit exist only in Gate-X.
+    same_gate_x = 1'b1;
+`ifdef GATEX
+    same_gate_x =
+        u_gold.g_gate_x.u_fnet_wbuf.level == u_gate.g_gate_x.u_fnet_wbuf.level &&
+        u_gold.g_gate_x.u_fnet_wbuf.entry_key[0] == u_gate.g_gate_x.u_fnet_wbuf.entry_key[0] &&
+        u_gold.g_gate_x.u_fnet_wbuf.entry_data[0] == u_gate.g_gate_x.u_fnet_wbuf.entry_data[0] &&
+        u_gold.g_gate_x.u_fnet_ram.g_flops.rdata_q == u_gate.g_gate_x.u_fnet_ram.g_flops.rdata_q;
+    for (int word = 0; word < ACCT_DEPTH; word++) begin
+      same_gate_x = same_gate_x && u_gold.g_gate_x.u_fnet_ram.g_flops.mem[word] ==
+                                   u_gate.g_gate_x.u_fnet_ram.g_flops.mem[word];
+    end
+    for (int word = 0; word < (1 << HANDLE_AW); word++) begin
+      same_gate_x = same_gate_x &&
+          u_gold.g_gate_x.u_report.u_rsv_ram.g_flops.mem[word] ==
+          u_gate.g_gate_x.u_report.u_rsv_ram.g_flops.mem[word];
+    end
+    for (int slot = 0; slot < 16; slot++) begin
+      same_gate_x = same_gate_x &&
+          u_gold.g_gate_x.u_report.ctx_mem[slot] == u_gate.g_gate_x.u_report.ctx_mem[slot];
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      same_gate_x = same_gate_x &&
+          u_gold.g_gate_x.u_report.u_rsv_wbuf.entry_key[slot] ==
+          u_gate.g_gate_x.u_report.u_rsv_wbuf.entry_key[slot] &&
+          u_gold.g_gate_x.u_report.u_rsv_wbuf.entry_data[slot] ==
+          u_gate.g_gate_x.u_report.u_rsv_wbuf.entry_data[slot];
+    end
+    same_gate_x = same_gate_x &&
+        u_gold.g_gate_x.u_report.u_rsv_ram.g_flops.rdata_q ==
+        u_gate.g_gate_x.u_report.u_rsv_ram.g_flops.rdata_q &&
+        u_gold.g_gate_x.u_report.u_rsv_wbuf.level == u_gate.g_gate_x.u_report.u_rsv_wbuf.level &&
+        u_gold.g_gate_x.u_report.rpt_stage == u_gate.g_gate_x.u_report.rpt_stage &&
+        u_gold.g_gate_x.u_report.ctx_wr_ptr == u_gate.g_gate_x.u_report.ctx_wr_ptr &&
+        u_gold.g_gate_x.u_report.ctx_rd_ptr == u_gate.g_gate_x.u_report.ctx_rd_ptr &&
+        u_gold.g_gate_x.u_report.ctx_level == u_gate.g_gate_x.u_report.ctx_level &&
+        u_gold.g_gate_x.u_report.look_valid == u_gate.g_gate_x.u_report.look_valid &&
+        u_gold.g_gate_x.u_report.look_access == u_gate.g_gate_x.u_report.look_access &&
+        u_gold.g_gate_x.u_report.look_key == u_gate.g_gate_x.u_report.look_key &&
+        u_gold.g_gate_x.u_report.look_close == u_gate.g_gate_x.u_report.look_close &&
+        u_gold.g_gate_x.u_report.look_outcome == u_gate.g_gate_x.u_report.look_outcome &&
+        u_gold.g_gate_x.u_report.pick_valid == u_gate.g_gate_x.u_report.pick_valid &&
+        u_gold.g_gate_x.u_report.pick_access == u_gate.g_gate_x.u_report.pick_access &&
+        u_gold.g_gate_x.u_report.pick_key == u_gate.g_gate_x.u_report.pick_key &&
+        u_gold.g_gate_x.u_report.pick_close == u_gate.g_gate_x.u_report.pick_close &&
+        u_gold.g_gate_x.u_report.pick_outcome == u_gate.g_gate_x.u_report.pick_outcome &&
+        u_gold.g_gate_x.u_report.pick_fwd == u_gate.g_gate_x.u_report.pick_fwd &&
+        u_gold.g_gate_x.u_report.pick_stored == u_gate.g_gate_x.u_report.pick_stored &&
+        u_gold.g_gate_x.u_report.pick_bad == u_gate.g_gate_x.u_report.pick_bad &&
+        u_gold.g_gate_x.u_report.post_valid == u_gate.g_gate_x.u_report.post_valid &&
+        u_gold.g_gate_x.u_report.post_access == u_gate.g_gate_x.u_report.post_access &&
+        u_gold.g_gate_x.u_report.post_write == u_gate.g_gate_x.u_report.post_write &&
+        u_gold.g_gate_x.u_report.post_key == u_gate.g_gate_x.u_report.post_key &&
+        u_gold.g_gate_x.u_report.post_bad == u_gate.g_gate_x.u_report.post_bad &&
+        u_gold.g_gate_x.u_report.post_flip == u_gate.g_gate_x.u_report.post_flip &&
+        u_gold.g_gate_x.u_report.post_close == u_gate.g_gate_x.u_report.post_close &&
+        u_gold.g_gate_x.u_report.post_outcome == u_gate.g_gate_x.u_report.post_outcome &&
+        u_gold.g_gate_x.u_report.post_price_ok == u_gate.g_gate_x.u_report.post_price_ok &&
+        u_gold.g_gate_x.u_report.last_valid == u_gate.g_gate_x.u_report.last_valid &&
+        u_gold.g_gate_x.u_report.last_key == u_gate.g_gate_x.u_report.last_key &&
+        u_gold.g_gate_x.u_report.last_flip == u_gate.g_gate_x.u_report.last_flip &&
+        u_gold.g_gate_x.u_report.rpt_handle == u_gate.g_gate_x.u_report.rpt_handle &&
+        u_gold.g_gate_x.u_report.rsv_perr_index == u_gate.g_gate_x.u_report.rsv_perr_index &&
+        u_gold.g_gate_x.u_report.u_rsv.rsv_last == u_gate.g_gate_x.u_report.u_rsv.rsv_last &&
+        u_gold.g_gate_x.u_report.u_rsv.rsv_release ==
+        u_gate.g_gate_x.u_report.u_rsv.rsv_release &&
+        u_gold.g_gate_x.u_report.u_rsv.rsv_ra == u_gate.g_gate_x.u_report.u_rsv.rsv_ra;
+`endif
 
     // A new word may differ at commit only when nothing writes it, and in the next cycle
     // only when the select does not forward it. Reset clears the stage bits but not the
@@ -274,7 +473,11 @@ module sptr_expo_miter (
                    gold_xacc_done == gate_xacc_done && gold_xacc_ra == gate_xacc_ra &&
                    gold_xacc_rb == gate_xacc_rb && gold_xacc_perr == gate_xacc_perr &&
                    gold_perr_valid == gate_perr_valid && gold_perr_table == gate_perr_table &&
-                   gold_perr_index == gate_perr_index;
+                   gold_perr_index == gate_perr_index && gold_ord_take == gate_ord_take &&
+                   gold_ord_commit == gate_ord_commit &&
+                   gold_rpt_cnt_valid == gate_rpt_cnt_valid &&
+                   gold_rpt_cnt_code == gate_rpt_cnt_code && gold_rpt_free == gate_rpt_free &&
+                   gold_rpt_free_handle == gate_rpt_free_handle;
   end
 
   // PROPERTIES
@@ -283,6 +486,7 @@ module sptr_expo_miter (
   always_comb begin
     if (first) begin
       assume (same_ctx && same_ram && same_wbuf && same_stage && same_select && same_events &&
+              same_gate_x &&
               u_gold.u_sel.sel_acct_new == u_gate.u_sel.sel_acct_new &&
               u_gold.u_sel.sel_iss_new == u_gate.u_sel.sel_iss_new &&
               u_gold.fwd_acct_word == u_gate.fwd_acct_word &&
@@ -295,6 +499,7 @@ module sptr_expo_miter (
       ap_stage : assert (same_stage);
       ap_select : assert (same_select);
       ap_events : assert (same_events);
+      ap_gate_x : assert (same_gate_x);
       ap_acct_new : assert (same_acct_new);
       ap_iss_new : assert (same_iss_new);
       ap_acct_fwd : assert (same_acct_fwd);
@@ -304,7 +509,9 @@ module sptr_expo_miter (
 
   // ACCESS LEMMAS
   // An access is in flight from acceptance to done with its request held, so a state that
-  // breaks this cannot be reached. Needed only with the hold rule.
+  // breaks this cannot be reached. Needed only with the hold rule. In Gate-X the access
+  // enters on sched_xacc_go, which the port tables do not tie to the request, so the lemmas
+  // are not claimed there.
 `ifdef HOLD_RULE
   logic [3:0] access_stages;
 
@@ -314,14 +521,17 @@ module sptr_expo_miter (
 
   always_comb begin
     if (!first && rst_n) begin
+`ifndef GATEX
       ap_one_stage : assert ((access_stages & (access_stages - 4'd1)) == 4'd0);
       ap_busy : assert (u_gold.xacc_busy ==
                         (u_gold.xacc_stage30 || u_gold.xacc_stage31 || u_gold.xacc_stage32));
       ap_held : assert (!u_gold.xacc_busy || (req_q && !done_q));
+`endif
 
       // the rule leaves room for access writes and for accesses that write nothing
       cp_set_write : cover (u_gold.xacc_write && u_gold.acct_wr && csr_xacc_op == 2'd1);
-      cp_read_done : cover (u_gold.xacc_stage32 && csr_xacc_op == 2'd0 && !csr_xacc_target);
+      cp_read_done : cover (u_gold.xacc_stage32 && csr_xacc_op == 2'd0 &&
+                         csr_xacc_target == 2'd0);
     end
   end
 `endif
