@@ -1,0 +1,555 @@
+Order-entry engine interface specification
+==========================================
+
+The order-entry engine (``sptr_oe``) carries order messages from the strategy engines to up
+to 16 venue TCP sessions over one 25GbE MAC, and the venues' byte streams back. Each message
+is sent as one TCP segment. A message may be sent speculatively, before the decision to send
+it is known: its frame starts at a fixed delay after the message's first beat, and if the
+decision is negative or late the frame is ended with a bad FCS, so the venue never sees it and
+its sequence space is never used. The engine shares no unit with the gate.
+
+This note specifies what is seen at the ports and registers. The units and their timing are
+in the engine's microarchitecture note.
+
+All multi-byte fields of the frames are in network byte order. On every 64-bit stream, byte
+``i`` of a beat is ``tdata[8i+7:8i]`` and the first byte on the wire is byte 0 of the first
+beat. A message's byte 0 is likewise byte 0 of its first beat.
+
+Ports
+-----
+
+There is one clock and one asynchronous active-low reset. Every stream port follows
+AXI4-Stream, and the register port follows AXI4-Lite without ``awprot`` and ``arprot``.
+
+============================ ===== ====== ==================================================
+port                         dir   width  description
+============================ ===== ====== ==================================================
+``clk``                      in    1      clock, 480 MHz target
+``rst_n``                    in    1      asynchronous reset, active low
+``s_app_tvalid``             in    1      messages, 1 to 512 bytes each
+``s_app_tready``             out   1
+``s_app_tdata``              in    64
+``s_app_tkeep``              in    8
+``s_app_tlast``              in    1
+``s_app_tuser``              in    32     message fields, read on the first beat only
+``s_vrd_tvalid``             in    1      verdicts of speculative messages
+``s_vrd_tready``             out   1
+``s_vrd_tdata``              in    24
+``m_sts_tvalid``             out   1      status records, one per message, one beat each
+``m_sts_tready``             in    1
+``m_sts_tdata``              out   64
+``m_mac_tvalid``             out   1      frames to the MAC, without FCS
+``m_mac_tready``             in    1
+``m_mac_tdata``              out   64
+``m_mac_tkeep``              out   8
+``m_mac_tlast``              out   1
+``m_mac_tuser``              out   1      on ``tlast``: end the frame with a bad FCS
+``s_mac_tvalid``             in    1      frames from the MAC, without FCS, no backpressure
+``s_mac_tdata``              in    64
+``s_mac_tkeep``              in    8
+``s_mac_tlast``              in    1
+``s_mac_tuser``              in    1      on ``tlast``: FCS or PHY error
+``m_rx_tvalid``              out   1      received payload, one packet per segment
+``m_rx_tready``              in    1
+``m_rx_tdata``               out   64
+``m_rx_tkeep``               out   8
+``m_rx_tlast``               out   1
+``m_rx_tdest``               out   4      session
+``m_rx_tuser``               out   1      on ``tlast``: the packet's data failed parity
+``m_host_tvalid``            out   1      frames for software
+``m_host_tready``            in    1
+``m_host_tdata``             out   64
+``m_host_tkeep``             out   8
+``m_host_tlast``             out   1
+``s_host_tvalid``            in    1      frames from software, without FCS
+``s_host_tready``            out   1
+``s_host_tdata``             in    64
+``s_host_tkeep``             in    8
+``s_host_tlast``             in    1
+``s_axil_*``                 --    --     register port, 12-bit address, 32-bit data
+``irq``                      out   1      level, an event is waiting and enabled
+============================ ===== ====== ==================================================
+
+``tkeep`` is all ones on every beat but the last of a packet, and on the last beat its ones
+are contiguous from bit 0. The engine drives its outputs that way and expects its inputs
+that way.
+
+The top has these parameters. Tests and layout may use smaller values, and every rule below
+holds for any size.
+
+=================== ======= =================================================================
+parameter           default meaning
+=================== ======= =================================================================
+``SESS_AW``         4       2\ :sup:`SESS_AW` sessions
+``SBUF_AW``         8       send buffer words per session, 2\ :sup:`SBUF_AW` of 16 bytes
+``DESC_AW``         6       descriptors per session
+``RBUF_AW``         10      receive buffer words, shared, 2\ :sup:`RBUF_AW` of 16 bytes
+``HOST_AW``         8       host FIFO words in each direction
+``LQ_AW``           4       launch queue entries
+``VRD_AW``          4       verdict FIFO entries
+=================== ======= =================================================================
+
+Message port
+------------
+
+A message is every beat up to and including the first beat with ``tlast``. Its fields are read
+from ``s_app_tuser`` on its first beat.
+
+====== ===== ================================================================================
+bits   width field
+====== ===== ================================================================================
+15:0   16    tag, returned in the status record and compared with the verdict's tag
+25:16  10    stated length in bytes, 1 to 512
+26     1     speculative
+27     1     reserved, ignored
+31:28  4     session; only the low ``SESS_AW`` bits are used
+====== ===== ================================================================================
+
+The actual length is 8 times the number of beats before the last one plus the number of ones
+in the last beat's ``tkeep``.
+
+``s_app_tready`` is low during reset and while the launch queue is full. It never falls
+because a message is refused: a refused message is taken at one beat per cycle like any other.
+
+Intake checks
+~~~~~~~~~~~~~
+
+At its first beat a message is checked in this order, and the first failure is its outcome:
+
+#. STATE: the session is not in ESTABLISHED or CLOSE_WAIT, or its send enable bit is clear,
+   or a close or abort of the session has been requested and not yet completed.
+#. LENGTH: the stated length is 0 or above 512.
+#. SPACE: the session's send buffer has fewer free words than ``ceil(length / 16)``, or its
+   descriptor ring has no free descriptor.
+
+At its last beat a message that passed these is refused with LENGTH when its actual length
+differs from the stated length or its ``tkeep`` breaks the rule above. A message refused at
+either point stores nothing, and the space it reserved is free again from the cycle after its
+last beat. A refused message still takes its launch queue entry, so that its status record
+keeps its place, and a refused speculative message still takes its verdict (see Verdicts).
+
+An accepted message is stored in the session's send buffer from a word boundary, so it uses
+``ceil(length / 16)`` words, and takes one descriptor. Both are freed when the message is
+resolved without being sent, or when every byte of its segment has been acknowledged.
+
+Verdict port
+------------
+
+A verdict is one beat.
+
+====== ===== ================================================================================
+bits   width field
+====== ===== ================================================================================
+15:0   16    tag of the speculative message it decides
+16     1     1 send, 0 drop
+23:17  7     reserved, ignored
+====== ===== ================================================================================
+
+Verdicts
+~~~~~~~~
+
+The n-th verdict accepted after reset belongs to the n-th speculative message accepted after
+reset, whatever the order in which they arrive and whatever happens to the message. Verdicts
+are never dropped: one that arrives before its message waits in the verdict FIFO, and
+``s_vrd_tready`` is low only while that FIFO is full or in reset.
+
+Every speculative message takes exactly one verdict when it is resolved. If its verdict is
+already in the FIFO, it is taken then; otherwise the message owes a verdict, and the next
+verdict accepted is discarded against it. Owed verdicts are counted, so several may be owed.
+
+A verdict decides its message only when it is in time. Let ``T`` be the cycle in which the
+last beat of the message's frame is first offered on ``m_mac`` (``m_mac_tvalid`` and
+``m_mac_tlast`` high). The verdict is in time when it was accepted at or before cycle
+``T − 2``. Then:
+
+* a send verdict with the message's tag commits the frame;
+* a drop verdict aborts it, outcome DROPPED;
+* a verdict of either kind whose tag differs from the message's aborts it, outcome PAIRING,
+  and raises the PAIRING event.
+
+A verdict accepted at ``T − 1`` or later is too late: the frame is aborted with outcome LATE,
+and the verdict is taken against the message and discarded when it comes.
+
+A speculative message whose verdict is already in the FIFO when it reaches the head of the
+launch queue is treated by that verdict at once: a send verdict with the right tag sends it as
+a plain message (it leaves as soon as a plain message would); a drop verdict or a wrong tag
+resolves it without a frame (DROPPED or PAIRING).
+
+Status port
+-----------
+
+Every message yields exactly one status record, in message order, whatever its outcome.
+
+====== ===== ================================================================================
+bits   width field
+====== ===== ================================================================================
+15:0   16    tag
+19:16  4     session
+23:20  4     outcome
+24     1     speculative
+31:25  7     zero
+63:32  32    sequence number of the segment's first byte when SENT, otherwise zero
+====== ===== ================================================================================
+
+======= ========= ===============================================================================
+code    outcome   meaning
+======= ========= ===============================================================================
+0       SENT      the frame was committed; the venue will receive the message
+1       DROPPED   drop verdict
+2       LATE      speculative frame aborted, no verdict in time
+3       PAIRING   the verdict's tag differs from the message's
+4       STATE     refused at intake, session not accepting data
+5       LENGTH    refused, stated length out of range or actual length differs
+6       SPACE     refused at intake, no buffer space or descriptor
+7       WINDOW    refused at launch, the peer's window, the in-flight cap or the peer's MSS
+8       PARITY    the send buffer failed parity when the frame was read; the frame was aborted
+9       CLOSED    the session left ESTABLISHED and CLOSE_WAIT while the message was queued
+======= ========= ===============================================================================
+
+A record is written when its message resolves: at the last beat of its frame when it has one,
+otherwise when it reaches the head of the launch queue and its fate is known. While
+``m_sts_tready`` is low, records wait in a FIFO; when that FIFO cannot take the records of
+the messages already launched, no further message is launched. Frames already started always
+finish.
+
+Transmit
+--------
+
+Launch order
+~~~~~~~~~~~~
+
+Frames leave one at a time. Between frames the engine picks the next one in this order:
+
+#. the message at the head of the launch queue, in message order across all sessions;
+#. control frames of the sessions (ACK, SYN, FIN, RST, window probe), lowest session first;
+#. retransmissions;
+#. frames from ``s_host``.
+
+A lower class waiting while 8 frames of higher classes have left in a row goes next.
+
+A plain message can launch from its complete cycle, ``E + 4`` where ``E`` is the cycle its last
+beat was accepted. A speculative message can launch from the later of its complete cycle and
+its launch cycle ``F + SPEC_DELAY``, where ``F`` is the cycle its first beat was accepted.
+Before that the head is not free to leave, and another frame starts only if it would end on
+the wire by the later of the launch cycle and ``now + r + 4``, where ``r`` is the number of
+beats of the head still to arrive. A frame's wire time is
+``ceil((max(B, 60) + 24) × MAC_RATE / 65536)`` cycles for a frame of ``B`` bytes, which is
+13 cycles for a pure ACK at the default rate. A head still short of its payload therefore
+never holds back the other classes.
+
+At launch a message is checked again, and the first failure resolves it without a frame:
+
+#. CLOSED: the session is no longer in ESTABLISHED or CLOSE_WAIT.
+#. WINDOW: ``snd_nxt + length > snd_una + snd_wnd``, or the bytes in flight
+   (``snd_nxt − snd_una``) plus the length exceed the session's in-flight cap, or the length
+   exceeds the peer's MSS. ``snd_nxt`` here includes the commit of every earlier message.
+
+Targets, with the MAC idle and ready and nothing ahead in the launch queue:
+
+* a plain message's first frame beat is offered at exactly ``E + 4``;
+* a speculative message's first frame beat is offered at exactly ``F + SPEC_DELAY`` when
+  that is at or after ``E + 4``, whatever ACKs, retransmissions or host frames were queued
+  around it;
+* frames that are free to leave leave back to back: when the MAC takes the last beat of a
+  frame and another frame is free to leave, its first beat is offered in the next cycle.
+
+``m_mac_tvalid`` never falls inside a frame, except in reset.
+
+Commit and abort
+~~~~~~~~~~~~~~~~
+
+A message frame commits at its last beat when it is plain, or when its verdict was in time,
+sends, and carries the message's tag. Otherwise ``m_mac_tuser`` is high with ``m_mac_tlast``
+and the MAC ends the frame with a bad FCS. Commit gives the segment the sequence numbers
+``snd_nxt`` to ``snd_nxt + length − 1`` and advances ``snd_nxt`` by the length; abort leaves
+``snd_nxt`` alone, so the next frame of the session reuses the same sequence number.
+
+Frames
+~~~~~~
+
+Every frame is Ethernet II with IPv4 and TCP. The engine does not pad short frames and does
+not send the FCS; the MAC does both.
+
+================= ===============================================================================
+field             value
+================= ===============================================================================
+destination MAC   session's remote MAC
+source MAC        ``LOCAL_MAC``
+EtherType         0x0800
+version, IHL      0x45
+DSCP, ECN         ``DSCP`` in bits 7:2, ECN zero
+total length      20 + TCP header + payload
+identification    a 16-bit counter, zero after reset, incremented for every frame sent
+flags, offset     0x4000 (DF)
+TTL               ``TTL``
+protocol          6
+header checksum   computed
+source IP         ``LOCAL_IP``
+destination IP    session's remote IP
+source port       session's local port
+destination port  session's remote port
+sequence number   ``snd_nxt`` (SYN: ISS; FIN: ``snd_nxt``; probe: ``snd_una − 1``)
+ACK number        ``rcv_nxt``, zero on a SYN
+data offset       5, or 6 on a SYN
+flags             data: ACK PSH; pure ACK and probe: ACK; SYN: SYN; FIN: FIN ACK; RST: RST ACK
+window            session's ``RCV_WND``
+checksum          computed over the pseudo-header, header and payload
+urgent pointer    zero
+options           SYN only: MSS (kind 2, length 4) with ``LOCAL_MSS``
+================= ===============================================================================
+
+A retransmitted segment carries the bytes and sequence number it was first sent with, and the
+current ACK number and window.
+
+The ACK number of a frame is ``rcv_nxt`` as it stands when the frame's first beat is offered.
+A segment whose last beat arrives on ``s_mac`` at cycle ``t`` and is accepted is counted in
+``rcv_nxt`` from cycle ``t + 8``, and in no frame whose first beat is offered before
+``t + 1``.
+
+Receive
+-------
+
+``s_mac`` delivers a beat whenever it has one, up to one every cycle, and cannot be held
+off. A frame is checked in this order, and the first failure decides its fate:
+
+==== ================ ==================================================================== =========
+#    check            failure                                                              fate
+==== ================ ==================================================================== =========
+1    MAC              ``s_mac_tuser`` set on the last beat                                 drop
+2    EtherType        not 0x0800                                                           host
+3    address          destination MAC neither ``LOCAL_MAC`` nor broadcast                 drop
+4    IP header        version 4 with IHL 5, total length within the frame, not a fragment  drop
+                      (MF clear and offset zero), destination ``LOCAL_IP``
+5    IP checksum      wrong                                                                drop
+6    protocol         not TCP                                                              host
+7    TCP header       data offset 5 to 15 and within the total length                      drop
+8    TCP checksum     wrong                                                                drop
+9    session          no session with this remote IP, remote port and local port that is   host
+                      not CLOSED
+10   room             the receive buffer has no room for the whole frame                   drop
+==== ================ ==================================================================== =========
+
+Drops are counted per cause (``DROP_MAC_ERROR`` to ``DROP_NO_ROOM`` in the register map). A
+frame for the host that finds the receive-side host FIFO without room for the whole frame is
+dropped and counted as ``DROP_HOST_FULL``. Bytes of the frame beyond the IP total length
+(minimum-frame padding) are ignored. The MSS option is read on a SYN-ACK; other options are
+skipped.
+
+A frame that passes every check is a segment of its session and goes to session control,
+which accepts it or drops it (``DROP_SEGMENT``) by the rules of Session control. The payload
+of an accepted segment, less any bytes below ``rcv_nxt``, is delivered on ``m_rx`` as one
+packet with the session in ``tdest``, realigned so that its first new byte is byte 0 of the
+first beat. Packets leave in the order their segments arrived. While ``m_rx_tready`` is low the
+receive buffer fills, and a segment that finds no room is dropped whole (``DROP_NO_ROOM``);
+the peer retransmits it.
+
+Session control
+---------------
+
+A session is opened by software and is always the active opener.
+
+Open
+~~~~
+
+The open command, accepted only in CLOSED, sends a SYN with sequence number ``ISS`` and the
+MSS option, and moves to SYN_SENT with ``snd_una = ISS`` and ``snd_nxt = ISS + 1``. A SYN-ACK
+whose ACK number is ``ISS + 1`` moves the session to ESTABLISHED with
+``rcv_nxt = seq + 1``, ``snd_una = ISS + 1``, the peer's window and MSS (536 when the option
+is absent), sends an ACK at once and raises the OPENED event. The SYN is retried on the
+retransmission timer with backoff; after ``RETRY_MAX`` unanswered tries the session returns to
+CLOSED and raises OPEN_FAILED. A segment in SYN_SENT that is not such a SYN-ACK is dropped;
+an RST acknowledging the SYN closes the session with OPEN_FAILED.
+
+Data
+~~~~
+
+In ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2, a segment is acceptable when its first sequence
+number is at or below ``rcv_nxt`` and its end beyond it (sequence comparisons are modulo
+2\ :sup:`32`). Its new bytes are delivered and ``rcv_nxt`` advances past them. An ACK is then
+owed: it rides on any frame of the session whose first beat is offered within ``ACK_DELAY``
+cycles, and otherwise a pure ACK is launched when ``ACK_DELAY`` cycles have passed. A segment
+that starts beyond ``rcv_nxt`` is dropped and answered at once with a duplicate ACK. A segment
+that ends at or below ``rcv_nxt`` is dropped and ACKed.
+
+An ACK is acceptable when ``snd_una < ACK ≤ snd_nxt``. It advances ``snd_una``, takes the
+peer's window, takes an RTT sample (RFC 6298 with Karn's rule, between ``RTO_MIN`` and
+``RTO_MAX`` ticks) and restarts the retransmission timer, or stops it when nothing is in
+flight. An ACK equal to ``snd_una`` updates the window; with data in flight and no payload,
+the third in a row resends the oldest unacknowledged segment. An ACK beyond ``snd_nxt`` is
+dropped and answered with an ACK.
+
+There is no congestion window, on purpose: the sessions run over dedicated cross-connects,
+and the in-flight cap bounds each session instead. This departs from RFC 5681 and RFC 9293's
+congestion control.
+
+Retransmission
+~~~~~~~~~~~~~~
+
+On expiry of the retransmission timer the timeout doubles (up to ``RTO_MAX``) and every sent,
+unacknowledged segment of the session is sent again in order, each as first sent, with the
+current ACK number and window. After ``RETRY_MAX`` expiries in a row with no segment from the
+peer, the session sends RST, moves to CLOSED and raises RETRY_RESET. Any segment from the peer
+clears that count.
+
+A zero peer window arms the same timer for window probes, each a zero-length segment at
+``snd_una − 1``. Probe intervals back off to ``RTO_MAX`` and continue while the peer answers.
+
+Close and reset
+~~~~~~~~~~~~~~~
+
+The close command sends FIN once every message of the session already in the launch queue
+has resolved (FIN_WAIT_1, then FIN_WAIT_2 on its ACK, TIME_WAIT on the peer's FIN, CLOSED
+after ``TIME_WAIT`` ticks with the CLOSED event). A peer FIN in ESTABLISHED moves to
+CLOSE_WAIT with PEER_FIN; the close command then sends FIN (LAST_ACK, CLOSED on its ACK). A
+peer FIN in FIN_WAIT_1 moves to CLOSING, then TIME_WAIT on the ACK of our FIN.
+
+The abort command sends RST and moves to CLOSED at once with the ABORTED event. A message of
+the session still queued at that point resolves with CLOSED.
+
+In a synchronized state an RST whose sequence number equals ``rcv_nxt`` closes the session
+with PEER_RST. An RST elsewhere in the window, and any SYN, get a challenge ACK (RFC 5961).
+Other RSTs are dropped.
+
+Timers
+~~~~~~
+
+Timers count ticks of ``PRESCALE + 1`` cycles. Each session's timers are examined once every
+2\ :sup:`SESS_AW` cycles, so an expiry is seen up to that many cycles late.
+
+Where requests meet
+-------------------
+
+======================================================= ============================================
+meeting                                                 outcome
+======================================================= ============================================
+close or abort command while a message of the session   close: the message is launched or resolved
+is queued                                               first, FIN follows. Abort: CLOSED
+ACK arriving while the framer commits a frame of the    the ACK is judged against ``snd_nxt`` after
+same session                                            that commit when its last beat arrived at
+                                                        or after the commit cycle, before it
+                                                        otherwise
+retransmission walk meeting a newly committed message   the walk sends the segments below the
+and a reclaim                                           ``snd_nxt`` it read at expiry; a reclaimed
+                                                        segment is not resent
+verdict in the last cycles before the deadline          in time at ``T − 2`` or earlier, LATE from
+                                                        ``T − 1``
+peer RST while a frame of the session is on the wire    the frame finishes; its status stands
+reset with a frame half sent                            ``m_mac_tvalid`` falls at once; the MAC
+                                                        ends the frame as an underrun
+======================================================= ============================================
+
+Reset
+-----
+
+There is one reset domain. In reset no port accepts a transfer and every output ``tvalid`` is
+low. Reset clears every session to CLOSED, empties every buffer, queue and FIFO, zeroes the
+owed-verdict count and the counters, and returns every register to its reset value; nothing
+survives it. A frame half sent on ``m_mac`` stops with its ``tvalid`` low, and the MAC ends it
+as an underrun.
+
+Registers
+---------
+
+The register port answers from the first cycle after reset. A read of an unmapped address
+returns zero with OKAY, and a write to it or to a read-only register is ignored with OKAY.
+MAC addresses are split with bytes 0 and 1 (first on the wire) in bits 15:0 of ``_HI``, byte
+0 in bits 15:8, and bytes 2 to 5 in ``_LO``, byte 2 in bits 31:24. IP addresses have their
+first octet in bits 31:24.
+
+============ ================ ==== ===============================================================
+address      name             type description
+============ ================ ==== ===============================================================
+0x000        ID               RO   0x53504F45
+0x004        CONTROL          RW   bit 0 transmit enable, bit 1 receive enable, both clear after
+                                   reset; bit 2 writes clear the sticky status bits and read zero
+0x008        STATUS           RO   bit 0 event waiting, bit 1 event lost, bit 2 parity error
+0x00C        PARITY           RO   last parity error: RAM 3:0 (1 send buffer, 2 receive buffer,
+                                   3 descriptors, 4 host FIFO), word address 31:8
+0x010        LOCAL_MAC_HI     RW   16 bits
+0x014        LOCAL_MAC_LO     RW
+0x018        LOCAL_IP         RW
+0x01C        IP_CFG           RW   TTL 7:0 (64), DSCP 13:8 (0)
+0x020        SPEC_DELAY       RW   8 bits, 32 after reset
+0x024        ACK_DELAY        RW   16 bits, cycles, 480 after reset
+0x028        PRESCALE         RW   16 bits, 479 after reset
+0x02C        RTO_INIT         RW   16 bits, ticks, 1,000 after reset
+0x030        RTO_MIN          RW   16 bits, ticks, 200 after reset
+0x034        RTO_MAX          RW   16 bits, ticks, 60,000 after reset
+0x038        RETRY_MAX        RW   4 bits, 8 after reset
+0x03C        TIME_WAIT        RW   16 bits, ticks, 1,000 after reset
+0x040        MAC_RATE         RW   16 bits, cycles per byte in units of 1/65,536, 10,066 after reset
+0x044        LOCAL_MSS        RW   16 bits, 1,460 after reset
+0x048        EVENT            RO   pops the event FIFO: bit 31 valid, session 11:8, code 3:0
+0x04C        IRQ_ENABLE       RW   bit 0
+0x100        CNT_OUTCOME      RO   10 counters, one per outcome, at 0x100 + 4 × code
+0x140        CNT_DROP         RO   9 counters, one per drop cause, at 0x140 + 4 × cause
+0x180        CNT_HOST_RX      RO   frames delivered on ``m_host``
+0x184        CNT_HOST_TX      RO   frames sent from ``s_host``
+0x188        CNT_PAIRING      RO   verdict tag mismatches
+0x200        CNT_SESSION      RO   per session at 0x200 + 16 × session: messages sent (+0),
+                                   segments retransmitted (+4), segments received (+8)
+0x400        SESSION          --   per session block at 0x400 + 64 × session, below
+============ ================ ==== ===============================================================
+
+Registers of a session block, at offsets from its base. Configuration (offsets 0x00 to 0x1C)
+is written while the session is CLOSED; a write in another state is ignored.
+
+====== ============== ==== =========================================================================
+offset name           type description
+====== ============== ==== =========================================================================
+0x00   CFG            RW   bit 0 send enable
+0x04   REMOTE_MAC_HI  RW   16 bits
+0x08   REMOTE_MAC_LO  RW
+0x0C   REMOTE_IP      RW
+0x10   PORTS          RW   local port 31:16, remote port 15:0
+0x14   ISS            RW   initial sequence number
+0x18   RCV_WND        RW   16 bits, the window we advertise
+0x1C   INFLIGHT       RW   16 bits, bytes in flight at most, 0xFFFF after reset
+0x20   COMMAND        WO   1 open, 2 close, 3 abort; a command the state does not take is ignored
+0x24   STATE          RO   state 3:0
+0x28   SND_UNA        RO
+0x2C   SND_NXT        RO
+0x30   RCV_NXT        RO
+0x34   WINDOW         RO   peer window 15:0, peer MSS 31:16
+====== ============== ==== =========================================================================
+
+=========== ====== ================================================================
+state       code   meaning
+=========== ====== ================================================================
+CLOSED      0      no connection
+SYN_SENT    1      SYN sent, waiting for the SYN-ACK
+ESTABLISHED 2      data in both directions
+FIN_WAIT_1  3      our FIN sent
+FIN_WAIT_2  4      our FIN acknowledged
+CLOSING     5      both FINs sent, ours not yet acknowledged
+TIME_WAIT   6      waiting ``TIME_WAIT`` ticks
+CLOSE_WAIT  7      peer's FIN received
+LAST_ACK    8      our FIN sent after the peer's
+=========== ====== ================================================================
+
+Events go into a 16-entry FIFO as ``{session, code}``; an event that finds it full is lost and
+sets STATUS bit 1. ``irq`` is high while the FIFO is not empty and ``IRQ_ENABLE`` bit 0 is set.
+
+====== ============= =======================================================================
+code   event         raised when
+====== ============= =======================================================================
+1      OPENED        the session reached ESTABLISHED
+2      OPEN_FAILED   the SYN went unanswered ``RETRY_MAX`` times, or an RST answered it
+3      PEER_FIN      a FIN moved the session to CLOSE_WAIT
+4      CLOSED        an orderly close ended
+5      PEER_RST      an RST at ``rcv_nxt`` closed the session
+6      RETRY_RESET   ``RETRY_MAX`` expiries without an answer reset the session
+7      PAIRING       a verdict's tag differed from its message's
+8      PARITY        a RAM word failed parity (see PARITY)
+9      ABORTED       software's abort closed the session
+====== ============= =======================================================================
+
+Features not yet built
+----------------------
+
+The engine is being built in two steps. The first carries the main path: open, data in both
+directions with delayed and piggybacked ACKs, the window, verdicts and speculative transmit,
+and every status outcome but PARITY and CLOSED. Retransmission, zero-window probes, the
+receive rules for out-of-window, RST and SYN segments, close, abort, the timers, the host
+path, parity and the counters and events other than OPENED and PAIRING follow. The README
+lists what is built.
