@@ -1,0 +1,189 @@
+/* Reference model of the order-entry engine, its venue and the frame codec, called over DPI-C. */
+#ifndef SPTR_OE_MODEL_H
+#define SPTR_OE_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* FRAME CODEC */
+
+typedef struct {
+    uint64_t dst_mac;     /* byte 0 on the wire in bits 47:40 */
+    uint64_t src_mac;
+    uint16_t ethertype;
+    uint8_t tos;          /* DSCP 7:2, ECN 1:0 */
+    uint16_t ip_total;
+    uint16_t ip_id;
+    uint16_t ip_frag;     /* flags and fragment offset */
+    uint8_t ttl;
+    uint8_t protocol;
+    uint16_t ip_checksum;
+    uint32_t src_ip;      /* first octet in bits 31:24 */
+    uint32_t dst_ip;
+    uint16_t src_port;
+    uint16_t dst_port;
+    uint32_t seq;
+    uint32_t ack;
+    uint8_t data_offset;  /* 32-bit words */
+    uint8_t flags;
+    uint16_t window;
+    uint16_t tcp_checksum;
+    uint16_t urgent;
+    int mss;              /* -1 when the option is absent */
+} sptr_oe_hdr_t;
+
+/* Decode results, in the order of the checks */
+enum {
+    SPTR_OE_P_OK = 0,
+    SPTR_OE_P_ETHERTYPE = 1,    /* shorter than 14 bytes, or not IPv4 */
+    SPTR_OE_P_IP_HEADER = 2,
+    SPTR_OE_P_IP_CHECKSUM = 3,
+    SPTR_OE_P_PROTOCOL = 4,
+    SPTR_OE_P_TCP_HEADER = 5,
+    SPTR_OE_P_TCP_CHECKSUM = 6
+};
+
+/* TCP flag bits */
+enum {
+    SPTR_OE_FIN = 0x01,
+    SPTR_OE_SYN = 0x02,
+    SPTR_OE_RST = 0x04,
+    SPTR_OE_PSH = 0x08,
+    SPTR_OE_ACK = 0x10
+};
+
+/* Field indices of the flat form used by the self-checks */
+enum {
+    SPTR_OE_F_DST_MAC, SPTR_OE_F_SRC_MAC, SPTR_OE_F_ETHERTYPE, SPTR_OE_F_TOS, SPTR_OE_F_IP_TOTAL,
+    SPTR_OE_F_IP_ID, SPTR_OE_F_IP_FRAG, SPTR_OE_F_TTL, SPTR_OE_F_PROTOCOL, SPTR_OE_F_IP_CHECKSUM,
+    SPTR_OE_F_SRC_IP, SPTR_OE_F_DST_IP, SPTR_OE_F_SRC_PORT, SPTR_OE_F_DST_PORT, SPTR_OE_F_SEQ,
+    SPTR_OE_F_ACK, SPTR_OE_F_DATA_OFFSET, SPTR_OE_F_FLAGS, SPTR_OE_F_WINDOW,
+    SPTR_OE_F_TCP_CHECKSUM, SPTR_OE_F_URGENT, SPTR_OE_F_MSS, SPTR_OE_F_PAYLOAD_OFFSET,
+    SPTR_OE_F_PAYLOAD_LENGTH, SPTR_OE_F_COUNT
+};
+
+/* Ones' complement sum of big-endian 16-bit words, an odd last byte padded with zero */
+uint32_t sptr_oe_p_sum(const uint8_t *data, int length, uint32_t sum);
+uint16_t sptr_oe_p_fold(uint32_t sum);
+/* Checksum field values, computed with the field itself taken as zero */
+uint16_t sptr_oe_p_ip_checksum(const uint8_t *ip_header);
+uint16_t sptr_oe_p_tcp_checksum(uint32_t src_ip, uint32_t dst_ip, const uint8_t *segment,
+                                int length);
+/* Frame without FCS from a header and payload; fills ip_total, data_offset and both checksums
+   into hdr and returns the frame length (54, or 58 with MSS, plus the payload) */
+int sptr_oe_p_encode(sptr_oe_hdr_t *hdr, const uint8_t *payload, int length, uint8_t *frame);
+int sptr_oe_p_decode(const uint8_t *frame, int length, sptr_oe_hdr_t *hdr, int *payload_offset,
+                     int *payload_length);
+int sptr_oe_p_encode_flat(uint64_t *fields, const uint8_t *payload, int length, uint8_t *frame);
+int sptr_oe_p_decode_flat(const uint8_t *frame, int length, uint64_t *fields);
+/* Beat of a byte stream: byte i of the beat in bits 8i+7:8i */
+uint64_t sptr_oe_p_beat(const uint8_t *bytes, int length, int index, int *keep, int *last);
+
+/* SET-UP */
+
+/* Resets the engine model, the venue and the network. Sizes as the top's parameters. */
+void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed);
+/* Every register write the testbench makes, with the cycle its write was accepted */
+void sptr_oe_reg_write(int address, uint32_t data, uint64_t cycle);
+/* Uncertainty windows of internal timing the specification leaves open, in cycles */
+void sptr_oe_set_window(int which, int cycles);
+enum {
+    SPTR_OE_WIN_CTL = 0,      /* segment last beat to its effect on session state, snd_una, snd_wnd */
+    SPTR_OE_WIN_RECLAIM = 1,  /* resolution or acknowledgement to freed buffer space */
+    SPTR_OE_WIN_COMMAND = 2   /* command write to its effect on intake */
+};
+
+/* VENUE */
+
+void sptr_oe_v_config(int session, uint64_t mac, uint32_t ip, int port, uint32_t iss, int mss,
+                      int window);
+void sptr_oe_v_set_rcv_window(int session, int window, uint64_t cycle);
+void sptr_oe_v_set_ack_delay(int session, int cycles);
+void sptr_oe_v_set_rto(int session, int cycles, int max_cycles);
+void sptr_oe_v_set_segment_max(int session, int bytes);
+void sptr_oe_v_set_close_on_fin(int session, int on);
+void sptr_oe_v_send(int session, int bytes, uint64_t cycle);
+void sptr_oe_v_close(int session, uint64_t cycle);
+void sptr_oe_v_abort(int session, uint64_t cycle);
+int sptr_oe_v_state(int session);
+int sptr_oe_v_rx_length(int session);             /* bytes received in order */
+int sptr_oe_v_rx_byte(int session, int offset);
+int sptr_oe_v_tx_length(int session);             /* report bytes queued so far */
+int sptr_oe_v_tx_acked(int session);              /* report bytes acknowledged by the engine */
+uint32_t sptr_oe_v_count(int session, int kind);
+enum {
+    SPTR_OE_VC_SEGMENTS_IN = 0,   /* engine segments taken */
+    SPTR_OE_VC_SEGMENTS_OUT = 1,  /* venue frames sent */
+    SPTR_OE_VC_DUP_BYTES = 2,     /* engine bytes received again, equal to the first copy */
+    SPTR_OE_VC_GAPS = 3,          /* engine segments starting beyond rcv_nxt */
+    SPTR_OE_VC_OUT_OF_WINDOW = 4, /* engine segments outside the current window */
+    SPTR_OE_VC_RETRANSMITS = 5,   /* venue segments sent again */
+    SPTR_OE_VC_PROBES = 6,        /* zero-window probes answered */
+    SPTR_OE_VC_RESETS = 7,        /* RSTs received from the engine */
+    SPTR_OE_VC_COUNT = 8
+};
+
+/* Loss, duplication, reordering and corruption act here: the hook sees every frame bound for
+   the engine (to_engine 1) or the venue (0) and may change it or return 0 to drop it. */
+typedef int (*sptr_oe_net_hook_t)(int to_engine, uint8_t *frame, int *length, uint64_t cycle,
+                                  void *context);
+void sptr_oe_set_net_hook(sptr_oe_net_hook_t hook, void *context);
+
+/* MAC, ENGINE TO VENUE */
+
+/* Every beat the MAC takes from m_mac, with the cycle it was first offered and the cycle it
+   was taken; returns the frame's class on its last beat, else 0 */
+int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t offered,
+                        uint64_t cycle);
+enum {
+    SPTR_OE_TX_NONE = 0,
+    SPTR_OE_TX_MESSAGE = 1,
+    SPTR_OE_TX_CONTROL = 2,
+    SPTR_OE_TX_RETRANSMIT = 3,
+    SPTR_OE_TX_OTHER = 4,   /* not a session's frame: compared with s_host by the testbench */
+    SPTR_OE_TX_ERROR = 5
+};
+/* Last frame of class OTHER, for the host comparison */
+int sptr_oe_mac_other_length(void);
+uint64_t sptr_oe_mac_other_beat(int index);
+
+/* MAC, VENUE TO ENGINE */
+
+/* Beats of the next frame for s_mac ready at this cycle, 0 when none */
+int sptr_oe_mac_rx_poll(uint64_t cycle);
+/* Beat of that frame; the beat with last set must be driven in the cycle given */
+uint64_t sptr_oe_mac_rx_beat(int index, uint64_t cycle, int *keep, int *last, int *error);
+
+/* ENGINE PORTS */
+
+void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_t cycle);
+void sptr_oe_vrd(uint32_t data, uint64_t cycle);
+/* Checks one status record; returns 1 when it matches, with the model's record in expected */
+int sptr_oe_sts(uint64_t record, uint64_t cycle, uint64_t *expected);
+void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint64_t cycle);
+
+/* RESULTS */
+
+int sptr_oe_m_state(int session);
+uint32_t sptr_oe_m_snd_nxt(int session);
+uint32_t sptr_oe_m_snd_una(int session);
+uint32_t sptr_oe_m_rcv_nxt(int session);
+int sptr_oe_m_messages(void);                     /* messages taken */
+int sptr_oe_m_pending(void);                      /* messages without a status record */
+uint32_t sptr_oe_m_count(int outcome);            /* status records checked per outcome */
+int sptr_oe_m_owed(void);                         /* verdicts owed by resolved messages */
+int sptr_oe_errors(void);
+const char *sptr_oe_error(int index);             /* first 64 are kept */
+void sptr_oe_set_verbose(int on);                 /* print each error as it is found */
+/* End of a test with traffic stopped: every record seen, each session's venue stream equal to
+   its SENT messages, m_rx equal to the venue's stream; returns the errors so far */
+int sptr_oe_final(uint64_t cycle);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
