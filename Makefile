@@ -45,7 +45,8 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	set -e; for top in $(BUILD_TOPS); do \
-	  verilator --lint-only -Wall -f rtl/$$top.f --top-module $$top; done
+	  verilator --lint-only -Wall -f rtl/$$top.f --top-module $$top; done; \
+	echo "lint-verilator: $(words $(BUILD_TOPS)) passed, 0 failed, 0 known failures"
 
 # Waivers: every module includes the whole localparam files and uses a part of them, so
 # warnings located in rtl/include are suppressed; outputs left open on purpose carry a
@@ -53,12 +54,13 @@ lint-verilator:
 lint-slang:
 	set -e; for top in $(BUILD_TOPS); do \
 	  slang --top $$top -f rtl/$$top.f --error-limit 20 -Weverything \
-	    --suppress-warnings 'rtl/include/*' -Wno-empty-output-connection; done
+	    --suppress-warnings 'rtl/include/*' -Wno-empty-output-connection; done; \
+	echo "lint-slang: $(words $(BUILD_TOPS)) passed, 0 failed, 0 known failures"
 
 # ELABORATION
 elab:
-	$(call ELAB_CMD,sptr_gate,$(MACROS_V),$(RTL_F))
-	$(call ELAB_CMD,sptr_gate_x,$(MACROS_V),rtl/sptr_gate_x.f)
+	set -e; $(foreach top,$(BUILD_TOPS),$(call ELAB_CMD,$(top),$(MACROS_V),rtl/$(top).f);) \
+	echo "elab: $(words $(BUILD_TOPS)) passed, 0 failed, 0 known failures"
 
 # TESTS
 test: test-generated test-regs test-model test-sim test-sim-x
