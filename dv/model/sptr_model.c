@@ -61,6 +61,7 @@ enum { TABLE_INSTR = 0, TABLE_ACCT = 1, TABLE_ISSUER = 2, TABLE_COUNT = 3 };
 #define OOT_WORDS 6
 #define TABLE_OOT 6
 #define PENDING_MAX 1024
+#define WINDOW_REPORTS 16
 
 static const int table_words[TABLE_COUNT] = {7, 11, 3};
 
@@ -142,6 +143,20 @@ typedef struct {
     state_word_t old_reservation;
     uint64_t beat[8];
 } handle_check_t;
+
+/* The last order that reached its limit compares, kept so that an order inside the window of a
+   report's release can be decided again with that release seen */
+typedef struct {
+    int valid;
+    uint32_t ingress;
+    uint32_t compares;
+    int reason;
+    int release_only;
+    uint32_t alternatives;
+    uint64_t side_limit;
+    uint64_t issuer_limit;
+    handle_check_t order;
+} limit_note_t;
 
 typedef struct {
     uint32_t level;
@@ -227,6 +242,13 @@ static struct {
     pending_report_t pending[PENDING_MAX];
     int pending_head;
     int pending_count;
+
+    /* releases since the last limit compare of each account side (buy first) and issuer */
+    uint64_t *released_acct;
+    uint64_t *released_issuer;
+    uint32_t limit_compares;
+    uint32_t release_passes;
+    limit_note_t note;
 } model;
 
 /* CALENDAR */
@@ -444,6 +466,10 @@ static void free_state(void)
     free(model.acct_expo);
     free(model.issuer_expo);
     free(model.buckets);
+    free(model.released_acct);
+    free(model.released_issuer);
+    model.released_acct = NULL;
+    model.released_issuer = NULL;
     model.acct_expo = NULL;
     model.issuer_expo = NULL;
     model.buckets = NULL;
@@ -478,6 +504,8 @@ void sptr_m_reset(int instr_aw, int acct_aw, int issuer_aw)
     model.acct_expo = calloc((size_t)model.size[TABLE_ACCT], sizeof(acct_expo_t));
     model.issuer_expo = calloc((size_t)model.size[TABLE_ISSUER], sizeof(issuer_expo_t));
     model.buckets = calloc((size_t)model.size[TABLE_ACCT], sizeof(bucket_t));
+    model.released_acct = calloc(2 * (size_t)model.size[TABLE_ACCT], sizeof(uint64_t));
+    model.released_issuer = calloc((size_t)model.size[TABLE_ISSUER], sizeof(uint64_t));
     model.kill = 1;
     model.last_handle = -1;
 }
@@ -739,6 +767,14 @@ void sptr_m_xacc(int op, int target, int index, uint64_t a, uint64_t b, int bad_
         in_range = index >= 0 && index < model.size[TABLE_ACCT];
     else
         in_range = index >= 0 && index < model.size[TABLE_ISSUER];
+
+    if (in_range && (op == 1 || op == 2)) {
+        if (target == 0) {
+            model.released_acct[2 * index] = 0;
+            model.released_acct[2 * index + 1] = 0;
+        } else
+            model.released_issuer[index] = 0;
+    }
 
     if (in_range && target == 0) {
         acct_expo_t *word = &model.acct_expo[index];
@@ -1126,6 +1162,44 @@ static void open_order(int handle)
     open_entry(&model.check, handle);
 }
 
+/* RELEASE ACCOUNTING */
+
+/* Note an order at its limit compares. It passes only because of a release when it passes
+   them and would fail them against its account side and issuer with the releases made since
+   the last compare of each word added back. Both words then start a new count. */
+static void note_limit_compare(const lookup_t *lookup, uint64_t notional, int reason)
+{
+    limit_note_t *note = &model.note;
+    const order_t *order = &lookup->order;
+    int side = order->side ? 1 : 0;
+    uint64_t *released_side = &model.released_acct[2 * order->acct + (uint32_t)side];
+    uint64_t *released_issuer = &model.released_issuer[lookup->instr.issuer];
+    uint64_t side_open = side ? lookup->acct_expo->sell : lookup->acct_expo->buy;
+
+    memset(note, 0, sizeof *note);
+    note->valid = 1;
+    note->ingress = model.ingress;
+    note->compares = ++model.limit_compares;
+    note->reason = reason;
+    note->side_limit = side ? lookup->acct.sell_limit : lookup->acct.buy_limit;
+    note->issuer_limit = lookup->issuer_limit;
+    note->order.side = side;
+    note->order.acct = order->acct;
+    note->order.instr = order->instr;
+    note->order.issuer = lookup->instr.issuer;
+    note->order.qty = order->qty;
+    note->order.price = order->price;
+    note->order.settle = order->settle;
+    note->order.notional = notional;
+    memcpy(note->order.beat, model.beat, sizeof note->order.beat);
+    if (reason == RSN_PASS)
+        note->release_only =
+            (u128)side_open + *released_side + notional > note->side_limit ||
+            (u128)lookup->issuer_expo->open + *released_issuer + notional > note->issuer_limit;
+    *released_side = 0;
+    *released_issuer = 0;
+}
+
 static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
 {
     int handle = -1;
@@ -1146,6 +1220,8 @@ static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
         price_order(&lookup, principal, accrued);
         notional = *principal + *accrued;
         reason = limit_reason(&lookup, notional, level);
+        if (reason == RSN_PASS || reason == RSN_ACCOUNT_LIMIT || reason == RSN_ISSUER_LIMIT)
+            note_limit_compare(&lookup, notional, reason);
         if (reason == RSN_PASS && model.gate_x) {
             reason = take_handle(&handle);
             if (reason == RSN_PARITY) {
@@ -1166,6 +1242,8 @@ static int order_verdict(uint64_t tick, uint64_t *principal, uint64_t *accrued)
                 lookup.acct_expo->buy += notional;
             lookup.issuer_expo->open += notional;
             level--;
+            if (model.note.release_only)
+                model.release_passes++;
         }
     }
 
@@ -1420,12 +1498,14 @@ int sptr_m_rpt_apply(void)
     if (report->acct < (uint32_t)model.size[TABLE_ACCT]) {
         acct_expo_t *word = &model.acct_expo[report->acct];
         state_word_t *net = &model.filled_net[report->acct];
-        if (word->bad)
+        uint64_t *side_word = report->side ? &word->sell : &word->buy;
+        if (word->bad) {
             expo_bad = 1;
-        else if (report->side)
-            word->sell = subtract_saturating(word->sell, release);
-        else
-            word->buy = subtract_saturating(word->buy, release);
+        } else {
+            model.released_acct[2 * report->acct + (report->side ? 1u : 0u)] +=
+                *side_word - subtract_saturating(*side_word, release);
+            *side_word = subtract_saturating(*side_word, release);
+        }
         if (net->bad)
             expo_bad = 1;
         else if (report->price_ok && report->fill)
@@ -1433,10 +1513,13 @@ int sptr_m_rpt_apply(void)
     }
     if (report->issuer < (uint32_t)model.size[TABLE_ISSUER]) {
         issuer_expo_t *word = &model.issuer_expo[report->issuer];
-        if (word->bad)
+        if (word->bad) {
             expo_bad = 1;
-        else
+        } else {
+            model.released_issuer[report->issuer] +=
+                word->open - subtract_saturating(word->open, release);
             word->open = subtract_saturating(word->open, release);
+        }
     }
 
     if (report->closing)
@@ -1537,6 +1620,8 @@ int sptr_m_order_flip(int ingress)
         issuer->open -= check->notional;
         bucket->level = (bucket->level + 1) & 0xFFFF;
         check->passed = 0;
+        if (model.note.valid && model.note.ingress == check->ingress && model.note.release_only)
+            model.release_passes--;
         model.last_handle = -1;
         stamp_beats(check->beat);
         return RSN_NO_HANDLE;
@@ -1554,7 +1639,123 @@ int sptr_m_order_flip(int ingress)
     issuer->open += check->notional;
     bucket->level--;
     check->passed = 1;
+    if (model.note.valid && model.note.ingress == check->ingress && model.note.release_only)
+        model.release_passes++;
     model.last_handle = check->handle;
     stamp_beats(check->beat);
     return RSN_PASS;
 }
+
+/* Reasons the last order could have had, had it seen the releases of the first k classified
+   reports, for k from 1 to reports, as a mask of reason codes other than its own. Only an order
+   rejected at its limit compares has any, because a release only lowers a word. */
+uint32_t sptr_m_order_window(int reports)
+{
+    limit_note_t *note = &model.note;
+    const handle_check_t *order = &note->order;
+    const acct_expo_t *acct_word;
+    const issuer_expo_t *issuer_word;
+    uint64_t side_open, issuer_open, value[WINDOW_REPORTS];
+    int handle[WINDOW_REPORTS], count = 0, k, i, reason;
+    uint32_t mask = 0;
+
+    ensure_state();
+    if (!model.gate_x || !note->valid || note->ingress + 1 != model.ingress ||
+        note->compares != model.limit_compares || note->reason == RSN_PASS)
+        return 0;
+    acct_word = &model.acct_expo[order->acct];
+    issuer_word = &model.issuer_expo[order->issuer];
+    side_open = order->side ? acct_word->sell : acct_word->buy;
+    issuer_open = issuer_word->open;
+    for (k = 0; k < reports && k < model.pending_count && k < WINDOW_REPORTS; k++) {
+        const pending_report_t *report = &model.pending[(model.pending_head + k) % PENDING_MAX];
+        const state_word_t *reservation = &model.reservation[report->handle];
+        uint64_t held, after, release = 0;
+
+        /* two reports of one handle in the window see each other's reservation */
+        for (i = 0; i < count && handle[i] != report->handle; i++)
+            ;
+        if (i == count) {
+            handle[count] = report->handle;
+            value[count++] = reservation->value;
+        }
+        held = value[i];
+        if (report->closing)
+            after = report->price_ok ? report->amount_b : 0;
+        else
+            after = report->price_ok ? report->amount_b : held;
+        if (reservation->bad) {
+            if (report->closing || report->price_ok)
+                value[i] = after;
+        } else if (held >= after) {
+            release = held - after;
+            value[i] = after;
+        }
+
+        if (report->acct == order->acct && report->side == order->side && !acct_word->bad)
+            side_open = subtract_saturating(side_open, release);
+        if (report->issuer == order->issuer && !issuer_word->bad)
+            issuer_open = subtract_saturating(issuer_open, release);
+        if ((u128)side_open + order->notional > note->side_limit)
+            reason = RSN_ACCOUNT_LIMIT;
+        else if ((u128)issuer_open + order->notional > note->issuer_limit)
+            reason = RSN_ISSUER_LIMIT;
+        else if (model.free_count == 0)
+            reason = RSN_NO_HANDLE;
+        else if (model.free_list[model.free_head].bad)
+            reason = RSN_PARITY;
+        else
+            reason = RSN_PASS;
+        if (reason != note->reason)
+            mask |= 1u << reason;
+    }
+    note->alternatives = mask;
+    return mask;
+}
+
+/* Decide the last order again with reason, one of those sptr_m_order_window gave. A pass takes
+   the head of the list and books its notional on the words as they now stand. Returns the
+   reason, or -1 when another order has reached its limit compares since, or the list no longer
+   allows it. */
+int sptr_m_order_window_take(int ingress, int reason)
+{
+    limit_note_t *note = &model.note;
+    const handle_check_t *order = &note->order;
+    acct_expo_t *acct_word;
+    bucket_t *bucket;
+    int handle;
+
+    ensure_state();
+    if (!note->valid || note->ingress != (uint32_t)ingress ||
+        note->compares != model.limit_compares || reason < 0 || reason > 31 ||
+        !((note->alternatives >> reason) & 1u))
+        return -1;
+    if (reason != RSN_PASS) {
+        note->valid = 0;
+        return reason;
+    }
+    if (model.free_count == 0 || model.free_list[model.free_head].bad)
+        return -1;
+    note->valid = 0;
+    handle = pop_handle().handle;
+    open_entry(order, handle);
+    acct_word = &model.acct_expo[order->acct];
+    bucket = &model.buckets[order->acct];
+    if (order->side)
+        acct_word->sell += order->notional;
+    else
+        acct_word->buy += order->notional;
+    model.issuer_expo[order->issuer].open += order->notional;
+    bucket->level = (bucket->level + 0xFFFFu) & 0xFFFFu;
+    model.released_acct[2 * order->acct + (uint32_t)order->side] = 0;
+    model.released_issuer[order->issuer] = 0;
+    model.release_passes++;
+    model.check.valid = 0;
+    model.last_handle = handle;
+    stamp_beats(order->beat);
+    return RSN_PASS;
+}
+
+uint32_t sptr_m_release_passes(void) { return model.release_passes; }
+
+uint32_t sptr_m_limit_compares(void) { return model.limit_compares; }

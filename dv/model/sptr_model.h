@@ -64,6 +64,16 @@ int sptr_m_last_handle(void);               /* handle of the last message, -1 un
 uint64_t sptr_m_pass_beat(int index);       /* beat of the last pass as sent */
 int sptr_m_order_flip(int ingress);         /* other side of the closing-report window */
 
+/* Releases and decisions. An order passes only because of a release when it passes its limit
+   compares and would fail them with the releases to its account side and issuer since their
+   last compare added back. For an order rejected at those compares, sptr_m_order_window gives
+   the other reasons it could have had with the releases of the first k classified reports seen,
+   and sptr_m_order_window_take decides it again with one of them. */
+uint32_t sptr_m_order_window(int reports);
+int sptr_m_order_window_take(int ingress, int reason);
+uint32_t sptr_m_release_passes(void);
+uint32_t sptr_m_limit_compares(void);
+
 /* Reports: every beat, then the classification at the report's open-order stage, then, in
    order, the exposure stage of each report that applies. Both return the outcome code;
    classify returns -1 for a report that waits for its exposure stage. */

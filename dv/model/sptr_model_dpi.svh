@@ -46,6 +46,10 @@ import "DPI-C" function void sptr_m_reset_x(input int instr_aw, input int acct_a
 import "DPI-C" function int sptr_m_last_handle();
 import "DPI-C" function longint unsigned sptr_m_pass_beat(input int index);
 import "DPI-C" function int sptr_m_order_flip(input int ingress);
+import "DPI-C" function int unsigned sptr_m_order_window(input int reports);
+import "DPI-C" function int sptr_m_order_window_take(input int ingress, input int reason);
+import "DPI-C" function int unsigned sptr_m_release_passes();
+import "DPI-C" function int unsigned sptr_m_limit_compares();
 import "DPI-C" function void sptr_m_rpt_beat(input longint unsigned data, input int keep, input int last);
 import "DPI-C" function int sptr_m_rpt_classify();
 import "DPI-C" function int sptr_m_rpt_apply();

@@ -169,6 +169,7 @@ module sptr_tb #(
   `include "sptr_tests_corners.svh"
   `include "sptr_tests_gatex.svh"
   `include "sptr_tests_gatex_cases.svh"
+  `include "sptr_tests_gatex_release.svh"
   `include "sptr_tests_cover.svh"
 
   // INPUT READY UNDER LINE RATE
@@ -251,6 +252,7 @@ module sptr_tb #(
     if (!found) run_corners(test_name, found);
     if (!found) run_gatex(test_name, found);
     if (!found) run_gatex_cases(test_name, found);
+    if (!found) run_gatex_release(test_name, found);
     if (!found) run_cover(test_name, found);
     if (!found) begin
       $error("unknown test %s", test_name);

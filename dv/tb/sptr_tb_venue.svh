@@ -366,6 +366,7 @@ endtask
 task automatic venue_seq_early();
   if (!GATE_X) return;
   flush_reports(cyc - RPT_APPLY_LAG);
+  release_window_step();
   if (inj_free_thr.size() > 0 && rpt_cur == null && rpt_in_q.size() == 0 &&
       rpt_wait_q.size() == 0) begin
     foreach (inj_free_thr[i]) sptr_m_inject_free();
@@ -417,6 +418,9 @@ task automatic venue_flush();
   venue_reuse_seen = 0;
   for (int i = 0; i < 11; i++) rpt_tally[i] = 0;
   touched_handle.delete();
+  release_alts.delete();
+  n_window_orders = 0;
+  n_window_taken = 0;
   live.delete();
   closed_recent.delete();
   lock_handle.delete();
@@ -429,6 +433,7 @@ endtask
 // be rejected NO_HANDLE (Where requests meet). The model takes one side and the record may
 // show the other, so such an order is marked; a pass counts only when the list was empty.
 function automatic bit handle_window(sptr_in_rec m, sptr_exp_rec e);
+  release_window_note(m, e);
   if (!(e.is_pass || e.reason == RSN_NO_HANDLE)) return 0;
   if (e.is_pass && sptr_m_free_count() != 0) return 0;
   foreach (closing_anchors[i])
@@ -454,6 +459,85 @@ task automatic flip_record(sptr_exp_rec e);
   e.reason = reason;
   if (e.is_pass) for (int i = 0; i < 8; i++) e.beats[i] = sptr_m_pass_beat(i);
   else e.rec[255:248] = reason;
+endtask
+
+// REPORT RELEASE AND ORDER
+
+// An order anchored 7 to 11 cycles after a report may see the report's release or not (Where
+// requests meet). The model decides it without the release. When seeing the releases of the
+// first reports in that window gives another reason, the record may carry it, and the model
+// then decides the order again with that reason. Only tests that set release_window_on use
+// this, because x_expo_meet allows the other reason on its own.
+class sptr_release_alt;
+  sptr_exp_rec e;
+  sptr_in_rec  m;
+  int unsigned mask;
+endclass
+
+bit              release_window_on;
+sptr_release_alt release_alts[$];
+int              n_window_orders;  // orders whose reason depends on the window
+int              n_window_taken;   // records that showed another reason than the model's first
+
+function automatic void release_window_note(sptr_in_rec m, sptr_exp_rec e);
+  sptr_release_alt alt;
+  int n;
+  int unsigned mask;
+  if (!release_window_on || e.is_pass) return;
+
+  // reports anchored 12 or more cycles before the order reached the model ahead of it
+  if (rpt_wait_q.size() > 0 && rpt_wait_q[0].anchor < m.anchor - 11) begin
+    $error("testbench: report %0d anchored %0d cycles before order %0d still waits", rpt_wait_q[0].id,
+           m.anchor - rpt_wait_q[0].anchor, m.id);
+    n_err++;
+  end
+  n = 0;
+  while (n < rpt_wait_q.size() && rpt_wait_q[n].anchor <= m.anchor - 7) n++;
+  if (n == 0) return;
+  mask = sptr_m_order_window(n);
+  if (mask == 0) return;
+  alt = new();
+  alt.e = e;
+  alt.m = m;
+  alt.mask = mask;
+  release_alts.push_back(alt);
+  n_window_orders++;
+endfunction
+
+// Runs ahead of the output monitor in the cycle a record is first offered
+task automatic release_window_step();
+  sptr_release_alt alt;
+  sptr_exp_rec e;
+  int seen, reason;
+  while (release_alts.size() > 0) begin
+    alt = release_alts[0];
+    e = alt.e;
+    if (exp_q.size() > 0 && exp_q[0] != e && exp_q[0].id < e.id) return;
+    if (exp_q.size() == 0 || exp_q[0] != e) begin
+      void'(release_alts.pop_front());
+      continue;
+    end
+    if (out_active || !(m_pass_tvalid || m_rej_tvalid)) return;
+    void'(release_alts.pop_front());
+    seen = m_pass_tvalid ? RSN_PASS : m_rej_tdata[255:248];
+    if (e.flip_ok || seen == e.reason || !alt.mask[seen]) return;
+    reason = sptr_m_order_window_take(e.id, seen);
+    if (reason != seen) begin
+      $error("message %0d left with reason %0d, and the model cannot take that side of the release window",
+             e.id, seen);
+      n_err++;
+      return;
+    end
+    n_window_taken++;
+    e.reason = reason;
+    alt.m.reason = reason;
+    if (reason == RSN_PASS) begin
+      e.is_pass = 1;
+      for (int i = 0; i < 8; i++) e.beats[i] = sptr_m_pass_beat(i);
+      check_pass_limits(alt.m);
+    end else e.rec[255:248] = reason;
+    return;
+  end
 endtask
 
 // VENUE
