@@ -3,8 +3,7 @@
 localparam int XC_PRICE = 100_000_000;
 localparam int XC_OOT_BUSY_MAX = 12;  // OOT_CMD busy after the write handshake, after the sweep
 localparam int XC_XACC_BUSY_MAX = 46;  // XACC busy after the write handshake in Gate-X
-localparam int XC_FREE_ACCT = 20;  // no order or report uses these
-localparam int XC_FREE_ISSUER = 9;
+localparam int XC_FREE_ACCT = 20;  // no order or report uses it
 
 // HELPERS
 
@@ -1194,45 +1193,162 @@ task automatic xc_phase_note(longint h, int lat);
   if (lat > xc_phase_worst[phase]) xc_phase_worst[phase] = lat;
 endtask
 
-// Accesses back to back to an account, an issuer and a filled net that no order or report
-// uses, each at a random phase of the order stream
+// A command on a word that the traffic writes is kept out of the windows in which an order or
+// report on that word may land either side of it (Where requests meet). The word is locked, so
+// that orders and reports chosen from then on keep away from it, and the command waits until
+// every order and report chosen before the lock has been anchored.
+localparam int XC_LOCK_LEAD = 48;
+
+int xc_changed;  // commands on a word the traffic changed since the previous command on it
+bit [63:0] xc_last_word[int];
+int xc_later_handle[$];  // free handles under a command, to be taken by a later order
+bit [63:0] xc_later_word[$];
+
+// The model's word under a command, noted when the command is issued
+function automatic bit [63:0] xc_word_now(int target, int idx);
+  bit [63:0] value;
+  int perr;
+  int unsigned w;
+  case (target)
+    XTGT_ACCT: value = sptr_m_acct_open(idx, 0) ^ {sptr_m_acct_open(idx, 1)[31:0], 32'h0};
+    XTGT_ISSUER: value = sptr_m_issuer_open(idx);
+    XTGT_RSV: sptr_m_rsv(idx, value, perr);
+    XTGT_FNET: sptr_m_fnet(idx, value, perr);
+    default: begin
+      sptr_m_readback(6, idx, 2, w, perr);
+      value = w;
+      sptr_m_readback(6, idx, 0, w, perr);
+      value = {value[31:0], w};
+    end
+  endcase
+  return value;
+endfunction
+
+function automatic void xc_note_word(int target, int idx);
+  bit [63:0] value;
+  int key;
+  key = (target << 16) | idx;
+  value = xc_word_now(target, idx);
+  if (xc_last_word.exists(key) && xc_last_word[key] != value) xc_changed++;
+  xc_last_word[key] = value;
+endfunction
+
+task automatic xc_lock(int target, int idx);
+  case (target)
+    XTGT_ISSUER: lock_issuer[idx] = lock_issuer.exists(idx) ? lock_issuer[idx] + 1 : 1;
+    XTGT_RSV: lock_handle[idx] = lock_handle.exists(idx) ? lock_handle[idx] + 1 : 1;
+    default: lock_acct[idx] = lock_acct.exists(idx) ? lock_acct[idx] + 1 : 1;
+  endcase
+endtask
+
+task automatic xc_unlock(int target, int idx);
+  case (target)
+    XTGT_ISSUER: lock_issuer[idx]--;
+    XTGT_RSV: lock_handle[idx]--;
+    default: lock_acct[idx]--;
+  endcase
+endtask
+
+// Accesses back to back to the accounts, issuers, filled nets and reservations that the orders
+// and reports write, each at a random phase of the order stream. A set raises the word well
+// above what the orders still in flight can add, and an adjust of an open notional only adds,
+// so that no release saturates against a word software has lowered.
 task automatic xc_access_stream();
   sptr_action act;
-  int op, target, idx, lat;
+  int op, target, idx, lat, perr;
   longint h;
-  bit [63:0] a, b;
+  bit [63:0] a, b, value;
   while (traffic_on && rst_n) begin
-    wait_cycles($urandom % 8);
     op = xc_count % 3;
-    target = (xc_count / 3) % 3;
-    if (target == 2) target = XTGT_FNET;
-    idx = (target == XTGT_ISSUER) ? XC_FREE_ISSUER : XC_FREE_ACCT;
-    a = (op == XOP_ADJUST) ? 64'($urandom % 1000) - 400 : 64'($urandom);
-    b = 64'($urandom % 5000);
+    target = (xc_count / 3) % 4;
+    case (target)
+      XTGT_ISSUER: idx = $urandom % n_def_iss;
+      XTGT_RSV: begin
+        idx = pick_live();
+        op = XOP_READ;
+        if (idx < 0) begin
+          target = XTGT_ACCT;
+          idx = $urandom % n_def_acc;
+        end
+      end
+      default: idx = $urandom % n_def_acc;
+    endcase
+    xc_lock(target, idx);
+    wait_cycles(XC_LOCK_LEAD + $urandom % 8);
+    case (target)
+      XTGT_ACCT: begin
+        a = sptr_m_acct_open(idx, 0);
+        b = sptr_m_acct_open(idx, 1);
+      end
+      XTGT_ISSUER: begin
+        a = sptr_m_issuer_open(idx);
+        b = 0;
+      end
+      default: begin
+        a = 0;
+        b = 0;
+      end
+    endcase
+    if (target == XTGT_FNET) begin
+      a = (op == XOP_ADJUST) ? 64'($urandom % 1000) - 400 : 64'(signed'($urandom));
+      b = 64'($urandom % 5000);
+    end else if (op == XOP_SET && a < (64'd1 << 45) && b < (64'd1 << 45)) begin
+      a += (64'd1 << 43) + $urandom;
+      b += (64'd1 << 43) + $urandom;
+    end else if (op == XOP_SET) op = XOP_READ;
+    else begin
+      a = 64'($urandom % 1_000_000) * 1000;
+      b = 64'($urandom % 1_000_000) * 1000;
+    end
     if (op != XOP_READ) xc_operands(a, b);
     xc_command_bound(REG_XACC_CMD, REG_XACC_STATUS, xc_xacc_word(op, target, idx),
                      XC_XACC_BUSY_MAX, "exposure access against reports", act, lat, h);
     xc_phase_note(h, lat);
     xc_xacc_results(act, "exposure access against reports");
+    xc_note_word(target, idx);
+    xc_unlock(target, idx);
     xc_count++;
   end
 endtask
 
-// Open-order commits of closed entries to handles the traffic does not reach, and read-backs
+// Open-order commits and read-backs on handles the traffic writes: an order open at the venue,
+// whose entry is committed again with a larger remaining quantity, and a free handle 16 to 31
+// places from the head of the list, which an order takes a little later
 task automatic xc_oot_stream();
   sptr_action act;
   int idx, lat, perr;
+  bit live_handle;
   longint h;
   int unsigned w[11], d, mv;
+  longint unsigned remaining;
   while (traffic_on && rst_n) begin
     wait_cycles($urandom % 8);
-    idx = handle_count() - 1 - $urandom % 256;
+    idx = (xc_count % 4 < 2) ? pick_live() : -1;
+    live_handle = idx >= 0;
+    if (live_handle) begin
+      xc_lock(XTGT_RSV, idx);
+      wait_cycles(XC_LOCK_LEAD);
+    end else begin
+      if (sptr_m_free_count() < 64) begin
+        wait_cycles(8);
+        continue;
+      end
+      idx = sptr_m_free_handle(16 + $urandom % 16);
+    end
     if (xc_count % 2 == 0) begin
-      w_oot(w, 0, $urandom % 2, $urandom % 64, $urandom % 256, $urandom % 16,
-            {$urandom, $urandom}, $urandom, $urandom);
+      if (live_handle) begin
+        for (int i = 0; i < 6; i++) sptr_m_readback(6, idx, i, w[i], perr);
+        remaining = {w[3][7:0], w[2]} + 1 + $urandom % 100;
+        w[2] = remaining[31:0];
+        w[3] = remaining[39:32];
+        live[idx].remaining = remaining;
+      end else
+        w_oot(w, 0, $urandom % 2, $urandom % 64, $urandom % 256, $urandom % 16,
+              {$urandom, $urandom}, $urandom, $urandom);
       for (int i = 0; i < 6; i++) reg_wr(REG_OOT_STAGE + 4 * i, w[i]);
       xc_command_bound(REG_OOT_CMD, REG_OOT_CMD, idx, XC_OOT_BUSY_MAX,
                        "open-order commit against reports", act, lat, h);
+      while (act != null && !act.applied && rst_n) @(posedge clk);
     end else begin
       xc_command_bound(REG_OOT_CMD, REG_OOT_CMD, 32'h8000_0000 | idx, XC_OOT_BUSY_MAX,
                        "open-order read-back against reports", act, lat, h);
@@ -1245,6 +1361,13 @@ task automatic xc_oot_stream();
         end
       end
     end
+    if (live_handle) begin
+      xc_changed++;
+      xc_unlock(XTGT_RSV, idx);
+    end else begin
+      xc_later_handle.push_back(idx);
+      xc_later_word.push_back(xc_word_now(4, idx));
+    end
     xc_phase_note(h, lat);
     xc_count++;
   end
@@ -1256,6 +1379,8 @@ task automatic xc_full_rate(bit oot);
   setup_gatex();
   xc_worst = 0;
   xc_count = 0;
+  xc_changed = 0;
+  xc_last_word.delete();
   for (int i = 0; i < 8; i++) begin
     xc_phase_worst[i] = 0;
     xc_phase_count[i] = 0;
@@ -1276,6 +1401,11 @@ task automatic xc_full_rate(bit oot);
       else xc_access_stream();
     join
     wait_quiet();
+
+    // a free handle counts once an order has written its entry
+    foreach (xc_later_handle[i]) xc_changed += xc_word_now(4, xc_later_handle[i]) != xc_later_word[i];
+    xc_later_handle.delete();
+    xc_later_word.delete();
   end
   expect_tready_high = 0;
   expect_lat48 = 0;
@@ -1292,8 +1422,19 @@ task automatic xc_full_rate(bit oot);
   end
   $display("latency min %0d max %0d, s_ord_tready low %0d cycles, s_exe_tready low %0d cycles",
            lat_min, lat_max, n_tready_low, n_exe_tready_low);
+  if (oot)
+    $display("%0d commands on an entry that an order and its reports wrote, before the command or after it",
+             xc_changed);
+  else
+    $display("%0d commands found their word changed by orders or reports since the previous command on it",
+             xc_changed);
   if (xc_count < 100) begin
     $error("testbench: only %0d commands ran beside the traffic", xc_count);
+    n_err++;
+  end
+  if (xc_changed * 4 < xc_count) begin
+    $error("testbench: only %0d of %0d commands met a word the traffic had changed", xc_changed,
+           xc_count);
     n_err++;
   end
   if (n_tready_low != 0 || n_exe_tready_low != 0) begin
@@ -1574,6 +1715,185 @@ task automatic t_x_reset_ports();
   check_gatex_end();
 endtask
 
+// OPEN-ORDER ENTRY PARITY UNDER TRAFFIC
+
+// Open-order read-back through the registers, against the model once the commands before it
+// have reached the model
+task automatic xe_readback(int handle, output int unsigned w[11]);
+  sptr_action act;
+  longint h, s;
+  int unsigned d, mv, st;
+  int perr;
+  for (int i = 0; i < 11; i++) w[i] = 0;
+  reg_write_strb(REG_OOT_CMD, 32'h8000_0000 | handle, 4'hF, act, h);
+  wait_cmd_clear(REG_OOT_CMD, 0, s);
+  for (int i = 0; i < 6; i++) begin
+    reg_rd(REG_OOT_RDBK + 4 * i, d);
+    w[i] = d;
+    sptr_m_readback(6, handle, i, mv, perr);
+    if (d !== mv) begin
+      $error("open-order read-back of %0d word %0d in traffic: %h, model %h", handle, i, d, mv);
+      n_err++;
+    end
+  end
+  reg_rd(REG_OOT_CMD, st);
+  if (st[1] !== (perr != 0)) begin
+    $error("open-order read-back of %0d in traffic: parity bit %0d, model %0d", handle, st[1],
+           perr);
+    n_err++;
+  end
+endtask
+
+// Open-order commit of words w, with INJECT bit 6 written first when corrupt is set. The
+// command must have reached the model before a report on the handle is sent.
+task automatic xe_commit(int handle, int unsigned w[11], bit corrupt);
+  sptr_action act;
+  longint h, s;
+  for (int i = 0; i < 6; i++) reg_wr(REG_OOT_STAGE + 4 * i, w[i]);
+  if (corrupt) reg_wr(REG_INJECT, 32'h40);
+  reg_write_strb(REG_OOT_CMD, handle, 4'hF, act, h);
+  wait_cmd_clear(REG_OOT_CMD, 0, s);
+  while (act != null && !act.applied && rst_n) @(posedge clk);
+endtask
+
+// A report on the locked handle, waited for until the gate has counted it
+task automatic xe_report(int rtype, int handle, longint unsigned qty, int outcome, string what);
+  int id;
+  id = rpt_sent;
+  send_report(mk_report(rtype, handle, (rtype <= RPT_TYPE_PARTIAL) ? XC_PRICE : 0, qty));
+  while (report_outcome(id) < 0 && rst_n) @(posedge clk);
+  wait_cycles(48);
+  if (report_outcome(id) != outcome) begin
+    $error("testbench: %s: report %0d counted by the model as %0d, specified %0d", what, id,
+           report_outcome(id), outcome);
+    n_err++;
+  end
+endtask
+
+// One live order of the venue, its entry corrupted by a commit of the words read back, then a
+// report on it. An open repair puts the same words back and the next partial fill applies. A
+// closed repair follows a dropped closing report: the entry is closed and the reservation
+// that stays booked is taken off the account side and the issuer by exposure adjusts.
+task automatic xe_case(bit closing, output int done);
+  int h, acct, side, issuer, lost_before;
+  int unsigned w[11];
+  bit [63:0] rsv, ra, rb;
+  int perr;
+  sptr_live_order o;
+  done = 0;
+  h = pick_live();
+  if (h < 0 || live[h].remaining < 4) return;
+  o = live[h];
+  acct = o.acct;
+  side = o.side;
+  issuer = ins_issuer_of(o.instr);
+  lock_handle[h] = 1;
+  if (closing) begin
+    lock_acct[acct] = lock_acct.exists(acct) ? lock_acct[acct] + 1 : 1;
+    lock_issuer[issuer] = lock_issuer.exists(issuer) ? lock_issuer[issuer] + 1 : 1;
+  end
+
+  // reports already sent on the handle reach their exposure stage first
+  wait_reports();
+  wait_cycles(RPT_APPLY_LAG + 8);
+  xe_readback(h, w);
+  xe_commit(h, w, 1);
+  clear_parity_reg();
+  xe_readback(h, w);
+  lost_before = sptr_m_lost();
+  if (!closing) begin
+    xe_report(RPT_TYPE_PARTIAL, h, 1, XOUT_ENTRY_PARITY, "partial fill on a corrupt entry");
+  end else begin
+    xe_report(($urandom % 2) ? RPT_TYPE_FILL : RPT_TYPE_CANCEL, h, o.remaining, XOUT_ENTRY_PARITY,
+              "closing report on a corrupt entry");
+  end
+  if (sptr_m_lost() != lost_before + closing) begin
+    $error("testbench: XLOST in the model went from %0d to %0d", lost_before, sptr_m_lost());
+    n_err++;
+  end
+  check_parity_reg(1, 6, h);
+  reg_check(REG_XLOST, 32'h7FFF, sptr_m_lost(), "XLOST after a report on a corrupt entry");
+  clear_parity_reg();
+
+  // repair from the read-back, which sets PARITY again
+  xe_readback(h, w);
+  if (closing) w[0][0] = 0;
+  xe_commit(h, w, 0);
+  check_parity_reg(1, 6, h);
+  clear_parity_reg();
+  xe_readback(h, w);
+  if (!closing) begin
+    xe_report(RPT_TYPE_PARTIAL, h, 1, XOUT_PARTIAL, "partial fill after the repair");
+    live[h].remaining -= 1;
+  end else begin
+    // The venue closed the order, so its handle is lost until reset and its reservation is
+    // released by software.
+    venue_close(h);
+    sptr_m_rsv(h, rsv, perr);
+    n_orders_wait();
+    xacc(XOP_ADJUST, XTGT_ACCT, acct, side ? 0 : -rsv, side ? -rsv : 0, ra, rb, perr);
+    xacc(XOP_ADJUST, XTGT_ISSUER, issuer, -rsv, 0, ra, rb, perr);
+    xacc(XOP_SET, XTGT_RSV, h, 0, 0, ra, rb, perr);
+    lock_acct[acct]--;
+    lock_issuer[issuer]--;
+  end
+  check_parity_reg(0, 0, 0);
+  lock_handle[h] = 0;
+  done = 1;
+endtask
+
+// Orders and reports of the account or issuer under adjustment, sent before the lock, have
+// passed their exposure stage
+task automatic n_orders_wait();
+  int n_orders, n_reports;
+  n_orders = msg_sent;
+  n_reports = rpt_sent;
+  while ((msg_started < n_orders || n_rpt_in < n_reports) && rst_n) @(posedge clk);
+  wait_cycles(RPT_APPLY_LAG + 48);
+endtask
+
+task automatic xe_feed();
+  sptr_msg m;
+  while (traffic_on && rst_n) begin
+    while ((drv_q.size() > 2 || orders_hold) && rst_n) @(posedge clk);
+    m = (($urandom % 100) < 10) ? rand_bad() : rand_order();
+    if (($urandom % 100) < 10) add_gaps(m, 2);
+    send(m);
+  end
+  wait_driver();
+endtask
+
+task automatic t_x_entry_parity();
+  int done, n_open, n_closing;
+  setup_gatex();
+  n_open = 0;
+  n_closing = 0;
+  traffic_on = 1;
+  fork
+    xe_feed();
+    venue_run(0, 3, 5, 20, 6, 5);
+    begin
+      wait_cycles(2000);
+      for (int i = 0; i < 12 && rst_n; i++) begin
+        xe_case(i % 3 == 2, done);
+        if (done && i % 3 == 2) n_closing++;
+        else if (done) n_open++;
+        wait_cycles(100 + $urandom % 200);
+      end
+      traffic_on = 0;
+    end
+  join
+  wait_quiet();
+  $display("entry parity under traffic: %0d open repairs and %0d closed repairs, XLOST %0d",
+           n_open, n_closing, sptr_m_lost());
+  if (n_open < 4 || n_closing < 2) begin
+    $error("testbench: only %0d open and %0d closed repairs ran", n_open, n_closing);
+    n_err++;
+  end
+  venue_make_room(live.size());
+  check_gatex_end();
+endtask
+
 task automatic run_gatex_cases(input string name, output bit found);
   found = 1;
   case (name)
@@ -1595,6 +1915,7 @@ task automatic run_gatex_cases(input string name, output bit found);
     "x_oot_starve": t_x_oot_starve();
     "x_rsv_access": t_x_rsv_access();
     "x_reset_ports": t_x_reset_ports();
+    "x_entry_parity": t_x_entry_parity();
     default: found = 0;
   endcase
 endtask
