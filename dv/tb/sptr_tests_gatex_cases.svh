@@ -1119,8 +1119,92 @@ task automatic xc_race_decision(int d, int other);
   xc_expect_word(XTGT_ACCT, 3, 1, 0, "open sell of account 3 after the race");
 endtask
 
+// An open-order commit of the entry as it stands, its write handshake k cycles after the anchor
+// of a partial fill on the same handle. From k = 6 on the commit applies after the report and
+// the committed entry stands, so the fill's decrement is overwritten. When the report's first
+// beat comes after busy is seen clear (k = XR_COMMIT_FIRST) the report applies to the committed
+// entry. Between, either, and the exposure effects are the same both ways, so the model follows
+// the entry that the read-back shows.
+localparam int XR_COMMIT_FIRST = -100;
+
+task automatic xc_commit_race(int k, ref int n_commit_first, ref int n_report_first);
+  sptr_action act;
+  sptr_msg rpt;
+  sptr_rpt_rec r;
+  longint h, s, b0;
+  int hd, id, perr;
+  int unsigned w[11], d_lo, d_hi;
+  longint unsigned q, seen, model_left, left_commit_first, left_report_first;
+  bit commit_first_ok, report_first_ok;
+  xc_open(4, 4, 0, 60_000, hd);
+  for (int i = 0; i < 6; i++) sptr_m_readback(6, hd, i, w[i], perr);
+  for (int i = 0; i < 6; i++) reg_wr(REG_OOT_STAGE + 4 * i, w[i]);
+  q = 1_000 + k + 128;
+  rpt = mk_report(RPT_TYPE_PARTIAL, hd, XC_PRICE, q);
+  id = rpt_sent;
+  if (k == XR_COMMIT_FIRST) begin
+    reg_write_strb(REG_OOT_CMD, hd, 4'hF, act, h);
+    wait_cmd_clear(REG_OOT_CMD, 0, s);
+    send_report(rpt);
+  end else begin
+    // idle cycles after the first beat put the anchor 15 cycles after it
+    rpt.gap[1] = 12;
+    send_report(rpt);
+    while ((report_by_id(id) == null) && rst_n) @(posedge clk);
+    b0 = report_by_id(id).b0;
+    while (cyc < b0 + 15 + k - reg_wr_lead) @(posedge clk);
+    reg_write_strb(REG_OOT_CMD, hd, 4'hF, act, h);
+    wait_cmd_clear(REG_OOT_CMD, 0, s);
+  end
+  live[hd].remaining -= q;
+  xc_expect(id, XOUT_PARTIAL, $sformatf("partial fill against a commit %0d cycles after it", k));
+  r = report_by_id(id);
+  if (k != XR_COMMIT_FIRST && (r == null || h - r.anchor != k)) begin
+    $error("testbench: commit handshake %0d cycles after the report's anchor, wanted %0d",
+           (r == null) ? 0 : h - r.anchor, k);
+    n_err++;
+  end
+
+  // remaining quantity read back, against both sides of the window
+  reg_write_strb(REG_OOT_CMD, 32'h8000_0000 | hd, 4'hF, act, h);
+  wait_cmd_clear(REG_OOT_CMD, 0, s);
+  reg_rd(REG_OOT_RDBK + 8, d_lo);
+  reg_rd(REG_OOT_RDBK + 12, d_hi);
+  seen = {d_hi[7:0], d_lo};
+  left_commit_first = 60_000 - q;
+  left_report_first = 60_000;
+  sptr_m_readback(6, hd, 2, d_lo, perr);
+  sptr_m_readback(6, hd, 3, d_hi, perr);
+  model_left = {d_hi[7:0], d_lo};
+  commit_first_ok = k <= 5;
+  report_first_ok = k != XR_COMMIT_FIRST;
+  if (seen == left_commit_first && commit_first_ok) n_commit_first++;
+  else if (seen == left_report_first && report_first_ok) n_report_first++;
+  else begin
+    $error("open-order commit %0d cycles after a partial fill leaves remaining %0d, allowed %s%0d%s",
+           k, seen, commit_first_ok ? "" : "only ", report_first_ok ? left_report_first :
+           left_commit_first, (commit_first_ok && report_first_ok) ?
+           $sformatf(" or %0d", left_commit_first) : "");
+    n_err++;
+  end
+  $display("open-order commit, handshake %0d cycles after a partial fill's anchor: %s", k,
+           (seen == left_commit_first) ? "report applied to the committed entry" :
+           "committed entry stands as written");
+  if (seen != model_left && (seen == left_commit_first || seen == left_report_first)) begin
+    w[2] = seen[31:0];
+    w[3] = seen[39:32];
+    for (int i = 0; i < 6; i++) sptr_m_stage_word(6, i, w[i]);
+    sptr_m_commit(6, hd, 0);
+  end
+  live[hd].remaining = seen;
+  check_readback(6, hd);
+  xc_report(RPT_TYPE_CANCEL, hd, 0, id);
+  xc_expect(id, XOUT_CANCEL, "cancel after the commit race");
+  xc_expect_word(XTGT_RSV, hd, 0, 0, "reservation after the cancel");
+endtask
+
 task automatic t_x_report_race();
-  int hx, hy, id, id2;
+  int hx, hy, id, id2, n_commit_first, n_report_first;
   int unsigned w[11];
   sptr_action act;
   longint h, s;
@@ -1166,6 +1250,19 @@ task automatic t_x_report_race();
     live[hy].remaining = 30_000 + k;
     xc_report(RPT_TYPE_PARTIAL, hy, 30_000 + k, id);
     xc_expect(id, XOUT_PARTIAL, "partial fill of the committed remaining quantity");
+  end
+  check_reports();
+
+  // a commit of the entry as it stands, swept across the report's classification
+  n_commit_first = 0;
+  n_report_first = 0;
+  xc_commit_race(XR_COMMIT_FIRST, n_commit_first, n_report_first);
+  for (int k = -8; k <= 16; k++) xc_commit_race(k, n_commit_first, n_report_first);
+  $display("open-order commit against a partial fill: report on the committed entry %0d times, committed entry as written %0d times",
+           n_commit_first, n_report_first);
+  if (n_commit_first < 2 || n_report_first < 2) begin
+    $error("testbench: the commit sweep did not show both sides of the window");
+    n_err++;
   end
   check_readback(6, hx);
   xc_close_all();
@@ -1455,54 +1552,114 @@ endtask
 
 // RESERVATION ACCESS NEXT TO AN ORDER ON THE SAME HANDLE
 
-// The access applies after every order anchored 2 or more cycles before its write handshake,
-// so from k = 2 on the read sees the order's reservation and the adjust adds to it
-task automatic t_x_rsv_access();
+// One access to the reservation of the handle at the head of the list, its write handshake k
+// cycles after the anchor of the order that takes that handle. The access applies after the
+// order from k = 2 on, and before it when the order's first beat comes after busy is seen clear
+// (k = XR_ACCESS_FIRST). Between, either is allowed: ahead of the order a read returns the old
+// reservation, and an adjust is overwritten by the order's commit. The model takes the access
+// first for k up to 1 and follows the other side when the results show it.
+localparam int XR_ACCESS_FIRST = -100;
+
+task automatic xc_rsv_access_at(int k, int op, ref int n_first, ref int n_after);
   sptr_action act;
-  longint b0, h;
-  int hd, handle, id;
-  longint unsigned n, add;
-  bit [63:0] ra, rb;
-  int perr;
+  sptr_msg m;
+  longint b0, h, s;
+  int hd, handle, id, acct, instr, perr, oid;
+  longint unsigned n, add, old;
+  bit [63:0] ra, rb, ra_first, ra_after, rsv_first, rsv_after, value;
+  bit first_ok, after_ok, seen_first;
+  sptr_in_rec rec;
+  wait_quiet();
+  hd = sptr_m_free_handle(0);
+  sptr_m_rsv(hd, old, perr);
+  acct = 1 + (k + 128) % 5;
+  instr = (k + 128) % 16;
+  add = 1_000 + 17 * (k + 128);
+  n = xc_notional(instr, 30_000 + k + 128);
+  xc_operands(add, 0);
+  m = xc_order(acct, instr, 0, 30_000 + k + 128);
+  oid = msg_sent;
+  if (k == XR_ACCESS_FIRST) begin
+    reg_write_strb(REG_XACC_CMD, xc_xacc_word(op, XTGT_RSV, hd), 4'hF, act, h);
+    wait_cmd_clear(REG_XACC_STATUS, 0, s);
+    send(m);
+  end else begin
+    // idle cycles after the first beat put the anchor 17 cycles after it
+    m.gap[1] = 10;
+    send(m);
+    wait_first_beat(b0);
+    while (cyc < b0 + 17 + k - reg_wr_lead) @(posedge clk);
+    reg_write_strb(REG_XACC_CMD, xc_xacc_word(op, XTGT_RSV, hd), 4'hF, act, h);
+    wait_cmd_clear(REG_XACC_STATUS, 0, s);
+  end
+  reg_rd(REG_XACC_RA_LO, ra[31:0]);
+  reg_rd(REG_XACC_RA_HI, ra[63:32]);
+  wait_quiet();
+  rec = xc_msg(oid);
+  if (k != XR_ACCESS_FIRST && (rec == null || h - rec.anchor != k)) begin
+    $error("testbench: access handshake %0d cycles after the order's anchor, wanted %0d",
+           (rec == null) ? 0 : h - rec.anchor, k);
+    n_err++;
+  end
+  handle = pass_seen[5][13:0];
+  if (handle != hd) begin
+    $error("order took handle %0d, expected %0d", handle, hd);
+    n_err++;
+  end
+
+  // both sides from the specification, and the side the model took
+  ra_first = (op == XOP_ADJUST) ? old + add : old;
+  rsv_first = n;
+  ra_after = (op == XOP_ADJUST) ? n + add : n;
+  rsv_after = ra_after;
+  first_ok = k <= 1;
+  after_ok = k != XR_ACCESS_FIRST;
+  seen_first = act != null && act.ra === ra_first && k <= 1;
+  if (act == null || act.ra !== (seen_first ? ra_first : ra_after)) begin
+    $error("testbench: reservation access %0d cycles after the order gives %0d in the model",
+           k, (act == null) ? 0 : act.ra);
+    n_err++;
+  end
+  if (ra === ra_first && first_ok) begin
+    n_first++;
+    if (!seen_first) sptr_m_xacc(XOP_SET, XTGT_RSV, hd, rsv_first, 0, 0, value, value, perr);
+  end else if (ra === ra_after && after_ok) begin
+    n_after++;
+    if (seen_first) sptr_m_xacc(XOP_SET, XTGT_RSV, hd, rsv_after, 0, 0, value, value, perr);
+  end else begin
+    $error("reservation %s %0d cycles after the order returns %0d, allowed %s%0d%s%0d",
+           (op == XOP_ADJUST) ? "adjust" : "read", k, ra, first_ok ? "" : "only ",
+           first_ok ? ra_first : ra_after, (first_ok && after_ok) ? " or " : "",
+           (first_ok && after_ok) ? ra_after : 0);
+    n_err++;
+  end
+  $display("reservation %s, handshake %0d cycles after the order's anchor: %s", (op == XOP_ADJUST)
+           ? "adjust" : "read", k, (ra === ra_first && first_ok) ? "access first" :
+           "order first");
+  xc_expect_word(XTGT_RSV, hd, 0, (ra === ra_first && first_ok) ? rsv_first : rsv_after,
+                 "reservation after the access");
+
+  // the closing fill releases what the reservation holds
+  xc_report(RPT_TYPE_FILL, hd, 30_000 + k + 128, id);
+  xc_expect(id, XOUT_FILL, "fill after the access");
+  xc_expect_word(XTGT_RSV, hd, 0, 0, "reservation after the fill");
+endtask
+
+task automatic t_x_rsv_access();
+  int n_first, n_after;
   setup_gatex();
   measure_reg_wr_lead();
-  for (int k = 2; k <= 12; k++) begin
-    for (int op = XOP_READ; op <= XOP_ADJUST; op += XOP_ADJUST) begin
-      wait_quiet();
-      hd = sptr_m_free_handle(0);
-      add = 1_000 + 17 * k;
-      xc_operands(add, 0);
-      n = xc_notional(k % 16, 30_000 + k);
-      send(xc_order(1 + k % 5, k % 16, 0, 30_000 + k));
-      wait_first_beat(b0);
-      while (cyc < b0 + 7 + k - reg_wr_lead) @(posedge clk);
-      reg_write_strb(REG_XACC_CMD, xc_xacc_word(op, XTGT_RSV, hd), 4'hF, act, h);
-      if (h != b0 + 7 + k) begin
-        $error("testbench: access handshake %0d cycles after the order's anchor, wanted %0d",
-               h - b0 - 7, k);
-        n_err++;
-      end
-      wait_cmd_clear(REG_XACC_STATUS, 0, h);
-      xc_xacc_results(act, $sformatf("reservation access %0d cycles after the order", k));
-      wait_quiet();
-      handle = pass_seen[5][13:0];
-      if (handle != hd) begin
-        $error("order took handle %0d, expected %0d", handle, hd);
-        n_err++;
-      end
-      if (act != null && act.ra !== ((op == XOP_ADJUST) ? n + add : n)) begin
-        $error("testbench: reservation access %0d cycles after the order gives %0d in the model",
-               k, act.ra);
-        n_err++;
-      end
-      xc_expect_word(XTGT_RSV, hd, 0, (op == XOP_ADJUST) ? n + add : n,
-                     "reservation after the access");
-
-      // the closing fill releases what the reservation holds
-      xc_report(RPT_TYPE_FILL, hd, 30_000 + k, id);
-      xc_expect(id, XOUT_FILL, "fill after the access");
-      xc_expect_word(XTGT_RSV, hd, 0, 0, "reservation after the fill");
-    end
+  n_first = 0;
+  n_after = 0;
+  for (int op = XOP_READ; op <= XOP_ADJUST; op += XOP_ADJUST) begin
+    xc_rsv_access_at(XR_ACCESS_FIRST, op, n_first, n_after);
+    for (int k = -7; k <= 12; k++) xc_rsv_access_at(k, op, n_first, n_after);
+  end
+  $display("reservation access against an order on its handle: %0d accesses first, %0d after",
+           n_first, n_after);
+  if (n_first < 2 || n_after < 2) begin
+    $error("testbench: the sweep did not show both sides of the window");
+    n_err++;
   end
   check_gatex_end();
 endtask
