@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Check the C register header against the register map and the field constants of both builds."""
+"""Check the C register headers against the register maps and field constants of both builds and
+of the order-entry engine."""
 import os
 import re
 import subprocess
@@ -17,6 +18,11 @@ XTGT_C = {"ACCT": "ACCT", "ISSUER": "ISSUER", "RSV": "RSV", "FNET": "FNET"}
 TID_C = {"INSTR": "INSTR", "ACCT": "ACCT", "ISSUER": "ISSUER", "AEXPO": "AEXPO",
          "IEXPO": "IEXPO", "BUCKET": "BUCKET", "OOT": "OOT", "RSV": "RSV", "FNET": "FNET",
          "FREE": "FREE"}
+OE_INCLUDES = ["rtl/include/sptr_oe_regs.vh", "rtl/include/sptr_oe_defs.vh"]
+OE_HEADER = "sw/sptr_oe_regs.h"
+OE_INDEXED = {"CNT_OUTCOME", "CNT_DROP", "CNT_SESSION", "SESSION"}
+OE_CODES = ["OUT", "ST", "EV", "DROP", "CMD"]
+OE_BITS = {"CTRL": "CONTROL", "STAT": "STATUS"}
 STATUS_BITS = {"ST_READY": "SPTR_STATUS_READY", "ST_PARITY": "SPTR_STATUS_PARITY",
                "ST_INS_BUSY": "SPTR_STATUS_INS_BUSY", "ST_ACC_BUSY": "SPTR_STATUS_ACC_BUSY",
                "ST_ISS_BUSY": "SPTR_STATUS_ISS_BUSY", "ST_XACC_BUSY": "SPTR_STATUS_XACC_BUSY",
@@ -34,9 +40,9 @@ def parse_value(text):
     return None
 
 
-def read_localparams():
+def read_localparams(paths=INCLUDES):
     values = {}
-    for path in INCLUDES:
+    for path in paths:
         with open(path) as handle:
             for line in handle:
                 match = re.match(r"\s*localparam\s+(?:\[[^\]]*\]\s+)?(\w+)\s*=\s*([^;]+);", line)
@@ -91,25 +97,47 @@ def checks(values):
     return items
 
 
-def main():
-    build = sys.argv[1] if len(sys.argv) > 1 else "build/regs"
-    os.makedirs(build, exist_ok=True)
-    values = read_localparams()
-    if not any(name.startswith("REG_") for name in values):
-        print(f"no registers found in {INCLUDES[0]}")
-        return 1
-    try:
-        items = checks(values)
-    except KeyError as missing:
-        print(f"constant {missing} not found in the include files")
-        return 1
+def oe_checks(values):
+    """Pairs of (label, C expression, expected value) of the order-entry engine."""
+    items = []
+    for name, value in values.items():
+        if name.startswith("OE_REG_"):
+            register = name[len("OE_REG_"):]
+            expr = f"SPTR_OE_{register}(0)" if register in OE_INDEXED else f"SPTR_OE_{register}"
+            items.append((f"address {register}", expr, value))
+        elif name == "OE_SR_CFG_SEND_EN":
+            items.append((name, "SPTR_OE_CFG_SEND_EN", 1 << value))
+        elif name.startswith("OE_SR_"):
+            items.append((f"address SESSION {name[6:]}", f"SPTR_{name}", value))
+        elif name.startswith("OE_CNT_SESS_") or name.startswith("OE_RST_") or name == "OE_ID_VALUE":
+            items.append((name, f"SPTR_{name}", value))
+        for prefix in OE_CODES:
+            if name.startswith(f"OE_{prefix}_") and name != f"OE_{prefix}_W":
+                items.append((name, f"SPTR_{name}", value))
+        for prefix, register in OE_BITS.items():
+            if name.startswith(f"OE_{prefix}_"):
+                items.append((name, f"SPTR_OE_{register}_{name[len(prefix) + 4:]}", 1 << value))
+    # Strides of the indexed blocks, as the register map gives them.
+    items += [
+        ("OE_EVW_VALID", "SPTR_OE_EVENT_VALID", 1 << values["OE_EVW_VALID"]),
+        ("OE_EVW_SESS_LSB", f"SPTR_OE_EVENT_SESS({0xF << values['OE_EVW_SESS_LSB']}u)", 0xF),
+        ("OE_EVW_CODE_LSB", f"SPTR_OE_EVENT_CODE({0xF << values['OE_EVW_CODE_LSB']}u)", 0xF),
+        ("outcome counter stride", "SPTR_OE_CNT_OUTCOME(1) - SPTR_OE_CNT_OUTCOME(0)", 4),
+        ("drop counter stride", "SPTR_OE_CNT_DROP(1) - SPTR_OE_CNT_DROP(0)", 4),
+        ("session counter stride", "SPTR_OE_CNT_SESSION(1) - SPTR_OE_CNT_SESSION(0)", 16),
+        ("session block stride", "SPTR_OE_SESSION(1) - SPTR_OE_SESSION(0)", 64),
+    ]
+    return items
 
-    lines = ["#include <stdio.h>", '#include "sptr_regs.h"', "int main(void) {"]
+
+def compare(build, stem, header, items):
+    """Compiles the header's value of every item and returns (addresses, seen, mismatches)."""
+    lines = ["#include <stdio.h>", f'#include "{header}"', "int main(void) {"]
     for number, (_, expr, _) in enumerate(items):
         lines.append(f'  printf("{number} %lu\\n", (unsigned long)({expr}));')
     lines += ["  return 0;", "}"]
-    source = os.path.join(build, "regs_check.c")
-    binary = os.path.join(build, "regs_check")
+    source = os.path.join(build, f"{stem}.c")
+    binary = os.path.join(build, stem)
     with open(source, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     subprocess.run(["gcc", "-std=c99", "-Wall", "-Wextra", "-Werror", "-I", "sw", source, "-o",
@@ -127,10 +155,40 @@ def main():
                 print(f"{label}: header {expr} = 0x{value:X}, include files 0x{expected:X}")
                 mismatches += 1
     addresses = sum(1 for label, _, _ in items if label.startswith("address "))
+    return addresses, seen, mismatches
+
+
+def main():
+    build = sys.argv[1] if len(sys.argv) > 1 else "build/regs"
+    os.makedirs(build, exist_ok=True)
+    values = read_localparams()
+    oe_values = read_localparams(OE_INCLUDES)
+    if not any(name.startswith("REG_") for name in values):
+        print(f"no registers found in {INCLUDES[0]}")
+        return 1
+    if not any(name.startswith("OE_REG_") for name in oe_values):
+        print(f"no registers found in {OE_INCLUDES[0]}")
+        return 1
+    try:
+        items = checks(values)
+        oe_items = oe_checks(oe_values)
+    except KeyError as missing:
+        print(f"constant {missing} not found in the include files")
+        return 1
+
+    addresses, seen, mismatches = compare(build, "regs_check", "sptr_regs.h", items)
     print(f"{addresses} register addresses and {seen - addresses} constants of both builds "
           f"compared, {mismatches} mismatches")
-    print(f"registers: {seen - mismatches} passed, {mismatches} failed, 0 known failures")
-    return 1 if mismatches or seen != len(items) else 0
+    oe_addresses, oe_seen, oe_mismatches = compare(build, "oe_regs_check", "sptr_oe_regs.h",
+                                                   oe_items)
+    print(f"{oe_addresses} register addresses and {oe_seen - oe_addresses} constants of the "
+          f"order-entry engine compared, {oe_mismatches} mismatches")
+
+    total = seen + oe_seen
+    failed = mismatches + oe_mismatches
+    print(f"registers: {total - failed} passed, {failed} failed, 0 known failures")
+    complete = seen == len(items) and oe_seen == len(oe_items)
+    return 1 if failed or not complete else 0
 
 
 if __name__ == "__main__":

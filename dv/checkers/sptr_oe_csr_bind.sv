@@ -1,0 +1,67 @@
+// Binds the engine's register checkers into the register unit and its counter bank.
+bind sptr_oe_csr sptr_oe_csr_checker #(
+    .SESS_AW(SESS_AW)
+) u_oe_csr_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .irq            (irq),
+    .irq_enable     (irq_enable),
+    .aw_command     (aw_command),
+    .cmd_valid      (cmd_valid),
+    .cmd_sess       (cmd_sess),
+    .cmd_code       (cmd_code),
+    .cmd_ready      (cmd_ready),
+    .ctl_state      (ctl_state),
+    .csr_send_en    (csr_send_en),
+    .csr_remote_mac (csr_remote_mac),
+    .csr_remote_ip  (csr_remote_ip),
+    .csr_local_port (csr_local_port),
+    .csr_remote_port(csr_remote_port),
+    .csr_iss        (csr_iss),
+    .csr_rcv_wnd    (csr_rcv_wnd),
+    .csr_inflight   (csr_inflight),
+    .ev_take_first  (ev_take_first),
+    .ev_take_second (ev_take_second),
+    .ev_push_first  (ev_push_first),
+    .ev_push_second (ev_push_second),
+    .ev_drop        (ev_drop),
+    .ev_pop         (ev_pop),
+    .ev_count       (ev_count),
+    .ev_wr_ptr      (ev_wr_ptr),
+    .ev_rd_ptr      (ev_rd_ptr),
+    .ev_lost        (ev_lost),
+    .sticky_clear   (sticky_clear)
+);
+
+bind sptr_oe_csr_cnt sptr_oe_csr_cnt_checker #(
+    .SESS_AW(SESS_AW)
+) u_oe_csr_cnt_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .frm_cnt_valid    (frm_cnt_valid),
+    .frm_cnt_outcome  (frm_cnt_outcome),
+    .frm_cnt_sess     (frm_cnt_sess),
+    .frm_cnt_rtx      (frm_cnt_rtx),
+    .frm_cnt_rtx_sess (frm_cnt_rtx_sess),
+    .rx_cnt_drop      (rx_cnt_drop),
+    .rx_cnt_drop_cause(rx_cnt_drop_cause),
+    .rx_cnt_seg       (rx_cnt_seg),
+    .rx_cnt_seg_sess  (rx_cnt_seg_sess),
+    .outcome_count    (outcome_count),
+    .outcome_hit      (outcome_hit),
+    .sent_count       (sent_count),
+    .sent_hit         (sent_hit)
+);
