@@ -62,6 +62,18 @@ bind sptr_oe_csr_cnt sptr_oe_csr_cnt_checker #(
     .rx_cnt_seg_sess  (rx_cnt_seg_sess),
     .outcome_count    (outcome_count),
     .outcome_hit      (outcome_hit),
+    .drop_count       (drop_count),
+    .drop_hit         (drop_hit),
+    .host_rx_count    (host_rx_count),
+    .host_rx_hit      (host_rx_hit),
+    .host_tx_count    (host_tx_count),
+    .host_tx_hit      (host_tx_hit),
+    .pairing_count    (pairing_count),
+    .pairing_hit      (pairing_hit),
     .sent_count       (sent_count),
-    .sent_hit         (sent_hit)
+    .sent_hit         (sent_hit),
+    .rtx_count        (rtx_count),
+    .rtx_hit          (rtx_hit),
+    .rcvd_count       (rcvd_count),
+    .rcvd_hit         (rcvd_hit)
 );
