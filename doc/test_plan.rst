@@ -355,6 +355,18 @@ Besides the common checks, the scoreboard compares every handle stamped into a p
 CRC of every pass with the model, and the tests end by reading the reservations, the filled
 net of every account and the report counters (``check_reports``).
 
+An order passes only because of a release when it passes its limit compares and would fail
+them if the releases made to its account side and to its issuer since the previous limit
+compare on each word were added back. The model keeps that sum for every account side and
+issuer, clears it at every limit compare and at every exposure set or adjust of the word, and
+counts such passes (``sptr_m_release_passes``).
+
+An order anchored 7 to 11 cycles after a report may see the report's release or not. The
+model decides it without the release first. In ``x_release``, when seeing the releases of the
+first of those reports would give another reason, the scoreboard accepts that record too, and
+when it leaves the model decides the order again with that reason. ``x_expo_meet`` allows its
+other reason on its own.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 52 12
@@ -419,7 +431,13 @@ net of every account and the report counters (``check_reports``).
      - Two reports of one handle 4 cycles apart (partial then fill, fill then fill), a fill
        swept from 26 to 38 cycles after the anchor of the order that takes its handle (at 32
        with a partial fill on another handle 4 cycles before it), and an open-order commit 6
-       to 16 cycles after the anchor of a partial fill on the same handle.
+       to 16 cycles after the anchor of a partial fill on the same handle. Then a commit of
+       the entry as it stands, its handshake swept from 8 cycles before to 16 cycles after a
+       partial fill's anchor, and once before the report's first beat with busy seen clear.
+       The read-back must show the report applied to the committed entry (allowed up to 5
+       cycles after the anchor) or the committed entry as written (allowed unless the
+       report's first beat follows busy seen clear), and both must be seen. In the runs so far
+       the gate changes side between 2 and 3 cycles.
      -
    * - x_reset_old
      - A reset alone with live orders at the venue; their reports arrive after the sweep
@@ -444,32 +462,68 @@ net of every account and the report counters (``check_reports``).
        follows its own classification.
      -
    * - x_entry_parity
-     - Not written at the top level. An open-order entry with injected parity: reports on it
-       are dropped and counted, and after a read-back and commit the next report applies. The
-       unit testbench of the report front end (``dv/unit/oot``) injects entry parity, and
-       ``x_lost_head`` covers the free-handle word.
+     - Random orders and venue reports run while the entry of a live handle is read back
+       through OOT_CMD and committed again with INJECT bit 6. A partial fill on it is dropped
+       as ENTRY_PARITY, and a fill or cancel is dropped and also counted in XLOST. PARITY
+       shows table 6 and the handle, and the read-back shows the parity bit and sets PARITY
+       again. The repair is a read-back and a commit. After an open repair the next partial
+       fill applies. After a dropped closing report the entry is committed closed, and the
+       reservation left booked is taken off the account side and the issuer by adjusts and
+       set to zero. At least four open and two closed repairs must run. The open-order table exists
+       only in Gate-X, so the Gate list has no such test. The unit testbench of the report
+       front end (``dv/unit/oot``) also injects entry parity, and ``x_lost_head`` covers the
+       free-handle word.
      -
    * - x_starve
      - Reports at one every 4 cycles and orders at one every 8 in the phase that leaves no
-       free exposure arrival, with exposure accesses requested back to back; every access
+       free exposure arrival, with exposure accesses requested back to back on the accounts,
+       issuers, filled nets and live reservations that the orders and reports write. A word
+       is kept from new orders and reports for 48 cycles before its command, so that none
+       lands where it may fall either side of the access, and the traffic writes it again once
+       busy is clear. At least a quarter of the commands must find their word changed since
+       the previous command on it. Every access result matches the model, every access
        completes within the bound of the specification and neither input ready falls.
      -
    * - x_oot_starve
      - Open-order commits and read-backs back to back while reports run at one every 4
        cycles and orders at one every 8, the report stream started at four phases of the
-       order stream. Every command's busy bit clears within the bound of the specification,
-       read-backs match the model and neither input ready falls.
+       order stream. Half of the commands are on live orders, whose entry is committed again
+       with a larger remaining quantity, and half on free handles 16 to 31 places from the
+       head of the list, which orders take soon after. The live handle is kept from reports
+       for 48 cycles before its command. At least a quarter of the commands must be on an
+       entry that orders and reports wrote before or after. Every command's busy bit clears
+       within the bound of the specification, read-backs match the model and neither input
+       ready falls.
      -
    * - x_rsv_access
-     - A reservation read and adjust whose write handshake falls 2 to 12 cycles after the
-       anchor of the order that takes that handle. The access sees the order's reservation,
-       and the closing fill releases what the reservation then holds.
+     - A reservation read and adjust on the handle at the head of the list, the write
+       handshake swept from 7 cycles before to 12 cycles after the anchor of the order that
+       takes that handle, and once with the order's first beat after busy is seen clear.
+       From 2 cycles after the anchor the access sees the order's reservation. With the access
+       first, the read returns the old reservation and the adjust is overwritten by the
+       order's commit. In between either result is accepted and the model follows it. Both
+       sides must be seen. In the runs so far the gate puts the order first from the anchor
+       on. The closing
+       fill releases what the reservation then holds.
      -
    * - x_reset_ports
      - Reset while orders and reports run at full rate and an exposure set waits with its
        response held. As reset ends an order, a report, a TICK_LO read and a SEQ_LAST write
        are offered together. The order and the report are taken in the cycle the sweep ends,
        the report counts as NOT_OPEN and the lost set does not apply.
+     -
+   * - x_release (three seeds)
+     - Random venue traffic on four accounts and four issuers whose limits sit within a few
+       order notionals, the account sides in the first and third rounds and the issuers in the
+       second and third. Most decisions then depend on earlier fills, partial fills, cancels
+       and venue rejects. Every 80 to 240 cycles a report on a live order and a new order of
+       its account, side and instrument are sent with the order anchored 2 to 16 cycles after
+       the report. Every decision is checked, and after each round every exposure word,
+       reservation and filled net. The test fails when fewer than 5 % of the orders pass only
+       because of a release, and unless an order job and a report job of one account side,
+       and of one issuer, reach the exposure unit 2 cycles apart in each order (counted at its
+       ports). Run at 32, 64 and 16,384 handles. Both output ports stay ready, because the
+       model can decide an order again only before the next order reaches its limit compares.
      -
    * - x_rate
      - One report every 4 cycles beside one order every 8 with both ports ready for more than
