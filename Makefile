@@ -63,7 +63,7 @@ elab:
 	echo "elab: $(words $(BUILD_TOPS)) passed, 0 failed, 0 known failures"
 
 # TESTS
-test: test-generated test-regs test-model test-sim test-sim-x
+test: test-generated test-regs test-model test-sim test-sim-x test-oe-model
 
 # The C register header must give every register its address in the register map.
 test-regs:
@@ -78,6 +78,12 @@ test-generated:
 
 test-model:
 	$(PYTHON) dv/model/selfcheck.py $(BUILD)/model
+
+# Order-entry model: its frame codec against a Python codec, and its venue and reference model
+# against a Python engine, clean and with planted engine faults.
+.PHONY: test-oe-model
+test-oe-model:
+	$(PYTHON) dv/oe/model/selfcheck.py $(BUILD)/oe_model
 
 test-sim:
 	$(PYTHON) scripts/run_tests.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \

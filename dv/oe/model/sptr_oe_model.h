@@ -103,6 +103,7 @@ void sptr_oe_v_config(int session, uint64_t mac, uint32_t ip, int port, uint32_t
 void sptr_oe_v_set_rcv_window(int session, int window, uint64_t cycle);
 void sptr_oe_v_set_ack_delay(int session, int cycles);
 void sptr_oe_v_set_rto(int session, int cycles, int max_cycles);
+void sptr_oe_v_set_shrink(int session, int on);
 void sptr_oe_v_set_segment_max(int session, int bytes);
 void sptr_oe_v_set_close_on_fin(int session, int on);
 void sptr_oe_v_send(int session, int bytes, uint64_t cycle);
@@ -123,7 +124,8 @@ enum {
     SPTR_OE_VC_RETRANSMITS = 5,   /* venue segments sent again */
     SPTR_OE_VC_PROBES = 6,        /* zero-window probes answered */
     SPTR_OE_VC_RESETS = 7,        /* RSTs received from the engine */
-    SPTR_OE_VC_COUNT = 8
+    SPTR_OE_VC_FAST_RETRANSMITS = 8, /* third duplicate ACKs answered */
+    SPTR_OE_VC_COUNT = 9
 };
 
 /* Loss, duplication, reordering and corruption act here: the hook sees every frame bound for

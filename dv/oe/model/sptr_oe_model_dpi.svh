@@ -17,6 +17,7 @@ import "DPI-C" function void sptr_oe_v_set_rcv_window(input int session, input i
 import "DPI-C" function void sptr_oe_v_set_ack_delay(input int session, input int cycles);
 import "DPI-C" function void sptr_oe_v_set_rto(input int session, input int cycles,
                                                input int max_cycles);
+import "DPI-C" function void sptr_oe_v_set_shrink(input int session, input int on);
 import "DPI-C" function void sptr_oe_v_set_segment_max(input int session, input int bytes);
 import "DPI-C" function void sptr_oe_v_set_close_on_fin(input int session, input int on);
 import "DPI-C" function void sptr_oe_v_send(input int session, input int bytes,

@@ -1,0 +1,613 @@
+#!/usr/bin/env python3
+import argparse
+import ctypes
+import os
+import random
+import struct
+import subprocess
+import sys
+import time
+
+import oe_engine
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+SOURCES = ["sptr_oe_proto.c", "sptr_oe_venue.c", "sptr_oe_model.c"]
+
+FIELDS = ["dst_mac", "src_mac", "ethertype", "tos", "ip_total", "ip_id", "ip_frag", "ttl",
+          "protocol", "ip_checksum", "src_ip", "dst_ip", "src_port", "dst_port", "seq", "ack",
+          "data_offset", "flags", "window", "tcp_checksum", "urgent", "mss", "payload_offset",
+          "payload_length"]
+INDEX = {name: i for i, name in enumerate(FIELDS)}
+
+OK, ETHERTYPE, IP_HEADER, IP_CHECKSUM, PROTOCOL, TCP_HEADER, TCP_CHECKSUM = range(7)
+
+
+class Checker:
+    def __init__(self):
+        self.counts = {}
+        self.failures = {}
+        self.examples = {}
+
+    def check(self, group, ok, detail):
+        self.counts[group] = self.counts.get(group, 0) + 1
+        if not ok:
+            self.failures[group] = self.failures.get(group, 0) + 1
+            shown = self.examples.setdefault(group, [])
+            if len(shown) < 5:
+                shown.append(detail)
+
+    def report(self):
+        total_fail = 0
+        for group in self.counts:
+            fails = self.failures.get(group, 0)
+            total_fail += fails
+            print(f"{group:40s} {self.counts[group]:9d} checks {fails:6d} mismatches")
+            for example in self.examples.get(group, []):
+                print(f"    {example}")
+        return total_fail
+
+
+def build(folder):
+    os.makedirs(folder, exist_ok=True)
+    library = os.path.join(folder, "libsptr_oe_model.so")
+    command = ["gcc", "-O2", "-Wall", "-Wextra", "-Werror", "-shared", "-fPIC", "-I", HERE,
+               "-o", library] + [os.path.join(HERE, name) for name in SOURCES]
+    subprocess.run(command, check=True)
+    return library
+
+
+def load(library):
+    lib = ctypes.CDLL(library)
+    u8p, u64p = ctypes.c_char_p, ctypes.POINTER(ctypes.c_uint64)
+    u16, u32, u64, i32 = ctypes.c_uint16, ctypes.c_uint32, ctypes.c_uint64, ctypes.c_int
+    p_i32 = ctypes.POINTER(i32)
+    signatures = {
+        "sptr_oe_p_sum": (u32, [u8p, i32, u32]),
+        "sptr_oe_p_fold": (u16, [u32]),
+        "sptr_oe_p_ip_checksum": (u16, [u8p]),
+        "sptr_oe_p_tcp_checksum": (u16, [u32, u32, u8p, i32]),
+        "sptr_oe_p_encode_flat": (i32, [u64p, u8p, i32, ctypes.c_void_p]),
+        "sptr_oe_p_decode_flat": (i32, [u8p, i32, u64p]),
+        "sptr_oe_p_beat": (u64, [u8p, i32, i32, p_i32, p_i32]),
+        "sptr_oe_reset": (None, [i32, i32, i32, i32]),
+        "sptr_oe_reg_write": (None, [i32, u32, u64]),
+        "sptr_oe_v_config": (None, [i32, u64, u32, i32, u32, i32, i32]),
+        "sptr_oe_v_set_ack_delay": (None, [i32, i32]),
+        "sptr_oe_v_set_rto": (None, [i32, i32, i32]),
+        "sptr_oe_v_set_rcv_window": (None, [i32, i32, u64]),
+        "sptr_oe_v_set_segment_max": (None, [i32, i32]),
+        "sptr_oe_v_set_shrink": (None, [i32, i32]),
+        "sptr_oe_v_send": (None, [i32, i32, u64]),
+        "sptr_oe_v_count": (u32, [i32, i32]),
+        "sptr_oe_v_rx_length": (i32, [i32]),
+        "sptr_oe_v_tx_acked": (i32, [i32]),
+        "sptr_oe_vrd": (None, [u32, u64]),
+        "sptr_oe_app_beat": (None, [u64, i32, i32, u32, u64]),
+        "sptr_oe_mac_tx_beat": (i32, [u64, i32, i32, i32, u64, u64]),
+        "sptr_oe_mac_rx_poll": (i32, [u64]),
+        "sptr_oe_mac_rx_beat": (u64, [i32, u64, p_i32, p_i32, p_i32]),
+        "sptr_oe_rx_beat": (None, [u64, i32, i32, i32, i32, u64]),
+        "sptr_oe_sts": (i32, [u64, u64, u64p]),
+        "sptr_oe_errors": (i32, []),
+        "sptr_oe_error": (ctypes.c_char_p, [i32]),
+        "sptr_oe_final": (i32, [u64]),
+        "sptr_oe_m_count": (u32, [i32]),
+        "sptr_oe_m_snd_nxt": (u32, [i32]),
+        "sptr_oe_m_rcv_nxt": (u32, [i32]),
+        "sptr_oe_set_net_hook": (None, [ctypes.c_void_p, ctypes.c_void_p]),
+    }
+    for name, (restype, argtypes) in signatures.items():
+        function = getattr(lib, name)
+        function.restype = restype
+        function.argtypes = argtypes
+    return lib
+
+
+# REFERENCE CODEC
+
+
+def ones_sum(data, total=0):
+    if len(data) % 2:
+        data = data + b"\x00"
+    for (word,) in struct.iter_unpack("!H", data):
+        total += word
+    while total > 0xFFFF:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def checksum(data, total=0):
+    return ~ones_sum(data, total) & 0xFFFF
+
+
+def pseudo(src_ip, dst_ip, length):
+    return struct.pack("!IIBBH", src_ip, dst_ip, 0, 6, length)
+
+
+def mac_bytes(value):
+    return value.to_bytes(6, "big")
+
+
+def ref_encode(h, payload):
+    options = struct.pack("!BBH", 2, 4, h["mss"]) if h["mss"] >= 0 else b""
+    offset = (20 + len(options)) // 4
+    tcp = struct.pack("!HHIIBBHHH", h["src_port"], h["dst_port"], h["seq"], h["ack"],
+                      offset << 4, h["flags"], h["window"], 0, h["urgent"]) + options + payload
+    tcp_sum = checksum(pseudo(h["src_ip"], h["dst_ip"], len(tcp)) + tcp)
+    tcp = tcp[:16] + struct.pack("!H", tcp_sum) + tcp[18:]
+    total = 20 + len(tcp)
+    ip = struct.pack("!BBHHHBBHII", 0x45, h["tos"], total, h["ip_id"], h["ip_frag"], h["ttl"],
+                     h["protocol"], 0, h["src_ip"], h["dst_ip"])
+    ip_sum = checksum(ip)
+    ip = ip[:10] + struct.pack("!H", ip_sum) + ip[12:]
+    eth = mac_bytes(h["dst_mac"]) + mac_bytes(h["src_mac"]) + struct.pack("!H", h["ethertype"])
+    out = dict(h, ip_total=total, ip_checksum=ip_sum, data_offset=offset, tcp_checksum=tcp_sum,
+               payload_offset=14 + 20 + 4 * offset, payload_length=len(payload))
+    return eth + ip + tcp, out
+
+
+def ref_options_mss(options):
+    at = 0
+    while at < len(options):
+        kind = options[at]
+        if kind == 0:
+            return -1
+        if kind == 1:
+            at += 1
+            continue
+        if at + 1 >= len(options):
+            return -1
+        size = options[at + 1]
+        if size < 2 or at + size > len(options):
+            return -1
+        if kind == 2 and size == 4:
+            return struct.unpack_from("!H", options, at + 2)[0]
+        at += size
+    return -1
+
+
+def ref_decode(frame):
+    """Returns (result, fields) with the fields compared only for a frame that passes."""
+    if len(frame) < 14 or struct.unpack_from("!H", frame, 12)[0] != 0x0800:
+        return ETHERTYPE, None
+    if len(frame) < 34:
+        return IP_HEADER, None
+    (vihl, tos, total, ident, frag, ttl, proto, ip_sum, src_ip,
+     dst_ip) = struct.unpack_from("!BBHHHBBHII", frame, 14)
+    if vihl != 0x45 or total < 20 or total > len(frame) - 14 or frag & 0x3FFF:
+        return IP_HEADER, None
+    if checksum(frame[14:34]) != 0:
+        return IP_CHECKSUM, None
+    if proto != 6:
+        return PROTOCOL, None
+    segment = frame[34:14 + total]
+    if len(segment) < 20:
+        return TCP_HEADER, None
+    (sport, dport, seq, ack, offset_byte, flags, window, tcp_sum,
+     urgent) = struct.unpack_from("!HHIIBBHHH", segment, 0)
+    offset = offset_byte >> 4
+    if offset < 5 or 4 * offset > len(segment):
+        return TCP_HEADER, None
+    if checksum(pseudo(src_ip, dst_ip, len(segment)) + segment) != 0:
+        return TCP_CHECKSUM, None
+    fields = dict(dst_mac=int.from_bytes(frame[0:6], "big"), src_mac=int.from_bytes(frame[6:12], "big"),
+                  ethertype=0x0800, tos=tos, ip_total=total, ip_id=ident, ip_frag=frag, ttl=ttl,
+                  protocol=proto, ip_checksum=ip_sum, src_ip=src_ip, dst_ip=dst_ip, src_port=sport,
+                  dst_port=dport, seq=seq, ack=ack, data_offset=offset, flags=flags, window=window,
+                  tcp_checksum=tcp_sum, urgent=urgent, mss=ref_options_mss(segment[20:4 * offset]),
+                  payload_offset=34 + 4 * offset, payload_length=len(segment) - 4 * offset)
+    return OK, fields
+
+
+def ref_beats(data):
+    beats = []
+    for base in range(0, max(len(data), 1), 8):
+        chunk = data[base:base + 8]
+        beats.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1,
+                      int(base + 8 >= len(data))))
+    return beats
+
+
+# C CALLS
+
+
+def c_encode(lib, h, payload):
+    fields = (ctypes.c_uint64 * len(FIELDS))()
+    for name in FIELDS:
+        value = h.get(name, 0)
+        fields[INDEX[name]] = value & 0xFFFFFFFFFFFFFFFF
+    frame = ctypes.create_string_buffer(len(payload) + 64)
+    length = lib.sptr_oe_p_encode_flat(fields, payload, len(payload), frame)
+    out = {name: fields[INDEX[name]] for name in FIELDS}
+    out["mss"] = ctypes.c_int64(out["mss"]).value
+    return frame.raw[:length], out
+
+
+def c_decode(lib, frame):
+    fields = (ctypes.c_uint64 * len(FIELDS))()
+    result = lib.sptr_oe_p_decode_flat(frame, len(frame), fields)
+    out = {name: fields[INDEX[name]] for name in FIELDS}
+    out["mss"] = ctypes.c_int64(out["mss"]).value
+    return result, out
+
+
+# RANDOM HEADERS
+
+
+def random_header(rng):
+    pick = rng.random()
+    return dict(
+        dst_mac=rng.getrandbits(48), src_mac=rng.getrandbits(48), ethertype=0x0800,
+        tos=rng.getrandbits(8), ip_id=rng.getrandbits(16),
+        ip_frag=rng.choice([0x4000, 0x4000, 0x0000, 0x8000 & rng.getrandbits(16)]),
+        ttl=rng.getrandbits(8), protocol=6, src_ip=rng.getrandbits(32), dst_ip=rng.getrandbits(32),
+        src_port=rng.getrandbits(16), dst_port=rng.getrandbits(16),
+        seq=rng.choice([rng.getrandbits(32), 0xFFFFFFFF, 0, 0xFFFFFF00 | rng.getrandbits(8)]),
+        ack=rng.getrandbits(32), flags=rng.getrandbits(8), window=rng.getrandbits(16),
+        urgent=rng.choice([0, 0, rng.getrandbits(16)]),
+        mss=rng.getrandbits(16) if pick < 0.3 else -1)
+
+
+def random_payload(rng):
+    size = rng.choice([0, 1, 2, 3, 7, 8, 9, 15, 16, 17, 511, 512, rng.randrange(1, 513),
+                       rng.randrange(1, 1461), rng.randrange(1, 1461)])
+    fill = rng.random()
+    if fill < 0.1:
+        return b"\xff" * size
+    if fill < 0.2:
+        return b"\x00" * size
+    return rng.randbytes(size)
+
+
+def random_options(rng, words):
+    """Option bytes filling exactly `words` 32-bit words, with an MSS at a random place."""
+    out = b""
+    room = 4 * words
+    while len(out) < room:
+        left = room - len(out)
+        kind = rng.random()
+        if kind < 0.25 and left >= 4:
+            out += struct.pack("!BBH", 2, 4, rng.getrandbits(16))
+        elif kind < 0.45:
+            out += b"\x01"
+        elif kind < 0.55:
+            # End of list: an MSS after it must not be read
+            tail = rng.randbytes(left - 1)
+            if left >= 6 and rng.random() < 0.5:
+                tail = b"\x02\x02\x04" + tail[3:]
+            out += b"\x00" + tail
+        elif kind < 0.75 and left >= 10:
+            out += struct.pack("!BBII", 8, 10, rng.getrandbits(32), rng.getrandbits(32))
+        elif kind < 0.85 and left >= 3:
+            out += struct.pack("!BBB", 3, 3, rng.randrange(15))
+        elif kind < 0.88:
+            out += bytes([rng.randrange(256)]) + rng.randbytes(left - 1)
+        elif kind < 0.92 and left >= 3:
+            if left == 3:
+                out += b"\x02\x04" + rng.randbytes(1)
+            else:
+                size = min(rng.choice([2, 3, 5, 6, 8]), left)
+                out += bytes([2, size]) + rng.randbytes(size - 2)
+        elif left >= 2:
+            size = rng.randrange(2, left + 1)
+            out += bytes([rng.randrange(9, 255), size]) + rng.randbytes(size - 2)
+        else:
+            out += b"\x01"
+    return out[:room]
+
+
+def ref_frame_with_options(h, options, payload, pad):
+    """A frame built by the reference alone, with any option bytes and trailing padding."""
+    offset = 5 + len(options) // 4
+    tcp = struct.pack("!HHIIBBHHH", h["src_port"], h["dst_port"], h["seq"], h["ack"],
+                      offset << 4, h["flags"], h["window"], 0, h["urgent"]) + options + payload
+    tcp_sum = checksum(pseudo(h["src_ip"], h["dst_ip"], len(tcp)) + tcp)
+    tcp = tcp[:16] + struct.pack("!H", tcp_sum) + tcp[18:]
+    ip = struct.pack("!BBHHHBBHII", 0x45, h["tos"], 20 + len(tcp), h["ip_id"], h["ip_frag"],
+                     h["ttl"], 6, 0, h["src_ip"], h["dst_ip"])
+    ip = ip[:10] + struct.pack("!H", checksum(ip)) + ip[12:]
+    eth = mac_bytes(h["dst_mac"]) + mac_bytes(h["src_mac"]) + b"\x08\x00"
+    return eth + ip + tcp + pad
+
+
+# CHECKS
+
+
+def check_known_vectors(lib, chk):
+    group = "checksum known vectors"
+    rfc = bytes([0x00, 0x01, 0xF2, 0x03, 0xF4, 0xF5, 0xF6, 0xF7])
+    got = lib.sptr_oe_p_fold(lib.sptr_oe_p_sum(rfc, len(rfc), 0))
+    chk.check(group, got == 0xDDF2, f"RFC 1071 example sum {got:04x} != ddf2")
+    chk.check(group, (~got & 0xFFFF) == 0x220D, "RFC 1071 example checksum")
+    chk.check(group, ones_sum(rfc) == 0xDDF2, "reference sum of the RFC 1071 example")
+    swapped = bytes(b for pair in zip(rfc[1::2], rfc[0::2]) for b in pair)
+    got_swapped = lib.sptr_oe_p_fold(lib.sptr_oe_p_sum(swapped, len(swapped), 0))
+    chk.check(group, got_swapped == 0xF2DD, f"byte-swapped sum {got_swapped:04x} != f2dd")
+    partial = lib.sptr_oe_p_sum(rfc[4:], 4, lib.sptr_oe_p_sum(rfc[:4], 4, 0))
+    chk.check(group, lib.sptr_oe_p_fold(partial) == 0xDDF2, "sum carried over two calls")
+    # IPv4 header with its checksum field zeroed, whose checksum is 0xB861
+    header = bytes.fromhex("450000730000400040110000c0a80001c0a800c7")
+    got = lib.sptr_oe_p_ip_checksum(header)
+    chk.check(group, got == 0xB861, f"IPv4 header example {got:04x} != b861")
+    chk.check(group, checksum(header) == 0xB861, "reference IPv4 header example")
+    for data, want in ((b"", 0), (b"\x01", 0x0100), (b"\xff\xff", 0xFFFF), (b"\xff\xff\x00\x01", 0x0001),
+                       (b"\x80\x00" * 2, 0x0001)):
+        got = lib.sptr_oe_p_fold(lib.sptr_oe_p_sum(data, len(data), 0))
+        chk.check(group, got == want, f"{data.hex()}: {got:04x} != {want:04x}")
+
+
+def check_sums(lib, chk, rng, cases):
+    for _ in range(cases):
+        data = random_payload(rng)
+        start = rng.choice([0, rng.getrandbits(16), rng.getrandbits(32)])
+        got = lib.sptr_oe_p_fold(lib.sptr_oe_p_sum(data, len(data), start))
+        want = ones_sum(data, start)
+        chk.check("payload sum random", got == want, f"{len(data)} bytes from {start:x}: {got:04x} != {want:04x}")
+        if len(data) >= 2 and len(data) % 2 == 0:
+            cut = 2 * rng.randrange(len(data) // 2 + 1)
+            split = lib.sptr_oe_p_sum(data[cut:], len(data) - cut, lib.sptr_oe_p_sum(data[:cut], cut, 0))
+            chk.check("payload sum in pieces", lib.sptr_oe_p_fold(split) == ones_sum(data),
+                      f"{len(data)} bytes cut at {cut}")
+    for _ in range(cases // 4):
+        src, dst = rng.getrandbits(32), rng.getrandbits(32)
+        segment = bytearray(rng.randbytes(rng.randrange(20, 600)))
+        segment[16:18] = b"\x00\x00"
+        got = lib.sptr_oe_p_tcp_checksum(src, dst, bytes(segment), len(segment))
+        want = checksum(pseudo(src, dst, len(segment)) + bytes(segment))
+        chk.check("tcp checksum random", got == want, f"{len(segment)} bytes: {got:04x} != {want:04x}")
+        segment[16:18] = rng.randbytes(2)
+        got_again = lib.sptr_oe_p_tcp_checksum(src, dst, bytes(segment), len(segment))
+        chk.check("tcp checksum ignores its field", got_again == want, "field not ignored")
+        header = rng.randbytes(20)
+        want_ip = checksum(header[:10] + b"\x00\x00" + header[12:])
+        chk.check("ip checksum random", lib.sptr_oe_p_ip_checksum(header) == want_ip, header.hex())
+
+
+def check_encode(lib, chk, rng, cases):
+    for _ in range(cases):
+        h = random_header(rng)
+        payload = random_payload(rng)
+        got, got_fields = c_encode(lib, h, payload)
+        want, want_fields = ref_encode(h, payload)
+        chk.check("encode bytes", got == want, f"{h} {len(payload)}: first difference at "
+                  f"{next((i for i, (a, b) in enumerate(zip(got, want)) if a != b), min(len(got), len(want)))}")
+        chk.check("encode fields", got_fields == want_fields,
+                  f"{[k for k in FIELDS if got_fields[k] != want_fields[k]]}")
+        result, fields = c_decode(lib, got)
+        ok = result == (OK if not h["ip_frag"] & 0x3FFF else IP_HEADER)
+        if result == OK:
+            ok = ok and fields == want_fields
+        chk.check("encode then decode", ok, f"result {result}, {h}")
+
+
+def check_decode(lib, chk, rng, cases):
+    reached = set()
+    for case in range(cases):
+        h = random_header(rng)
+        h["ip_frag"] = rng.choice([0x4000, 0])
+        words = rng.choice([0, 0, 1, rng.randrange(11)])
+        options = random_options(rng, words)
+        payload = random_payload(rng)
+        pad = rng.randbytes(rng.choice([0, 0, rng.randrange(1, 46)]))
+        frame = ref_frame_with_options(h, options, payload, pad)
+        want_result, want_fields = ref_decode(frame)
+        result, fields = c_decode(lib, frame)
+        ok = result == want_result == OK and fields == want_fields
+        chk.check("decode with options and padding", ok,
+                  f"result {result}/{want_result} options {options.hex()} "
+                  f"{[k for k in FIELDS if want_fields and fields[k] != want_fields[k]]}")
+
+        # One fault per frame, each decided by both implementations
+        bad = bytearray(frame)
+        fault = case % 9
+        if fault == 0:
+            at = rng.randrange(len(bad))
+            bad[at] ^= 1 << rng.randrange(8)
+        elif fault == 1:
+            bad[12:14] = rng.choice([b"\x86\xdd", b"\x08\x06", rng.randbytes(2)])
+        elif fault == 2:
+            bad[14] = rng.choice([0x46, 0x44, 0x55, rng.randrange(256)])
+        elif fault == 3:
+            total = struct.unpack_from("!H", bad, 16)[0]
+            struct.pack_into("!H", bad, 16, rng.choice([total + 1, total + rng.randrange(1, 100), 19, 0,
+                                                         len(bad) - 14 + 1]))
+        elif fault == 4:
+            struct.pack_into("!H", bad, 20, rng.choice([0x2000, 0x0001, 0x6000, 0x4001, rng.getrandbits(16)]))
+        elif fault == 5:
+            bad[23] = rng.choice([17, 1, rng.randrange(256)])
+            bad[24:26] = b"\x00\x00"
+            bad[24:26] = struct.pack("!H", checksum(bytes(bad[14:34])))
+        elif fault == 6:
+            bad[46] = (rng.choice([0, 1, 4, 15, rng.randrange(16)]) << 4) | (bad[46] & 0x0F)
+        elif fault == 7:
+            bad = bad[:rng.randrange(len(bad))]
+        else:
+            at = 34 + rng.randrange(len(bad) - 34 - len(pad)) if len(bad) - len(pad) > 34 else 0
+            bad[at] ^= 1 << rng.randrange(8)
+        bad = bytes(bad)
+        want_result, want_fields = ref_decode(bad)
+        result, fields = c_decode(lib, bad)
+        ok = result == want_result and (result != OK or fields == want_fields)
+        chk.check(f"decode fault {fault}", ok, f"result {result} != {want_result}: {bad.hex()}")
+        reached.add(want_result)
+    missing = set(range(7)) - reached
+    chk.check("decode faults reach every result", not missing, f"never reached: {sorted(missing)}")
+
+
+def check_beats(lib, chk, rng, cases):
+    keep, last = ctypes.c_int(), ctypes.c_int()
+    for _ in range(cases):
+        data = rng.randbytes(rng.randrange(1, 600))
+        for index, want in enumerate(ref_beats(data)):
+            got = (lib.sptr_oe_p_beat(data, len(data), index, ctypes.byref(keep), ctypes.byref(last)),
+                   keep.value, last.value)
+            chk.check("beats", got == want, f"{len(data)} bytes beat {index}: {got} != {want}")
+
+
+# SCENARIOS
+
+HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint8),
+                        ctypes.POINTER(ctypes.c_int), ctypes.c_uint64, ctypes.c_void_p)
+
+FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
+          "bad_checksum", "ignore_window"]
+
+CONFIGS = [
+    ("default sizes", {}),
+    ("small buffer", dict(venue_window=1500, words=16, descriptors=4)),
+    ("tight window", dict(venue_window=700, words=64, descriptors=8, inflight=900, spec_delay=5,
+                          ack_delay=0)),
+    ("one session", dict(sessions=1, venue_window=3000, spec_delay=60)),
+]
+
+
+def errors_of(lib):
+    count = lib.sptr_oe_errors()
+    return count, [lib.sptr_oe_error(i).decode() for i in range(min(count, 3))]
+
+
+def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=False, loss=0.0, **config):
+    rng = random.Random(seed)
+    engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, **config)
+    hook = None
+    if loss:
+        drop_rng = random.Random(seed + 7)
+
+        def drop(to_engine, frame, length, cycle, context):
+            # Only the venue's data segments are lost, so the open and the engine's side stand
+            return 0 if to_engine and length[0] > 54 and drop_rng.random() < loss else 1
+
+        hook = HOOK(drop)
+        lib.sptr_oe_set_net_hook(ctypes.cast(hook, ctypes.c_void_p), None)
+        for session in range(len(engine.sessions)):
+            lib.sptr_oe_v_set_rto(session, 3000, 12000)
+    engine.add_messages(8, 1, gap=(0, 3))
+    end = engine.add_messages(messages, 300)
+    for session in range(len(engine.sessions)):
+        lib.sptr_oe_v_send(session, report_bytes, 0)
+        if rng.random() < 0.5:
+            lib.sptr_oe_v_set_segment_max(session, rng.choice([64, 300] if loss else [1, 64, 300]))
+        if shrink == "allowed":
+            lib.sptr_oe_v_set_shrink(session, 1)
+    engine.open_all()
+    if shrink:
+        middle = (300 + end) // 2
+        engine.run(middle)
+        for session in range(len(engine.sessions)):
+            lib.sptr_oe_v_set_rcv_window(session, 0, engine.cycle)
+        engine.run(middle + 12000)
+        for session in range(len(engine.sessions)):
+            lib.sptr_oe_v_set_rcv_window(session, 4000, engine.cycle)
+    engine.run(end + 2000)
+    limit = engine.cycle + (400000 if loss else 100000)
+    while engine.cycle < limit and not (engine.idle() and all(
+            lib.sptr_oe_v_tx_acked(s) == report_bytes for s in range(len(engine.sessions)))):
+        engine.run(engine.cycle + 1000)
+    engine.run(engine.cycle + 1000)
+    lib.sptr_oe_final(engine.cycle)
+    if hook:
+        lib.sptr_oe_set_net_hook(None, None)
+    return engine
+
+
+def check_scenarios(lib, chk, seeds):
+    reached = {}
+    for name, config in CONFIGS:
+        for seed in range(seeds):
+            engine = run_scenario(lib, 100 + seed, **config)
+            count, shown = errors_of(lib)
+            chk.check(f"scenario {name}", count == 0 and engine.mismatch == 0,
+                      f"seed {seed}: {count} errors {shown}")
+            chk.check(f"scenario {name}", engine.records == len(engine.plan),
+                      f"seed {seed}: {engine.records} records for {len(engine.plan)} messages")
+            for outcome, number in engine.outcomes.items():
+                reached[outcome] = reached.get(outcome, 0) + number
+            model_counts = sum(lib.sptr_oe_m_count(code) for code in range(10))
+            chk.check(f"scenario {name}", model_counts == engine.records, "outcome counters")
+            sessions = len(engine.sessions)
+            received = sum(lib.sptr_oe_v_rx_length(s) for s in range(sessions))
+            chk.check(f"scenario {name}", received > 0, f"seed {seed}: venue received nothing")
+
+    for seed in range(seeds):
+        engine = run_scenario(lib, 200 + seed, shrink=True, venue_window=2000)
+        count, shown = errors_of(lib)
+        chk.check("scenario window closed to zero and reopened", count == 0, f"seed {seed}: {shown}")
+        chk.check("scenario window closed to zero and reopened", engine.outcomes.get(oe_engine.WINDOW, 0) > 0,
+                  f"seed {seed}: no WINDOW outcome while the window was zero")
+
+        # The engine here never retransmits, so bytes beyond a shrunk window stay missing
+        engine = run_scenario(lib, 250 + seed, shrink="allowed", venue_window=4000)
+        count, shown = errors_of(lib)
+        dropped = sum(lib.sptr_oe_v_count(s, 4) for s in range(len(engine.sessions)))
+        chk.check("scenario window shrunk, in-flight bytes refused", dropped > 0,
+                  f"seed {seed}: no segment refused outside the window")
+        chk.check("scenario window shrunk, in-flight bytes refused",
+                  any("venue received" in text for text in shown) or count > 3,
+                  f"seed {seed}: missing bytes not reported: {shown}")
+
+        engine = run_scenario(lib, 300 + seed, loss=0.1, messages=120)
+        count, shown = errors_of(lib)
+        retransmits = sum(lib.sptr_oe_v_count(s, 5) for s in range(len(engine.sessions)))
+        chk.check("scenario venue data lost, retransmitted", count == 0, f"seed {seed}: {shown}")
+        chk.check("scenario venue data lost, retransmitted", retransmits > 0, "no retransmission")
+        acked = sum(lib.sptr_oe_v_tx_acked(s) for s in range(len(engine.sessions)))
+        chk.check("scenario venue data lost, retransmitted", acked == 2500 * len(engine.sessions),
+                  f"seed {seed}: {acked} report bytes acknowledged")
+
+    missing = [code for code in (oe_engine.SENT, oe_engine.DROPPED, oe_engine.LATE, oe_engine.PAIRING,
+                                 oe_engine.STATE, oe_engine.LENGTH, oe_engine.SPACE, oe_engine.WINDOW)
+               if not reached.get(code)]
+    chk.check("scenarios reach every built outcome", not missing, f"never reached: {missing}")
+    print("outcomes reached by the scenarios:", " ".join(f"{code}={number}" for code, number in sorted(reached.items())))
+
+
+def check_faults(lib, chk, seeds):
+    for fault in FAULTS:
+        config = dict(CONFIGS[2][1]) if fault == "ignore_window" else {}
+        fired_runs = 0
+        seed = 0
+        while fired_runs < seeds and seed < 10 * seeds:
+            engine = run_scenario(lib, 400 + seed, fault=fault, messages=150, **config)
+            seed += 1
+            if fault == "late_commit" and not engine.fired:
+                continue
+            fired_runs += 1
+            count, _ = errors_of(lib)
+            chk.check(f"planted engine fault {fault} found", count > 0, f"seed {seed - 1}: no error reported")
+        chk.check(f"planted engine fault {fault} found", fired_runs == seeds,
+                  f"the fault acted in {fired_runs} of {seed} runs")
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Build the order-entry model and check it against an independent Python codec "
+        "and scenario runs.")
+    parser.add_argument("build", nargs="?", default=os.path.join("build", "oe_model"),
+                        help="folder for the shared library (default build/oe_model)")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cases", type=int, default=4000, help="random cases per group")
+    parser.add_argument("--seeds", type=int, default=3, help="seeds per scenario")
+    args = parser.parse_args()
+
+    started = time.time()
+    lib = load(build(args.build))
+    rng = random.Random(args.seed)
+    chk = Checker()
+
+    check_known_vectors(lib, chk)
+    check_sums(lib, chk, rng, args.cases)
+    check_encode(lib, chk, rng, args.cases)
+    check_decode(lib, chk, rng, args.cases)
+    check_beats(lib, chk, rng, args.cases // 4)
+    check_scenarios(lib, chk, args.seeds)
+    check_faults(lib, chk, max(1, args.seeds - 1))
+
+    failures = chk.report()
+    total = sum(chk.counts.values())
+    print(f"total {total} checks, {failures} mismatches, {time.time() - started:.1f} s, seed {args.seed}")
+    print(f"oe-model: {total - failures} passed, {failures} failed, 0 known failures")
+    return 1 if failures or total == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

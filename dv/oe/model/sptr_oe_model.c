@@ -1,0 +1,1257 @@
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "sptr_oe_internal.h"
+
+/* Outcomes and states, as in the specification's tables */
+enum { SENT, DROPPED, LATE, PAIRING, STATE, LENGTH, SPACE, WINDOW, PARITY, CLOSED_OUT, OUTCOMES };
+enum {
+    S_CLOSED, S_SYN_SENT, S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2, S_CLOSING, S_TIME_WAIT,
+    S_CLOSE_WAIT, S_LAST_ACK
+};
+
+#define WORD_BYTES 16
+#define PLAIN_LATENCY 4
+#define VERDICT_LEAD 2
+#define RCV_NXT_LATENCY 8
+#define ERRORS_KEPT 64
+#define NEVER UINT64_MAX
+#define ACCEPT (1 << 15)
+#define BIT(outcome) (1 << (outcome))
+
+#define GROW(array, capacity, need)                                                          \
+    do {                                                                                     \
+        if ((need) > (capacity)) {                                                           \
+            int grown = (capacity) ? (capacity) : 256;                                       \
+            while (grown < (need))                                                           \
+                grown *= 2;                                                                  \
+            (array) = realloc((array), (size_t)grown * sizeof(*(array)));                    \
+            if (!(array))                                                                    \
+                abort();                                                                     \
+            memset((array) + (capacity), 0, (size_t)(grown - (capacity)) * sizeof(*(array))); \
+            (capacity) = grown;                                                              \
+        }                                                                                    \
+    } while (0)
+
+/* Session control state after one event, in effect from cycle + 1 at the earliest */
+typedef struct {
+    uint64_t cycle;
+    int state;
+    int closing;            /* close or abort requested */
+    uint32_t snd_una;
+    uint32_t snd_wnd;
+    uint32_t rcv_nxt;
+    int peer_mss;
+} snapshot_t;
+
+typedef struct {
+    uint32_t seq;
+    int offset;             /* in the committed stream */
+    int length;
+} segment_t;
+
+typedef struct {
+    /* REGISTERS */
+    int send_enable;
+    uint64_t remote_mac;
+    uint32_t remote_ip;
+    int local_port;
+    int remote_port;
+    uint32_t iss;
+    int rcv_wnd;
+    int inflight;
+
+    /* SESSION CONTROL */
+    snapshot_t now;
+    snapshot_t *history;
+    int history_capacity;
+    int history_count;
+    uint32_t snd_nxt;
+    int fin_sent;
+
+    /* COMMITTED STREAM */
+    uint8_t *stream;
+    int stream_capacity;
+    int stream_length;
+    segment_t *segments;
+    int segment_capacity;
+    int segment_count;
+
+    /* RECEIVED STREAM */
+    uint8_t *delivered;
+    int delivered_capacity;
+    int delivered_length;
+
+    /* BUFFER SPACE, message numbers holding space in ring order */
+    int *held;
+    int held_capacity;
+    int held_first;
+    int held_count;
+} session_t;
+
+typedef struct {
+    int session;
+    int spec;
+    int stated;
+    int tag;
+    int spec_index;
+    uint64_t first;
+    uint64_t last;
+    int beats;
+    int actual;
+    int keep_bad;
+    int complete;
+    uint8_t data[OE_MSG_MAX];
+
+    int intake;             /* allowed intake results: outcome bits and ACCEPT */
+    int length_at_last;     /* refused at the last beat, space held until then */
+    int words;
+
+    int has_frame;
+    int skipped;            /* a later message's frame left first */
+    uint64_t launch;
+    uint64_t deadline_beat; /* T */
+    uint64_t frame_end;
+    int aborted;
+    int frame_outcome;
+    uint32_t seq;
+
+    int resolved;
+    int outcome;
+    uint64_t record_cycle;
+    uint64_t acked_cycle;   /* first ACK covering the segment arrived */
+} message_t;
+
+typedef struct {
+    int tag;
+    int send;
+    uint64_t cycle;
+} verdict_t;
+
+typedef struct {
+    int session;
+    int length;
+    uint8_t data[OE_FRAME_MAX];
+} packet_t;
+
+static struct {
+    int sess_aw;
+    int sessions;
+    int words;
+    int descriptors;
+    uint32_t seed;
+
+    /* REGISTERS */
+    uint64_t local_mac;
+    uint32_t local_ip;
+    int ttl;
+    int dscp;
+    int spec_delay;
+    int ack_delay;
+    int local_mss;
+    int control;
+    int windows[3];
+
+    session_t session[OE_MAX_SESSIONS];
+
+    message_t *messages;
+    int message_capacity;
+    int message_count;
+    int record_next;
+    int spec_count;
+    int resolved_spec;
+
+    verdict_t *verdicts;
+    int verdict_capacity;
+    int verdict_count;
+
+    packet_t *packets;
+    int packet_capacity;
+    int packet_head;
+    int packet_count;
+    int rx_offset;
+    int rx_beat;
+
+    uint8_t tx_frame[OE_FRAME_MAX + 16];
+    int tx_length;
+    uint64_t tx_offered_first;
+    int tx_overflow;
+    uint8_t other_frame[OE_FRAME_MAX + 16];
+    int other_length;
+    uint16_t ip_id;
+
+    uint8_t rx_frame[OE_FRAME_MAX + 16];
+    int rx_length;
+    int rx_session;
+
+    uint32_t counts[OUTCOMES];
+    int error_count;
+    char errors[ERRORS_KEPT][200];
+    int verbose;
+
+    sptr_oe_net_hook_t hook;
+    void *hook_context;
+} oe;
+
+/* ERRORS AND RANDOM */
+
+void oe_error(const char *format, ...)
+{
+    va_list args;
+    char text[200];
+
+    va_start(args, format);
+    vsnprintf(text, sizeof(text), format, args);
+    va_end(args);
+    if (oe.error_count < ERRORS_KEPT)
+        memcpy(oe.errors[oe.error_count], text, sizeof(text));
+    oe.error_count++;
+    if (oe.verbose)
+        printf("oe-model error: %s\n", text);
+}
+
+uint32_t oe_random(void)
+{
+    /* xorshift32, so that runs repeat from the seed on every host */
+    uint32_t x = oe.seed;
+
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    oe.seed = x;
+    return x;
+}
+
+int oe_sessions(void) { return oe.sessions; }
+
+int oe_engine_mss(void) { return oe.local_mss; }
+
+void oe_engine_endpoint(int session, oe_endpoint_t *endpoint)
+{
+    endpoint->mac = oe.local_mac;
+    endpoint->ip = oe.local_ip;
+    endpoint->port = oe.session[session].local_port;
+}
+
+int sptr_oe_errors(void) { return oe.error_count; }
+
+const char *sptr_oe_error(int index)
+{
+    if (index < 0 || index >= oe.error_count || index >= ERRORS_KEPT)
+        return "";
+    return oe.errors[index];
+}
+
+void sptr_oe_set_verbose(int on) { oe.verbose = on; }
+
+void sptr_oe_set_net_hook(sptr_oe_net_hook_t hook, void *context)
+{
+    oe.hook = hook;
+    oe.hook_context = context;
+}
+
+/* RESET AND REGISTERS */
+
+static void free_session(session_t *s)
+{
+    free(s->history);
+    free(s->stream);
+    free(s->segments);
+    free(s->delivered);
+    free(s->held);
+    memset(s, 0, sizeof(*s));
+}
+
+static void record(session_t *s, uint64_t cycle)
+{
+    GROW(s->history, s->history_capacity, s->history_count + 1);
+    s->now.cycle = cycle;
+    s->history[s->history_count++] = s->now;
+}
+
+void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
+{
+    int i;
+
+    for (i = 0; i < OE_MAX_SESSIONS; i++)
+        free_session(&oe.session[i]);
+    free(oe.messages);
+    free(oe.verdicts);
+    free(oe.packets);
+    memset(&oe, 0, sizeof(oe));
+
+    oe.sess_aw = sess_aw < 0 ? 0 : sess_aw > 4 ? 4 : sess_aw;
+    oe.sessions = 1 << oe.sess_aw;
+    oe.words = 1 << sbuf_aw;
+    oe.descriptors = 1 << desc_aw;
+    oe.seed = (uint32_t)seed * 2654435761u + 1;
+    if (!oe.seed)
+        oe.seed = 1;
+    oe.ttl = 64;
+    oe.spec_delay = 32;
+    oe.ack_delay = 480;
+    oe.local_mss = 1460;
+    oe.windows[SPTR_OE_WIN_CTL] = 8;
+    oe.windows[SPTR_OE_WIN_RECLAIM] = oe.sessions + 8;
+    oe.windows[SPTR_OE_WIN_COMMAND] = 8;
+    for (i = 0; i < oe.sessions; i++) {
+        oe.session[i].inflight = 0xFFFF;
+        record(&oe.session[i], 0);
+    }
+    venue_reset(oe.sessions);
+}
+
+void sptr_oe_set_window(int which, int cycles)
+{
+    if (which >= 0 && which < 3)
+        oe.windows[which] = cycles;
+}
+
+static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
+{
+    int code = (int)(data & 3);
+
+    if (code == 1 && s->now.state == S_CLOSED) {
+        s->now.state = S_SYN_SENT;
+        s->now.snd_una = s->iss;
+        s->now.snd_wnd = 0;
+        s->now.closing = 0;
+        s->snd_nxt = s->iss + 1;
+        s->fin_sent = 0;
+        s->stream_length = 0;
+        s->segment_count = 0;
+        s->delivered_length = 0;
+        record(s, cycle);
+    } else if (code == 2 && s->now.state != S_CLOSED && s->now.state != S_SYN_SENT) {
+        s->now.closing = 1;
+        record(s, cycle);
+    } else if (code == 3 && s->now.state != S_CLOSED) {
+        s->now.closing = 1;
+        s->now.state = S_CLOSED;
+        record(s, cycle);
+    }
+    (void)index;
+}
+
+void sptr_oe_reg_write(int address, uint32_t data, uint64_t cycle)
+{
+    address &= 0xFFF;
+    if (address >= 0x400) {
+        int index = (address - 0x400) >> 6;
+        int offset = address & 0x3F;
+        session_t *s;
+
+        if (index >= oe.sessions)
+            return;
+        s = &oe.session[index];
+        if (offset == 0x20) {
+            command(index, s, data, cycle);
+            return;
+        }
+        if (s->now.state != S_CLOSED)
+            return;
+        switch (offset) {
+        case 0x00: s->send_enable = data & 1; break;
+        case 0x04: s->remote_mac = (s->remote_mac & 0xFFFFFFFFull) | ((uint64_t)(data & 0xFFFF) << 32); break;
+        case 0x08: s->remote_mac = (s->remote_mac & 0xFFFF00000000ull) | data; break;
+        case 0x0C: s->remote_ip = data; break;
+        case 0x10: s->local_port = (int)(data >> 16); s->remote_port = (int)(data & 0xFFFF); break;
+        case 0x14: s->iss = data; break;
+        case 0x18: s->rcv_wnd = (int)(data & 0xFFFF); break;
+        case 0x1C: s->inflight = (int)(data & 0xFFFF); break;
+        default: break;
+        }
+        return;
+    }
+    switch (address) {
+    case 0x004: oe.control = (int)(data & 3); break;
+    case 0x010: oe.local_mac = (oe.local_mac & 0xFFFFFFFFull) | ((uint64_t)(data & 0xFFFF) << 32); break;
+    case 0x014: oe.local_mac = (oe.local_mac & 0xFFFF00000000ull) | data; break;
+    case 0x018: oe.local_ip = data; break;
+    case 0x01C: oe.ttl = (int)(data & 0xFF); oe.dscp = (int)((data >> 8) & 0x3F); break;
+    case 0x020: oe.spec_delay = (int)(data & 0xFF); break;
+    case 0x024: oe.ack_delay = (int)(data & 0xFFFF); break;
+    case 0x044: oe.local_mss = (int)(data & 0xFFFF); break;
+    default: break;
+    }
+}
+
+/* SNAPSHOTS */
+
+/* Snapshots that may be in force at cycle: from the last certainly in force (event at least
+   `window` cycles before) to the last possibly in force (event at least one cycle before). */
+static void in_force(const session_t *s, uint64_t cycle, int window, int *first, int *last)
+{
+    int k = s->history_count - 1;
+
+    while (k > 0 && s->history[k].cycle + 1 > cycle)
+        k--;
+    *last = k;
+    while (k > 0 && s->history[k].cycle + (uint64_t)window > cycle)
+        k--;
+    *first = k;
+}
+
+static int accepting(const session_t *s, const snapshot_t *snap)
+{
+    return s->send_enable && !snap->closing &&
+           (snap->state == S_ESTABLISHED || snap->state == S_CLOSE_WAIT);
+}
+
+static int window_fails(const session_t *s, const snapshot_t *snap, int length)
+{
+    uint32_t in_flight = s->snd_nxt - snap->snd_una;
+
+    return (int64_t)in_flight + length > (int64_t)snap->snd_wnd ||
+           (int64_t)in_flight + length > (int64_t)s->inflight || length > snap->peer_mss;
+}
+
+/* BUFFER SPACE */
+
+static uint64_t sat_add(uint64_t a, uint64_t b) { return a > NEVER - b ? NEVER : a + b; }
+
+/* Earliest and latest cycle from which a message's space is free, before ring order; returns 1
+   for a message that leaves the ring without the reclaimer (refused, tail rolled back) */
+static int free_bounds(const message_t *m, uint64_t *early, uint64_t *late)
+{
+    *early = NEVER;
+    *late = NEVER;
+    if (m->length_at_last) {
+        *early = m->last + 1;
+        *late = m->last + 1;
+        return 1;
+    }
+    if (!(m->intake & ACCEPT) || (m->resolved && m->outcome >= STATE && m->outcome <= SPACE)) {
+        *early = m->first;
+        *late = m->first;
+        return 1;
+    }
+    if (m->has_frame && m->aborted) {
+        *early = m->frame_end + 1;
+        *late = m->frame_end + 1;
+    } else if (m->has_frame) {
+        if (m->acked_cycle != NEVER) {
+            *early = m->acked_cycle + 1;
+            *late = m->acked_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
+        }
+    } else if (m->skipped || m->resolved) {
+        *early = m->first + 1;
+        *late = m->resolved ? m->record_cycle + 1 : NEVER;
+    }
+    return 0;
+}
+
+/* Words and descriptors held at cycle, at most and at least. At most: space is freed in ring
+   order, one descriptor per reclaim step after the one before it. At least: each message's
+   space as early as it can be freed, ring order ignored, and a message whose intake was
+   uncertain not counted. */
+static void held_at(session_t *s, uint64_t cycle, int *words_max, int *words_min, int *desc_max,
+                    int *desc_min)
+{
+    uint64_t step = (uint64_t)oe.windows[SPTR_OE_WIN_RECLAIM];
+    uint64_t chain = 0;
+    int i;
+
+    *words_max = *words_min = *desc_max = *desc_min = 0;
+    for (i = s->held_first; i < s->held_count; i++) {
+        message_t *m = &oe.messages[s->held[i]];
+        uint64_t early, late;
+
+        if (free_bounds(m, &early, &late)) {
+            if (late > cycle) {
+                *words_max += m->words;
+                *desc_max += 1;
+            }
+            continue;
+        }
+        chain = sat_add(late > chain ? late : chain, step);
+        if (chain > cycle) {
+            *words_max += m->words;
+            *desc_max += 1;
+        }
+        if (early > cycle && m->intake == ACCEPT) {
+            *words_min += m->words;
+            *desc_min += 1;
+        }
+    }
+
+    /* A prefix free for good leaves the list */
+    step = (uint64_t)oe.windows[SPTR_OE_WIN_RECLAIM];
+    while (s->held_first < s->held_count) {
+        message_t *m = &oe.messages[s->held[s->held_first]];
+        uint64_t early, late;
+
+        if (free_bounds(m, &early, &late) ? late > cycle : sat_add(late, step) > cycle)
+            break;
+        s->held_first++;
+    }
+}
+
+/* MESSAGES */
+
+static message_t *current_message;
+
+static void intake(message_t *m)
+{
+    session_t *s = &oe.session[m->session];
+    int window = oe.windows[SPTR_OE_WIN_CTL] > oe.windows[SPTR_OE_WIN_COMMAND]
+                     ? oe.windows[SPTR_OE_WIN_CTL]
+                     : oe.windows[SPTR_OE_WIN_COMMAND];
+    int first, last, k, open = 0, shut = 0;
+    int words_max, words_min, desc_max, desc_min;
+
+    in_force(s, m->first, window, &first, &last);
+    for (k = first; k <= last; k++) {
+        if (accepting(s, &s->history[k]))
+            open = 1;
+        else
+            shut = 1;
+    }
+    m->intake = shut ? BIT(STATE) : 0;
+    if (!open)
+        return;
+    if (m->stated == 0 || m->stated > OE_MSG_MAX) {
+        m->intake |= BIT(LENGTH);
+        return;
+    }
+
+    m->words = (m->stated + WORD_BYTES - 1) / WORD_BYTES;
+    held_at(s, m->first, &words_max, &words_min, &desc_max, &desc_min);
+    if (words_min + m->words > oe.words || desc_min >= oe.descriptors) {
+        m->intake |= BIT(SPACE);
+        return;
+    }
+    if (words_max + m->words > oe.words || desc_max >= oe.descriptors)
+        m->intake |= BIT(SPACE);
+    m->intake |= ACCEPT;
+    GROW(s->held, s->held_capacity, s->held_count + 1);
+    s->held[s->held_count++] = (int)(m - oe.messages);
+}
+
+void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_t cycle)
+{
+    message_t *m;
+    int i, count = 0;
+
+    if (!current_message) {
+        GROW(oe.messages, oe.message_capacity, oe.message_count + 1);
+        m = &oe.messages[oe.message_count++];
+        memset(m, 0, sizeof(*m));
+        m->tag = (int)(tuser & 0xFFFF);
+        m->stated = (int)((tuser >> 16) & 0x3FF);
+        m->spec = (int)((tuser >> 26) & 1);
+        m->session = (int)((tuser >> 28) & (uint32_t)(oe.sessions - 1));
+        m->first = cycle;
+        m->spec_index = m->spec ? oe.spec_count++ : -1;
+        m->acked_cycle = NEVER;
+        m->outcome = -1;
+        m->frame_outcome = -1;
+        m->intake = ACCEPT;
+        current_message = m;
+        intake(m);
+    }
+    m = current_message;
+
+    keep &= 0xFF;
+    while (count < 8 && (keep >> count) & 1)
+        count++;
+    if (!last && keep != 0xFF)
+        m->keep_bad = 1;
+    if (last && (keep >> count) != 0)
+        m->keep_bad = 1;
+    for (i = 0; i < count; i++) {
+        if (m->actual + i < OE_MSG_MAX)
+            m->data[m->actual + i] = (uint8_t)(data >> (8 * i));
+    }
+    m->actual += count;
+    m->beats++;
+    if (!last)
+        return;
+
+    m->last = cycle;
+    m->complete = 1;
+    current_message = NULL;
+    if ((m->intake & ACCEPT) && (m->keep_bad || m->actual != m->stated)) {
+        m->intake = (m->intake & ~ACCEPT) | BIT(LENGTH);
+        m->length_at_last = 1;
+    }
+}
+
+void sptr_oe_vrd(uint32_t data, uint64_t cycle)
+{
+    verdict_t *v;
+
+    GROW(oe.verdicts, oe.verdict_capacity, oe.verdict_count + 1);
+    v = &oe.verdicts[oe.verdict_count++];
+    v->tag = (int)(data & 0xFFFF);
+    v->send = (int)((data >> 16) & 1);
+    v->cycle = cycle;
+}
+
+static const verdict_t *verdict_of(const message_t *m)
+{
+    if (m->spec_index < 0 || m->spec_index >= oe.verdict_count)
+        return NULL;
+    return &oe.verdicts[m->spec_index];
+}
+
+/* FRAMES FROM THE ENGINE */
+
+static int find_session(const sptr_oe_hdr_t *hdr)
+{
+    int i;
+
+    for (i = 0; i < oe.sessions; i++) {
+        session_t *s = &oe.session[i];
+
+        if (hdr->src_ip == oe.local_ip && hdr->src_port == s->local_port &&
+            hdr->dst_ip == s->remote_ip && hdr->dst_port == s->remote_port)
+            return i;
+    }
+    return -1;
+}
+
+static void check_header(int index, const sptr_oe_hdr_t *hdr, int syn, uint64_t launch)
+{
+    session_t *s = &oe.session[index];
+    int first, last, k, ack_ok = 0;
+
+    if (hdr->dst_mac != s->remote_mac || hdr->src_mac != oe.local_mac)
+        oe_error("session %d: frame MAC addresses %012llx from %012llx", index,
+                 (unsigned long long)hdr->dst_mac, (unsigned long long)hdr->src_mac);
+    if (hdr->tos != (oe.dscp << 2) || hdr->ip_frag != 0x4000 || hdr->ttl != oe.ttl)
+        oe_error("session %d: IP fields tos %02x flags %04x ttl %d", index, hdr->tos,
+                 hdr->ip_frag, hdr->ttl);
+    if (hdr->ip_id != oe.ip_id)
+        oe_error("session %d: IP identification %u, expected %u", index, hdr->ip_id, oe.ip_id);
+    oe.ip_id = (uint16_t)(hdr->ip_id + 1);
+    if (hdr->window != s->rcv_wnd || hdr->urgent != 0)
+        oe_error("session %d: window %u urgent %u, expected window %d", index, hdr->window,
+                 hdr->urgent, s->rcv_wnd);
+    if (syn) {
+        if (hdr->ack != 0 || hdr->data_offset != 6 || hdr->mss != oe.local_mss)
+            oe_error("session %d: SYN with ACK %u, offset %d, MSS %d", index, hdr->ack,
+                     hdr->data_offset, hdr->mss);
+        return;
+    }
+    if (hdr->data_offset != 5)
+        oe_error("session %d: data offset %d", index, hdr->data_offset);
+    in_force(s, launch, RCV_NXT_LATENCY, &first, &last);
+    for (k = first; k <= last; k++)
+        if (hdr->ack == s->history[k].rcv_nxt)
+            ack_ok = 1;
+    if (!ack_ok)
+        oe_error("session %d: ACK number %u at cycle %llu, rcv_nxt %u to %u", index, hdr->ack,
+                 (unsigned long long)launch, s->history[first].rcv_nxt, s->history[last].rcv_nxt);
+}
+
+static void commit(session_t *s, message_t *m)
+{
+    GROW(s->stream, s->stream_capacity, s->stream_length + m->actual);
+    GROW(s->segments, s->segment_capacity, s->segment_count + 1);
+    memcpy(s->stream + s->stream_length, m->data, (size_t)m->actual);
+    s->segments[s->segment_count].seq = s->snd_nxt;
+    s->segments[s->segment_count].offset = s->stream_length;
+    s->segments[s->segment_count].length = m->actual;
+    s->segment_count++;
+    s->stream_length += m->actual;
+    m->seq = s->snd_nxt;
+    s->snd_nxt += (uint32_t)m->actual;
+}
+
+static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
+                         int bad_fcs, uint64_t launch, uint64_t offered_last, uint64_t cycle)
+{
+    session_t *s = &oe.session[index];
+    message_t *m = NULL;
+    const verdict_t *v;
+    int i, first, last, k, fits = 0, commits;
+
+    for (i = oe.record_next; i < oe.message_count; i++) {
+        message_t *c = &oe.messages[i];
+
+        if (c->resolved || c->has_frame || c->skipped || !c->complete || !(c->intake & ACCEPT))
+            continue;
+        if (c->session == index && c->actual == length && !memcmp(c->data, payload, (size_t)length)) {
+            m = c;
+            break;
+        }
+    }
+    if (!m) {
+        oe_error("session %d: frame at %u of %d bytes matches no queued message", index, hdr->seq,
+                 length);
+        return SPTR_OE_TX_ERROR;
+    }
+    for (i = oe.record_next; i < (int)(m - oe.messages); i++) {
+        message_t *c = &oe.messages[i];
+
+        if (!c->resolved && !c->has_frame && (c->intake & ACCEPT))
+            c->skipped = 1;
+    }
+    m->has_frame = 1;
+    m->intake = ACCEPT;
+    m->launch = launch;
+    m->deadline_beat = offered_last;
+    m->frame_end = cycle;
+    m->aborted = bad_fcs;
+
+    /* Launch rules */
+    v = verdict_of(m);
+    if (launch < m->last + PLAIN_LATENCY)
+        oe_error("message %d: frame offered at %llu, before its complete cycle %llu",
+                 (int)(m - oe.messages), (unsigned long long)launch,
+                 (unsigned long long)(m->last + PLAIN_LATENCY));
+    if (m->spec && (!v || v->cycle >= launch) && launch < m->first + (uint64_t)oe.spec_delay)
+        oe_error("message %d: speculative frame offered at %llu, before its launch cycle %llu",
+                 (int)(m - oe.messages), (unsigned long long)launch,
+                 (unsigned long long)(m->first + (uint64_t)oe.spec_delay));
+    in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
+    for (k = first; k <= last; k++)
+        if (accepting(s, &s->history[k]) && !window_fails(s, &s->history[k], length))
+            fits = 1;
+    if (!fits)
+        oe_error("message %d: launched at %llu outside the window, in-flight cap or MSS",
+                 (int)(m - oe.messages), (unsigned long long)launch);
+
+    /* Commit or abort */
+    if (!m->spec) {
+        m->frame_outcome = SENT;
+    } else if (!v || v->cycle + VERDICT_LEAD > offered_last) {
+        m->frame_outcome = LATE;
+    } else if (v->tag != m->tag) {
+        m->frame_outcome = PAIRING;
+    } else {
+        m->frame_outcome = v->send ? SENT : DROPPED;
+    }
+    if (m->spec && v && v->cycle < m->first && m->frame_outcome != SENT)
+        oe_error("message %d: its verdict waited in the FIFO, yet a frame was sent",
+                 (int)(m - oe.messages));
+    commits = m->frame_outcome == SENT;
+    if (commits == bad_fcs)
+        oe_error("message %d: frame %s, expected %s (verdict %s at %lld, T %llu)",
+                 (int)(m - oe.messages), bad_fcs ? "aborted" : "committed",
+                 commits ? "commit" : "abort", !v ? "none" : v->send ? "send" : "drop",
+                 v ? (long long)v->cycle : -1LL, (unsigned long long)offered_last);
+    if (hdr->seq != s->snd_nxt)
+        oe_error("message %d: sequence number %u, snd_nxt %u", (int)(m - oe.messages), hdr->seq,
+                 s->snd_nxt);
+    if (hdr->flags != (SPTR_OE_ACK | SPTR_OE_PSH))
+        oe_error("message %d: flags 0x%02x", (int)(m - oe.messages), hdr->flags);
+    if (!bad_fcs)
+        commit(s, m);
+    return SPTR_OE_TX_MESSAGE;
+}
+
+static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length)
+{
+    session_t *s = &oe.session[index];
+    int i;
+
+    for (i = s->segment_count - 1; i >= 0; i--) {
+        segment_t *seg = &s->segments[i];
+
+        if (seg->seq == hdr->seq) {
+            if (seg->length != length || memcmp(s->stream + seg->offset, payload, (size_t)length))
+                oe_error("session %d: retransmission at %u differs from the segment first sent",
+                         index, hdr->seq);
+            return SPTR_OE_TX_RETRANSMIT;
+        }
+    }
+    oe_error("session %d: data at %u (%d bytes) is neither snd_nxt %u nor a segment sent", index,
+             hdr->seq, length, s->snd_nxt);
+    return SPTR_OE_TX_ERROR;
+}
+
+static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
+                         int bad_fcs, uint64_t launch, uint64_t offered_last, uint64_t cycle)
+{
+    session_t *s = &oe.session[index];
+    int flags = hdr->flags;
+
+    check_header(index, hdr, flags == SPTR_OE_SYN, launch);
+
+    if (length > 0) {
+        if (hdr->seq == s->snd_nxt)
+            return message_frame(index, hdr, payload, length, bad_fcs, launch, offered_last, cycle);
+        if (bad_fcs)
+            oe_error("session %d: retransmission aborted", index);
+        return retransmission(index, hdr, payload, length);
+    }
+    if (bad_fcs)
+        oe_error("session %d: control frame aborted (flags 0x%02x)", index, flags);
+    if (flags == SPTR_OE_SYN) {
+        if (s->now.state != S_SYN_SENT || hdr->seq != s->iss)
+            oe_error("session %d: SYN at %u in state %d", index, hdr->seq, s->now.state);
+    } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK)) {
+        if (!s->now.closing && s->now.state != S_CLOSED)
+            oe_error("session %d: RST without a reason", index);
+    } else if (flags == (SPTR_OE_FIN | SPTR_OE_ACK)) {
+        if (!s->now.closing && s->now.state != S_CLOSE_WAIT)
+            oe_error("session %d: FIN without a close", index);
+        if (hdr->seq != s->snd_nxt && !(s->fin_sent && hdr->seq == s->snd_nxt - 1))
+            oe_error("session %d: FIN at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
+        if (!s->fin_sent) {
+            s->fin_sent = 1;
+            s->snd_nxt++;
+            s->now.state = s->now.state == S_CLOSE_WAIT ? S_LAST_ACK : S_FIN_WAIT_1;
+            record(s, cycle);
+        }
+    } else if (flags == SPTR_OE_ACK) {
+        int first, last, k, probe = 0;
+
+        in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
+        for (k = first; k <= last; k++)
+            if (hdr->seq == s->history[k].snd_una - 1)
+                probe = 1;
+        if (hdr->seq != s->snd_nxt && !probe)
+            oe_error("session %d: pure ACK at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
+    } else {
+        oe_error("session %d: frame with flags 0x%02x", index, flags);
+    }
+    return SPTR_OE_TX_CONTROL;
+}
+
+int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t offered,
+                        uint64_t cycle)
+{
+    sptr_oe_hdr_t hdr;
+    int i, result, offset, length, index, kind, frame_bytes;
+
+    if (oe.tx_length == 0 && !oe.tx_overflow)
+        oe.tx_offered_first = offered;
+    for (i = 0; i < 8; i++) {
+        if (!((keep >> i) & 1))
+            continue;
+        if (oe.tx_length < OE_FRAME_MAX)
+            oe.tx_frame[oe.tx_length++] = (uint8_t)(data >> (8 * i));
+        else
+            oe.tx_overflow = 1;
+    }
+    if (!last)
+        return SPTR_OE_TX_NONE;
+
+    length = oe.tx_length;
+    frame_bytes = length;
+    oe.tx_length = 0;
+    if (oe.tx_overflow) {
+        oe.tx_overflow = 0;
+        oe_error("frame longer than %d bytes on m_mac", OE_FRAME_MAX);
+        return SPTR_OE_TX_ERROR;
+    }
+    result = sptr_oe_p_decode(oe.tx_frame, length, &hdr, &offset, &length);
+    index = result == SPTR_OE_P_OK ? find_session(&hdr) : -1;
+    if (result != SPTR_OE_P_OK && frame_bytes >= 54) {
+        const uint8_t *f = oe.tx_frame;
+
+        /* A session's frame that fails a check is the engine's fault, never a host frame */
+        hdr.src_ip = ((uint32_t)f[26] << 24) | ((uint32_t)f[27] << 16) | ((uint32_t)f[28] << 8) | f[29];
+        hdr.dst_ip = ((uint32_t)f[30] << 24) | ((uint32_t)f[31] << 16) | ((uint32_t)f[32] << 8) | f[33];
+        hdr.src_port = (uint16_t)((f[34] << 8) | f[35]);
+        hdr.dst_port = (uint16_t)((f[36] << 8) | f[37]);
+        if (find_session(&hdr) >= 0) {
+            oe_error("session %d: frame fails decode check %d", find_session(&hdr), result);
+            return SPTR_OE_TX_ERROR;
+        }
+    }
+    if (index < 0) {
+        memcpy(oe.other_frame, oe.tx_frame, (size_t)frame_bytes);
+        oe.other_length = frame_bytes;
+        return SPTR_OE_TX_OTHER;
+    }
+    kind = session_frame(index, &hdr, oe.tx_frame + offset, length, bad_fcs,
+                         oe.tx_offered_first, offered, cycle);
+    if (!bad_fcs) {
+        int frame_length = offset + length;
+        int keep_frame = 1;
+
+        if (oe.hook)
+            keep_frame = oe.hook(0, oe.tx_frame, &frame_length, cycle, oe.hook_context);
+        if (keep_frame) {
+            int got = sptr_oe_p_decode(oe.tx_frame, frame_length, &hdr, &offset, &length);
+            int venue = got == SPTR_OE_P_OK ? venue_match(&hdr) : -1;
+
+            if (venue >= 0)
+                venue_take(venue, &hdr, oe.tx_frame + offset, length, cycle);
+            else if (!oe.hook)
+                oe_error("session %d: frame for no venue session", index);
+        }
+    }
+    return kind;
+}
+
+/* FRAMES TO THE ENGINE */
+
+static void expect_packet(int index, const uint8_t *bytes, int length)
+{
+    packet_t *p;
+
+    GROW(oe.packets, oe.packet_capacity, oe.packet_count + 1);
+    p = &oe.packets[oe.packet_count++];
+    p->session = index;
+    p->length = length;
+    memcpy(p->data, bytes, (size_t)length);
+}
+
+static void note_acked(int index, uint32_t ack, uint64_t cycle)
+{
+    int i;
+
+    for (i = oe.record_next > 256 ? oe.record_next - 256 : 0; i < oe.message_count; i++) {
+        message_t *m = &oe.messages[i];
+
+        if (m->session == index && m->has_frame && !m->aborted && m->acked_cycle == NEVER &&
+            SEQ_LE(m->seq + (uint32_t)m->actual, ack))
+            m->acked_cycle = cycle;
+    }
+}
+
+/* Session control's decision on a checked segment, as the specification gives it */
+static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
+                       uint64_t cycle)
+{
+    session_t *s = &oe.session[index];
+    snapshot_t *now = &s->now;
+    int fin = (hdr->flags & SPTR_OE_FIN) != 0;
+    int changed = 0;
+
+    if (now->state == S_SYN_SENT) {
+        if ((hdr->flags & (SPTR_OE_SYN | SPTR_OE_ACK)) == (SPTR_OE_SYN | SPTR_OE_ACK) &&
+            !(hdr->flags & SPTR_OE_RST) && hdr->ack == s->iss + 1) {
+            now->state = S_ESTABLISHED;
+            now->rcv_nxt = hdr->seq + 1;
+            now->snd_una = s->iss + 1;
+            now->snd_wnd = hdr->window;
+            now->peer_mss = hdr->mss >= 0 ? hdr->mss : 536;
+            record(s, cycle);
+        } else if ((hdr->flags & SPTR_OE_RST) && (hdr->flags & SPTR_OE_ACK) && hdr->ack == s->iss + 1) {
+            now->state = S_CLOSED;
+            record(s, cycle);
+        }
+        return;
+    }
+    if (now->state == S_CLOSED || now->state == S_SYN_SENT)
+        return;
+
+    if (hdr->flags & SPTR_OE_RST) {
+        if (hdr->seq == now->rcv_nxt) {
+            now->state = S_CLOSED;
+            record(s, cycle);
+        }
+        return;
+    }
+    if (hdr->flags & SPTR_OE_SYN)
+        return;
+
+    /* Acceptability */
+    if (length + fin == 0) {
+        if (hdr->seq != now->rcv_nxt)
+            return;
+    } else if (!(SEQ_LE(hdr->seq, now->rcv_nxt) &&
+                 SEQ_LT(now->rcv_nxt, hdr->seq + (uint32_t)(length + fin)))) {
+        return;
+    }
+    if (!(hdr->flags & SPTR_OE_ACK))
+        return;
+
+    /* ACK */
+    if (SEQ_LT(s->snd_nxt, hdr->ack))
+        return;
+    if (SEQ_LT(now->snd_una, hdr->ack)) {
+        now->snd_una = hdr->ack;
+        now->snd_wnd = hdr->window;
+        note_acked(index, hdr->ack, cycle);
+        changed = 1;
+        if (s->fin_sent && hdr->ack == s->snd_nxt) {
+            if (now->state == S_FIN_WAIT_1)
+                now->state = S_FIN_WAIT_2;
+            else if (now->state == S_CLOSING)
+                now->state = S_TIME_WAIT;
+            else if (now->state == S_LAST_ACK)
+                now->state = S_CLOSED;
+        }
+    } else if (hdr->ack == now->snd_una && now->snd_wnd != hdr->window) {
+        now->snd_wnd = hdr->window;
+        changed = 1;
+    }
+
+    /* Data and FIN */
+    if (length > 0 && SEQ_LT(now->rcv_nxt, hdr->seq + (uint32_t)length) &&
+        (now->state == S_ESTABLISHED || now->state == S_FIN_WAIT_1 || now->state == S_FIN_WAIT_2)) {
+        int skip = (int)(now->rcv_nxt - hdr->seq);
+
+        expect_packet(index, payload + skip, length - skip);
+        now->rcv_nxt = hdr->seq + (uint32_t)length;
+        changed = 1;
+    }
+    if (fin && hdr->seq + (uint32_t)length == now->rcv_nxt) {
+        now->rcv_nxt++;
+        if (now->state == S_ESTABLISHED)
+            now->state = S_CLOSE_WAIT;
+        else if (now->state == S_FIN_WAIT_1)
+            now->state = S_CLOSING;
+        else if (now->state == S_FIN_WAIT_2)
+            now->state = S_TIME_WAIT;
+        changed = 1;
+    }
+    if (changed)
+        record(s, cycle);
+}
+
+static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle)
+{
+    sptr_oe_hdr_t hdr;
+    int offset, payload, i;
+
+    if (error || !(oe.control & 2))
+        return;
+    if (sptr_oe_p_decode(frame, length, &hdr, &offset, &payload) != SPTR_OE_P_OK)
+        return;
+    if (hdr.dst_mac != oe.local_mac && hdr.dst_mac != 0xFFFFFFFFFFFFull)
+        return;
+    if (hdr.dst_ip != oe.local_ip)
+        return;
+    for (i = 0; i < oe.sessions; i++) {
+        session_t *s = &oe.session[i];
+
+        if (s->now.state != S_CLOSED && hdr.src_ip == s->remote_ip &&
+            hdr.src_port == s->remote_port && hdr.dst_port == s->local_port) {
+            segment_in(i, &hdr, frame + offset, payload, cycle);
+            return;
+        }
+    }
+}
+
+int sptr_oe_mac_rx_poll(uint64_t cycle)
+{
+    int session;
+
+    while (oe.rx_length == 0) {
+        int length = venue_next(cycle, oe.rx_frame, &session);
+
+        if (!length)
+            return 0;
+        if (oe.hook && !oe.hook(1, oe.rx_frame, &length, cycle, oe.hook_context))
+            continue;
+        oe.rx_length = length;
+        oe.rx_session = session;
+    }
+    return (oe.rx_length + 7) / 8;
+}
+
+uint64_t sptr_oe_mac_rx_beat(int index, uint64_t cycle, int *keep, int *last, int *error)
+{
+    uint64_t data;
+
+    *error = 0;
+    if (oe.rx_length == 0) {
+        oe_error("s_mac beat %d asked with no frame waiting", index);
+        *keep = 0;
+        *last = 1;
+        return 0;
+    }
+    data = sptr_oe_p_beat(oe.rx_frame, oe.rx_length, index, keep, last);
+    if (*last) {
+        frame_in(oe.rx_frame, oe.rx_length, *error, cycle);
+        oe.rx_length = 0;
+    }
+    return data;
+}
+
+/* STATUS */
+
+static int allowed_without_frame(message_t *m, uint64_t cycle, int outcome)
+{
+    session_t *s = &oe.session[m->session];
+    const verdict_t *v = verdict_of(m);
+    int first, last, k, last_late;
+
+    if (outcome == DROPPED || outcome == PAIRING) {
+        if (!m->spec || !v || v->cycle >= cycle)
+            return 0;
+        return outcome == (v->tag != m->tag ? PAIRING : v->send ? -1 : DROPPED);
+    }
+    if (outcome != WINDOW && outcome != CLOSED_OUT)
+        return 0;
+    in_force(s, m->first, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
+    in_force(s, cycle, oe.windows[SPTR_OE_WIN_CTL], &k, &last_late);
+    for (k = first; k <= last_late; k++) {
+        const snapshot_t *snap = &s->history[k];
+        int open = snap->state == S_ESTABLISHED || snap->state == S_CLOSE_WAIT;
+
+        if (outcome == CLOSED_OUT && !open)
+            return 1;
+        if (outcome == WINDOW && open && window_fails(s, snap, m->actual))
+            return 1;
+    }
+    (void)last;
+    return 0;
+}
+
+int sptr_oe_sts(uint64_t record_word, uint64_t cycle, uint64_t *expected)
+{
+    message_t *m;
+    int outcome = (int)((record_word >> 20) & 0xF);
+    int want = -1, ok = 1;
+    uint32_t seq = 0;
+
+    if (oe.record_next >= oe.message_count || !oe.messages[oe.record_next].complete) {
+        oe_error("status record %016llx with no complete message waiting",
+                 (unsigned long long)record_word);
+        *expected = 0;
+        return 0;
+    }
+    m = &oe.messages[oe.record_next++];
+
+    if (m->has_frame) {
+        want = m->frame_outcome;
+        seq = want == SENT ? m->seq : 0;
+    } else if (outcome >= STATE && outcome <= SPACE && (m->intake & BIT(outcome))) {
+        want = outcome;
+    } else if (!(m->intake & ACCEPT)) {
+        want = (m->intake & BIT(STATE)) ? STATE : (m->intake & BIT(LENGTH)) ? LENGTH : SPACE;
+    } else if (allowed_without_frame(m, cycle, outcome)) {
+        want = outcome;
+    } else {
+        const verdict_t *v = verdict_of(m);
+
+        want = !m->spec ? WINDOW : (!v || v->cycle >= cycle) ? LATE
+                                   : v->tag != m->tag ? PAIRING : v->send ? WINDOW : DROPPED;
+        if (outcome == SENT || outcome == LATE)
+            oe_error("message %d: outcome %d without a frame", oe.record_next - 1, outcome);
+    }
+
+    *expected = (uint64_t)(m->tag & 0xFFFF) | ((uint64_t)(m->session & 0xF) << 16) |
+                ((uint64_t)(want & 0xF) << 20) | ((uint64_t)m->spec << 24) | ((uint64_t)seq << 32);
+    if (*expected != record_word) {
+        oe_error("message %d: status %016llx, expected %016llx", oe.record_next - 1,
+                 (unsigned long long)record_word, (unsigned long long)*expected);
+        ok = 0;
+    }
+    m->resolved = 1;
+    m->outcome = want;
+    m->record_cycle = cycle;
+    if (want >= STATE && want <= SPACE)
+        m->intake = BIT(want);
+    if (m->spec)
+        oe.resolved_spec++;
+    if (want >= 0 && want < OUTCOMES)
+        oe.counts[want]++;
+    return ok;
+}
+
+/* RECEIVED PAYLOAD */
+
+void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint64_t cycle)
+{
+    packet_t *p;
+    int i;
+
+    (void)cycle;
+    if (oe.packet_head >= oe.packet_count) {
+        oe_error("m_rx beat with no segment accepted (session %d)", dest);
+        return;
+    }
+    p = &oe.packets[oe.packet_head];
+    if (dest != p->session || user) {
+        oe_error("m_rx packet for session %d (tuser %d), expected session %d", dest, user,
+                 p->session);
+    }
+    for (i = 0; i < 8; i++) {
+        int at = oe.rx_offset + i;
+        int want_keep = at < p->length;
+
+        if (((keep >> i) & 1) != want_keep) {
+            oe_error("m_rx beat %d: tkeep %02x, packet of %d bytes", oe.rx_beat, keep, p->length);
+            break;
+        }
+        if (want_keep && (uint8_t)(data >> (8 * i)) != p->data[at]) {
+            oe_error("m_rx session %d byte %d: %02x, expected %02x", p->session, at,
+                     (unsigned)(uint8_t)(data >> (8 * i)), p->data[at]);
+            break;
+        }
+    }
+    oe.rx_offset += 8;
+    oe.rx_beat++;
+    if (last != (oe.rx_offset >= p->length))
+        oe_error("m_rx tlast %d at byte %d of a %d-byte packet", last, oe.rx_offset, p->length);
+    if (last || oe.rx_offset >= p->length) {
+        session_t *s = &oe.session[p->session];
+
+        GROW(s->delivered, s->delivered_capacity, s->delivered_length + p->length);
+        memcpy(s->delivered + s->delivered_length, p->data, (size_t)p->length);
+        s->delivered_length += p->length;
+        oe.packet_head++;
+        oe.rx_offset = 0;
+        oe.rx_beat = 0;
+    }
+}
+
+/* RESULTS */
+
+int sptr_oe_m_state(int session) { return oe.session[session & 15].now.state; }
+uint32_t sptr_oe_m_snd_nxt(int session) { return oe.session[session & 15].snd_nxt; }
+uint32_t sptr_oe_m_snd_una(int session) { return oe.session[session & 15].now.snd_una; }
+uint32_t sptr_oe_m_rcv_nxt(int session) { return oe.session[session & 15].now.rcv_nxt; }
+int sptr_oe_m_messages(void) { return oe.message_count; }
+int sptr_oe_m_pending(void) { return oe.message_count - oe.record_next; }
+
+uint32_t sptr_oe_m_count(int outcome)
+{
+    return outcome >= 0 && outcome < OUTCOMES ? oe.counts[outcome] : 0;
+}
+
+int sptr_oe_m_owed(void)
+{
+    int owed = oe.resolved_spec - oe.verdict_count;
+
+    return owed > 0 ? owed : 0;
+}
+
+int sptr_oe_final(uint64_t cycle)
+{
+    int i;
+
+    (void)cycle;
+    if (current_message)
+        oe_error("final: a message is still arriving");
+    if (oe.record_next != oe.message_count)
+        oe_error("final: %d messages without a status record", oe.message_count - oe.record_next);
+    if (oe.packet_head != oe.packet_count)
+        oe_error("final: %d accepted segments never delivered on m_rx",
+                 oe.packet_count - oe.packet_head);
+    if (oe.verdict_count != oe.spec_count)
+        oe_error("final: %d verdicts for %d speculative messages", oe.verdict_count, oe.spec_count);
+    for (i = 0; i < oe.sessions; i++) {
+        session_t *s = &oe.session[i];
+        const uint8_t *bytes;
+        int length = venue_rx_stream(i, &bytes);
+
+        if (length != s->stream_length ||
+            (length && memcmp(bytes, s->stream, (size_t)length)))
+            oe_error("final: session %d venue received %d bytes, SENT messages hold %d%s", i,
+                     length, s->stream_length,
+                     length == s->stream_length ? " with other contents" : "");
+        length = venue_tx_stream(i, &bytes);
+        if (sptr_oe_v_tx_acked(i) != length)
+            oe_error("final: session %d venue has %d of %d bytes unacknowledged", i,
+                     length - sptr_oe_v_tx_acked(i), length);
+        if (s->delivered_length > length ||
+            (s->delivered_length && memcmp(bytes, s->delivered, (size_t)s->delivered_length)))
+            oe_error("final: session %d m_rx differs from the venue's stream", i);
+        else if (s->delivered_length != length)
+            oe_error("final: session %d m_rx carried %d of the venue's %d bytes", i,
+                     s->delivered_length, length);
+    }
+    return oe.error_count;
+}
+
+int sptr_oe_mac_other_length(void) { return oe.other_length; }
+
+uint64_t sptr_oe_mac_other_beat(int index)
+{
+    int keep, last;
+
+    return sptr_oe_p_beat(oe.other_frame, oe.other_length, index, &keep, &last);
+}
