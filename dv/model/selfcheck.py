@@ -99,6 +99,10 @@ def load(library):
         "sptr_m_lost_position": (i32, []),
         "sptr_m_free_overflow": (i32, []),
         "sptr_m_xcount": (u32, [i32]),
+        "sptr_m_order_window": (u32, [i32]),
+        "sptr_m_order_window_take": (i32, [i32, i32]),
+        "sptr_m_release_passes": (u32, []),
+        "sptr_m_limit_compares": (u32, []),
     }
     for name, (restype, argtypes) in signatures.items():
         function = getattr(lib, name)
@@ -1198,6 +1202,51 @@ def check_handle_patch(chk):
     chk.check(group, handle_patch(0x1234) == 0xD3212D8C, f"L(0x1234) {handle_patch(0x1234):08x}")
 
 
+def check_release_accounting(lib, chk):
+    group = "release accounting"
+    gate = GateX(lib)
+    gate.standard()
+    notional = BASE_PRINCIPAL + BASE_ACCRUED
+    gate.account(buy_limit=2 * notional)
+
+    # Two orders fill the buy limit with no release before them; the third is rejected
+    for _ in range(2):
+        chk.check(group, gate.order()["pass"] == 1, "order within the limit")
+    result = gate.order()
+    chk.check(group, result["reason"] == REASONS["ACCOUNT_LIMIT"], f"third order {result}")
+    chk.check(group, lib.sptr_m_release_passes() == 0 and lib.sptr_m_limit_compares() == 3,
+              "no pass depends on a release yet")
+
+    # A fill classified after it may have been seen in the window: the order can pass instead
+    chk.check(group, gate.report(report_bytes(0x11, 0, PRICE, QTY)) == -1, "fill waits")
+    mask = lib.sptr_m_order_window(1)
+    chk.check(group, mask == 1 << REASONS["PASS"], f"window reasons {mask:#x}")
+    chk.check(group, lib.sptr_m_order_window_take(result["ingress"], REASONS["NO_HANDLE"]) == -1,
+              "a reason outside the window is refused")
+    chk.check(group, lib.sptr_m_order_window_take(result["ingress"], REASONS["PASS"]) == 0 and
+              lib.sptr_m_last_handle() == 2, f"decided again as a pass on handle {lib.sptr_m_last_handle()}")
+    chk.check(group, lib.sptr_m_acct_open(3, 0) == 3 * notional and gate.rsv(2) == (notional, 0),
+              "pass booked on the words as they stand")
+    chk.check(group, lib.sptr_m_rpt_apply() == OUTCOMES["FILL"] and
+              lib.sptr_m_acct_open(3, 0) == 2 * notional, "fill releases after the pass")
+    chk.check(group, lib.sptr_m_release_passes() == 1, "window pass counted")
+
+    # A release between two compares lets the next order pass only because of it
+    gate.report(report_bytes(0x13, 1, 0, 0))
+    lib.sptr_m_rpt_apply()
+    chk.check(group, gate.order()["pass"] == 1 and lib.sptr_m_release_passes() == 2,
+              f"pass after a cancel, count {lib.sptr_m_release_passes()}")
+    chk.check(group, gate.order()["reason"] == REASONS["ACCOUNT_LIMIT"] and
+              lib.sptr_m_order_window(0) == 0, "no release since the last compare")
+
+    # An exposure adjust starts the count again
+    gate.report(report_bytes(0x14, 2, 0, 0))
+    lib.sptr_m_rpt_apply()
+    gate.xacc(2, 0, 3, 0, 0)
+    chk.check(group, gate.order()["pass"] == 1 and lib.sptr_m_release_passes() == 2,
+              "a pass after an adjust is not counted")
+
+
 def check_gate_x_directed(lib, chk, rng):
     group = "gate-x directed"
     gate = GateX(lib)
@@ -1777,6 +1826,7 @@ def main():
     check_random_orders(lib, chk, rng, args.orders)
     check_handle_patch(chk)
     check_gate_x_directed(lib, chk, rng)
+    check_release_accounting(lib, chk)
     reached = [0] * 11
     for _ in range(4):
         check_gate_x_random(lib, chk, rng, args.reports // 8, True)
