@@ -2,6 +2,9 @@
 #ifndef SPTR_OE_INTERNAL_H
 #define SPTR_OE_INTERNAL_H
 
+#include <stdlib.h>
+#include <string.h>
+
 #include "sptr_oe_model.h"
 
 #define OE_MAX_SESSIONS 16
@@ -11,6 +14,21 @@
 /* Sequence comparisons modulo 2^32 */
 #define SEQ_LT(a, b) ((int32_t)((uint32_t)(a) - (uint32_t)(b)) < 0)
 #define SEQ_LE(a, b) ((int32_t)((uint32_t)(a) - (uint32_t)(b)) <= 0)
+
+/* Grows a zero-filled array to hold at least need elements */
+#define GROW(array, capacity, need)                                                          \
+    do {                                                                                     \
+        if ((need) > (capacity)) {                                                           \
+            int grown = (capacity) ? (capacity) : 256;                                       \
+            while (grown < (need))                                                           \
+                grown *= 2;                                                                  \
+            (array) = (__typeof__(array))realloc((array), (size_t)grown * sizeof(*(array))); \
+            if (!(array))                                                                    \
+                abort();                                                                     \
+            memset((array) + (capacity), 0, (size_t)(grown - (capacity)) * sizeof(*(array))); \
+            (capacity) = grown;                                                              \
+        }                                                                                    \
+    } while (0)
 
 /* Venue states */
 enum {

@@ -21,20 +21,6 @@ enum {
 #define ACCEPT (1 << 15)
 #define BIT(outcome) (1 << (outcome))
 
-#define GROW(array, capacity, need)                                                          \
-    do {                                                                                     \
-        if ((need) > (capacity)) {                                                           \
-            int grown = (capacity) ? (capacity) : 256;                                       \
-            while (grown < (need))                                                           \
-                grown *= 2;                                                                  \
-            (array) = realloc((array), (size_t)grown * sizeof(*(array)));                    \
-            if (!(array))                                                                    \
-                abort();                                                                     \
-            memset((array) + (capacity), 0, (size_t)(grown - (capacity)) * sizeof(*(array))); \
-            (capacity) = grown;                                                              \
-        }                                                                                    \
-    } while (0)
-
 /* Session control state after one event, in effect from cycle + 1 at the earliest */
 typedef struct {
     uint64_t cycle;

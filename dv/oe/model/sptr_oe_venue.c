@@ -4,19 +4,6 @@
 #include "sptr_oe_internal.h"
 
 #define DEFAULT_MSS 536
-#define GROW(array, capacity, need)                                                          \
-    do {                                                                                     \
-        if ((need) > (capacity)) {                                                           \
-            int grown = (capacity) ? (capacity) : 4096;                                      \
-            while (grown < (need))                                                           \
-                grown *= 2;                                                                  \
-            (array) = realloc((array), (size_t)grown * sizeof(*(array)));                    \
-            if (!(array))                                                                    \
-                abort();                                                                     \
-            memset((array) + (capacity), 0, (size_t)(grown - (capacity)) * sizeof(*(array))); \
-            (capacity) = grown;                                                              \
-        }                                                                                    \
-    } while (0)
 
 typedef struct {
     int configured;
