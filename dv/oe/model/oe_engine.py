@@ -423,7 +423,8 @@ class Engine:
         self.rx_bytes += data.to_bytes(8, "little")[:width]
         if last.value:
             self.rx = []
-            self.segment(parse(self.rx_bytes))
+            if not error.value:
+                self.segment(parse(self.rx_bytes))
 
     def segment(self, f):
         for s in self.sessions:

@@ -77,6 +77,8 @@ def load(library):
         "sptr_oe_v_set_rcv_window": (None, [i32, i32, u64]),
         "sptr_oe_v_set_segment_max": (None, [i32, i32]),
         "sptr_oe_v_set_shrink": (None, [i32, i32]),
+        "sptr_oe_v_set_segment_min": (None, [i32, i32]),
+        "sptr_oe_v_rx_error_next": (None, [i32]),
         "sptr_oe_v_send": (None, [i32, i32, u64]),
         "sptr_oe_v_count": (u32, [i32, i32]),
         "sptr_oe_v_rx_length": (i32, [i32]),
@@ -466,7 +468,8 @@ def errors_of(lib):
     return count, [lib.sptr_oe_error(i).decode() for i in range(min(count, 3))]
 
 
-def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=False, loss=0.0, **config):
+def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=False, loss=0.0,
+                 mac_errors=False, segment=None, **config):
     rng = random.Random(seed)
     engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, **config)
     hook = None
@@ -479,6 +482,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
 
         hook = HOOK(drop)
         lib.sptr_oe_set_net_hook(ctypes.cast(hook, ctypes.c_void_p), None)
+    if loss or mac_errors:
         for session in range(len(engine.sessions)):
             lib.sptr_oe_v_set_rto(session, 3000, 12000)
     engine.add_messages(8, 1, gap=(0, 3))
@@ -489,6 +493,9 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
             lib.sptr_oe_v_set_segment_max(session, rng.choice([64, 300] if loss else [1, 64, 300]))
         if shrink == "allowed":
             lib.sptr_oe_v_set_shrink(session, 1)
+        if segment:
+            lib.sptr_oe_v_set_segment_min(session, segment[0])
+            lib.sptr_oe_v_set_segment_max(session, segment[1])
     engine.open_all()
     if shrink:
         middle = (300 + end) // 2
@@ -498,8 +505,13 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
         engine.run(middle + 12000)
         for session in range(len(engine.sessions)):
             lib.sptr_oe_v_set_rcv_window(session, 4000, engine.cycle)
+    if mac_errors:
+        for step in range(1, 9):
+            engine.run(300 + (end - 300) * step // 10)
+            for session in range(len(engine.sessions)):
+                lib.sptr_oe_v_rx_error_next(session)
     engine.run(end + 2000)
-    limit = engine.cycle + (400000 if loss else 100000)
+    limit = engine.cycle + (400000 if loss or mac_errors else 100000)
     while engine.cycle < limit and not (engine.idle() and all(
             lib.sptr_oe_v_tx_acked(s) == report_bytes for s in range(len(engine.sessions)))):
         engine.run(engine.cycle + 1000)
@@ -552,6 +564,15 @@ def check_scenarios(lib, chk, seeds):
         chk.check("scenario venue data lost, retransmitted", retransmits > 0, "no retransmission")
         acked = sum(lib.sptr_oe_v_tx_acked(s) for s in range(len(engine.sessions)))
         chk.check("scenario venue data lost, retransmitted", acked == 2500 * len(engine.sessions),
+                  f"seed {seed}: {acked} report bytes acknowledged")
+
+        engine = run_scenario(lib, 350 + seed, mac_errors=True, segment=(6, 6), messages=120)
+        count, shown = errors_of(lib)
+        retransmits = sum(lib.sptr_oe_v_count(s, 5) for s in range(len(engine.sessions)))
+        acked = sum(lib.sptr_oe_v_tx_acked(s) for s in range(len(engine.sessions)))
+        chk.check("scenario MAC errors, minimum venue frames", count == 0, f"seed {seed}: {shown}")
+        chk.check("scenario MAC errors, minimum venue frames", retransmits > 0, "no retransmission")
+        chk.check("scenario MAC errors, minimum venue frames", acked == 2500 * len(engine.sessions),
                   f"seed {seed}: {acked} report bytes acknowledged")
 
     missing = [code for code in (oe_engine.SENT, oe_engine.DROPPED, oe_engine.LATE, oe_engine.PAIRING,

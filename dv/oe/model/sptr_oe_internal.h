@@ -59,5 +59,6 @@ int venue_next(uint64_t cycle, uint8_t *frame, int *session);
 int venue_tx_stream(int session, const uint8_t **bytes);
 int venue_rx_stream(int session, const uint8_t **bytes);
 int venue_quiet(int session);
+int venue_error_next(int session);
 
 #endif

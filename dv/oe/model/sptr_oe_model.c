@@ -171,6 +171,7 @@ static struct {
     uint8_t rx_frame[OE_FRAME_MAX + 16];
     int rx_length;
     int rx_session;
+    int rx_error;
 
     uint32_t counts[OUTCOMES];
     int error_count;
@@ -1022,6 +1023,7 @@ int sptr_oe_mac_rx_poll(uint64_t cycle)
             continue;
         oe.rx_length = length;
         oe.rx_session = session;
+        oe.rx_error = venue_error_next(session);
     }
     return (oe.rx_length + 7) / 8;
 }
@@ -1039,6 +1041,7 @@ uint64_t sptr_oe_mac_rx_beat(int index, uint64_t cycle, int *keep, int *last, in
     }
     data = sptr_oe_p_beat(oe.rx_frame, oe.rx_length, index, keep, last);
     if (*last) {
+        *error = oe.rx_error;
         frame_in(oe.rx_frame, oe.rx_length, *error, cycle);
         oe.rx_length = 0;
     }

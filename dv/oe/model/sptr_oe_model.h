@@ -103,7 +103,9 @@ void sptr_oe_v_config(int session, uint64_t mac, uint32_t ip, int port, uint32_t
 void sptr_oe_v_set_rcv_window(int session, int window, uint64_t cycle);
 void sptr_oe_v_set_ack_delay(int session, int cycles);
 void sptr_oe_v_set_rto(int session, int cycles, int max_cycles);
-void sptr_oe_v_set_shrink(int session, int on);
+void sptr_oe_v_set_shrink(int session, int on);             /* RFC 9293 3.8.6 allows it, off by default */
+void sptr_oe_v_set_segment_min(int session, int bytes);
+void sptr_oe_v_rx_error_next(int session);                  /* its next frame ends with the MAC error flag */
 void sptr_oe_v_set_segment_max(int session, int bytes);
 void sptr_oe_v_set_close_on_fin(int session, int on);
 void sptr_oe_v_send(int session, int bytes, uint64_t cycle);

@@ -18,6 +18,8 @@ import "DPI-C" function void sptr_oe_v_set_ack_delay(input int session, input in
 import "DPI-C" function void sptr_oe_v_set_rto(input int session, input int cycles,
                                                input int max_cycles);
 import "DPI-C" function void sptr_oe_v_set_shrink(input int session, input int on);
+import "DPI-C" function void sptr_oe_v_set_segment_min(input int session, input int bytes);
+import "DPI-C" function void sptr_oe_v_rx_error_next(input int session);
 import "DPI-C" function void sptr_oe_v_set_segment_max(input int session, input int bytes);
 import "DPI-C" function void sptr_oe_v_set_close_on_fin(input int session, input int on);
 import "DPI-C" function void sptr_oe_v_send(input int session, input int bytes,

@@ -18,6 +18,8 @@ typedef struct {
     int rto_init;
     int rto_max;
     int segment_max;
+    int segment_min;
+    int error_next;         /* the next frame carries the MAC error flag */
     int close_on_fin;
     int state;
 
@@ -147,6 +149,26 @@ void sptr_oe_v_set_rto(int session, int cycles, int max_cycles)
         venues[session].rto_init = cycles;
         venues[session].rto_max = max_cycles;
     }
+}
+
+void sptr_oe_v_set_segment_min(int session, int bytes)
+{
+    if (venue_at(session))
+        venues[session].segment_min = bytes;
+}
+
+void sptr_oe_v_rx_error_next(int session)
+{
+    if (venue_at(session))
+        venues[session].error_next = 1;
+}
+
+int venue_error_next(int session)
+{
+    int error = venues[session].error_next;
+
+    venues[session].error_next = 0;
+    return error;
 }
 
 void sptr_oe_v_set_shrink(int session, int on)
@@ -698,7 +720,10 @@ static int send_one(venue_t *v, uint64_t cycle, uint8_t *frame)
                 size = limit;
             if (size > room)
                 size = room;
-            size = 1 + (int)(oe_random() % (uint32_t)size);
+            if (v->segment_min > 0 && v->segment_min < size)
+                size = v->segment_min + (int)(oe_random() % (uint32_t)(size - v->segment_min + 1));
+            else
+                size = 1 + (int)(oe_random() % (uint32_t)size);
             GROW(v->seg_end, v->seg_capacity, v->seg_count + 1);
             v->seg_end[v->seg_count++] = sent + size;
             v->snd_nxt += (uint32_t)size;
