@@ -3,3 +3,5 @@ dv/checkers/sptr_oe_csr_cnt_checker.sv
 dv/checkers/sptr_oe_csr_bind.sv
 dv/checkers/sptr_oe_sbuf_checker.sv
 dv/checkers/sptr_oe_sbuf_bind.sv
+dv/checkers/sptr_oe_txin_checker.sv
+dv/checkers/sptr_oe_txin_bind.sv

@@ -1,0 +1,35 @@
+// Binds the intake checker into every sptr_oe_txin.
+bind sptr_oe_txin sptr_oe_txin_checker #(
+    .LQ_AW (LQ_AW),
+    .VRD_AW(VRD_AW)
+) u_txin_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_app_tvalid   (s_app_tvalid),
+    .s_app_tready   (s_app_tready),
+    .s_app_tlast    (s_app_tlast),
+    .s_vrd_tvalid   (s_vrd_tvalid),
+    .s_vrd_tready   (s_vrd_tready),
+    .lq_valid       (lq_valid),
+    .lq_complete    (lq_complete),
+    .lq_remain      (lq_remain),
+    .lq_pop         (lq_pop),
+    .vrd_valid      (vrd_valid),
+    .vrd_take       (vrd_take),
+    .txin_sbuf_we   (txin_sbuf_we),
+    .sbuf_txin_grant(sbuf_txin_grant),
+    .ready_q        (ready_q),
+    .lq_count       (lq_count),
+    .lq_push        (lq_push),
+    .vf_count       (vf_count),
+    .vf_push        (vf_push),
+    .vf_pop         (vf_pop),
+    .vrd_discard    (vrd_discard),
+    .owed_q         (owed_q),
+    .pend_count     (pend_count),
+    .word_done      (word_done),
+    .pend_pop       (pend_pop),
+    .reserve        (reserve),
+    .rollback       (rollback),
+    .in_msg_q       (in_msg_q)
+);
