@@ -5,3 +5,5 @@ dv/checkers/sptr_oe_sbuf_checker.sv
 dv/checkers/sptr_oe_sbuf_bind.sv
 dv/checkers/sptr_oe_txin_checker.sv
 dv/checkers/sptr_oe_txin_bind.sv
+dv/checkers/sptr_oe_txsched_checker.sv
+dv/checkers/sptr_oe_txsched_bind.sv

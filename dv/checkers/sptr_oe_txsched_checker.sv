@@ -1,0 +1,94 @@
+// Assertions bound into sptr_oe_txsched.
+module sptr_oe_txsched_checker #(
+    parameter SESS_AW = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       lq_valid,
+    input logic       lq_complete,
+    input logic [3:0] lq_outcome,
+    input logic       lq_pop,
+    input logic       frm_ready,
+    input logic       frm_fate_valid,
+    input logic       frm_msg_open,
+    input logic       frm_sts_room,
+
+    input logic [(1<<SESS_AW)-1:0] ctl_req_ack,
+    input logic [(1<<SESS_AW)-1:0] ctl_req_syn,
+    input logic [(1<<SESS_AW)-1:0] ctl_req_fin,
+    input logic [(1<<SESS_AW)-1:0] ctl_req_rst,
+    input logic [(1<<SESS_AW)-1:0] ctl_req_probe,
+
+    input logic        sched_go,
+    input logic [ 1:0] sched_cls,
+    input logic [ 3:0] sched_sess,
+    input logic [ 2:0] sched_kind,
+    input logic        sched_res,
+    input logic [ 3:0] sched_res_outcome,
+    input logic        sched_ctl_sent,
+    input logic [15:0] sched_cyc,
+
+    input logic [1:0] open_count,
+    input logic       open_push,
+    input logic       open_pop
+);
+
+  `include "sptr_oe_defs.vh"
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // GO AND RESOLUTION
+  a_go_or_res :
+  assert property (!(sched_go && sched_res));
+  a_no_back_to_back :
+  assert property (sched_go || sched_res |=> !sched_go && !sched_res);
+  a_go_framer_ready :
+  assert property (sched_go |-> $past(frm_ready));
+  a_launch_room :
+  assert property (sched_go && sched_cls == OE_CLS_MSG || sched_res |-> $past(frm_sts_room));
+  a_pop_head :
+  assert property (lq_pop |-> lq_valid && lq_complete);
+  a_pop_with_message :
+  assert property (lq_pop == (sched_res || sched_go && sched_cls == OE_CLS_MSG));
+  a_res_in_order :
+  assert property (sched_res |-> open_count == 0 && !$past(frm_msg_open));
+  a_res_outcome :
+  assert property (sched_res |-> sched_res_outcome != OE_OUT_SENT &&
+      sched_res_outcome != OE_OUT_LATE && sched_res_outcome != OE_OUT_PARITY);
+  a_msg_go_accepted :
+  assert property (sched_go && sched_cls == OE_CLS_MSG |-> $past(lq_outcome) == OE_OUT_SENT);
+
+  // OPEN MESSAGE FRAMES
+  a_open_no_overflow :
+  assert property (open_push |-> open_count < 2 || open_pop);
+  a_fate_has_frame :
+  assert property (frm_fate_valid |-> open_count != 0);
+
+  // CONTROL FRAMES
+  localparam NS = 1 << SESS_AW;
+  logic [NS-1:0] ack_q, syn_q, fin_q, rst_q, probe_q;
+  always_ff @(posedge clk) begin
+    ack_q   <= ctl_req_ack;
+    syn_q   <= ctl_req_syn;
+    fin_q   <= ctl_req_fin;
+    rst_q   <= ctl_req_rst;
+    probe_q <= ctl_req_probe;
+  end
+  logic [NS-1:0] kind_req_q;
+  assign kind_req_q = sched_kind == OE_CTL_RST ? rst_q : sched_kind == OE_CTL_SYN ? syn_q :
+      sched_kind == OE_CTL_FIN ? fin_q : sched_kind == OE_CTL_ACK ? ack_q : probe_q;
+  a_ctl_sent_is_go :
+  assert property (sched_ctl_sent == (sched_go && sched_cls == OE_CLS_CTL));
+  a_ctl_requested :
+  assert property (sched_ctl_sent |-> kind_req_q[sched_sess[SESS_AW-1:0]]);
+
+  // CYCLE COUNT
+  a_cycle_count :
+  assert property ($past(rst_n) |-> sched_cyc == $past(sched_cyc) + 16'd1);
+
+endmodule

@@ -1,0 +1,668 @@
+// Transmit scheduler: picks the next frame, holds speculative heads to their launch cycle.
+module sptr_oe_txsched #(
+    parameter SESS_AW = 4,
+    parameter SBUF_AW = 8,
+    parameter DESC_AW = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire               lq_valid,
+    input  wire [        3:0] lq_sess,
+    input  wire               lq_spec,
+    input  wire [       15:0] lq_tag,
+    input  wire [        9:0] lq_len,
+    input  wire [        3:0] lq_outcome,
+    input  wire [DESC_AW-1:0] lq_desc,
+    input  wire [SBUF_AW-1:0] lq_start,
+    input  wire [       15:0] lq_sum,
+    input  wire               lq_complete,
+    input  wire [        6:0] lq_remain,
+    input  wire               lq_due,
+    input  wire [        7:0] lq_countdown,
+    output wire               lq_pop,
+
+    input wire        vrd_valid,
+    input wire        vrd_send,
+    input wire [15:0] vrd_tag,
+
+    input wire [ (1<<SESS_AW)-1:0] ctl_send_ok,
+    input wire [(32<<SESS_AW)-1:0] ctl_snd_una,
+    input wire [(16<<SESS_AW)-1:0] ctl_snd_wnd,
+    input wire [(16<<SESS_AW)-1:0] ctl_peer_mss,
+    input wire [(16<<SESS_AW)-1:0] csr_inflight,
+    input wire [             15:0] csr_mac_rate,
+
+    input wire [(1<<SESS_AW)-1:0] ctl_req_ack,
+    input wire [(1<<SESS_AW)-1:0] ctl_req_syn,
+    input wire [(1<<SESS_AW)-1:0] ctl_req_fin,
+    input wire [(1<<SESS_AW)-1:0] ctl_req_rst,
+    input wire [(1<<SESS_AW)-1:0] ctl_req_probe,
+    input wire [(1<<SESS_AW)-1:0] ctl_rtx_req,
+    input wire [             9:0] rtx_len,
+    input wire                    host_valid,
+    input wire [            10:0] host_bytes,
+
+    input wire                     frm_ready,
+    input wire                     frm_msg_open,
+    input wire                     frm_fate_valid,
+    input wire                     frm_fate_commit,
+    input wire                     frm_sts_room,
+    input wire [(32<<SESS_AW)-1:0] frm_snd_nxt,
+
+    output reg                sched_go,
+    output reg  [        1:0] sched_cls,
+    output reg  [        3:0] sched_sess,
+    output reg  [        2:0] sched_kind,
+    output reg                sched_spec,
+    output reg  [       15:0] sched_tag,
+    output reg  [        9:0] sched_len,
+    output reg  [DESC_AW-1:0] sched_desc,
+    output reg  [SBUF_AW-1:0] sched_start,
+    output reg  [       15:0] sched_sum,
+    output reg                sched_res,
+    output reg  [        3:0] sched_res_outcome,
+    output wire               sched_ctl_sent,
+    output reg  [       15:0] sched_cyc
+);
+
+  `include "sptr_oe_defs.vh"
+  `include "sptr_oe_regs.vh"
+
+  // SIZES
+  localparam NS = 1 << SESS_AW;
+  localparam WIRE_W = 12;  // cycles, a 1,542-byte frame at the slowest rate fits
+  localparam BYTES_W = 12;
+  localparam PROD_W = BYTES_W + 16;
+  localparam ROOM_W = 11;  // bytes of room, 1,024 standing for anything larger
+  localparam [ROOM_W-1:0] ROOM_CAP = 11'd1024;
+  localparam [BYTES_W-1:0] CTL_WIRE_BYTES = OE_WIRE_MIN + OE_WIRE_EXTRA;
+  localparam [BYTES_W-1:0] HDR_WIRE_BYTES = OE_HDR_BYTES + OE_WIRE_EXTRA;
+  localparam [BYTES_W-1:0] MIN_BYTES = OE_WIRE_MIN;
+  localparam [BYTES_W-1:0] EXTRA_BYTES = OE_WIRE_EXTRA;
+  localparam [WIRE_W-1:0] GO_TO_BEAT = 12'd3;  // decision to first beat on an idle framer
+  localparam [3:0] STARVE_LIMIT = OE_GUARD_FRAMES;
+  localparam KINDS = 5;
+
+  // RESET RELEASE AND CYCLE COUNT
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q   <= 1'b0;
+      sched_cyc <= 16'd0;
+    end else begin
+      ready_q   <= 1'b1;
+      sched_cyc <= sched_cyc + 16'd1;
+    end
+  end
+
+  // WIRE TIMES
+  // The product is registered and the rounding is done where the time is used.
+  function [WIRE_W-1:0] wire_of;
+    input [PROD_W-1:0] product;
+    begin
+      wire_of = product[16+:WIRE_W] + {{(WIRE_W - 1) {1'b0}}, product[15:0] != 16'd0};
+    end
+  endfunction
+
+  wire [BYTES_W-1:0] msg_bytes;
+  wire [BYTES_W-1:0] rtx_bytes;
+  wire [BYTES_W-1:0] host_wire_bytes;
+  wire [ PROD_W-1:0] rate_wide;
+  reg  [ PROD_W-1:0] msg_prod_q;
+  reg  [ PROD_W-1:0] ctl_prod_q;
+  reg  [ PROD_W-1:0] rtx_prod_q;
+  reg  [ PROD_W-1:0] host_prod_q;
+  wire [ WIRE_W-1:0] msg_wire;
+  wire [ WIRE_W-1:0] ctl_wire;
+  wire [ WIRE_W-1:0] rtx_wire;
+  wire [ WIRE_W-1:0] host_wire;
+
+  assign msg_bytes = ({2'b00, lq_len} + HDR_WIRE_BYTES < CTL_WIRE_BYTES) ? CTL_WIRE_BYTES :
+      {2'b00, lq_len} + HDR_WIRE_BYTES;
+  assign rtx_bytes = ({2'b00, rtx_len} + HDR_WIRE_BYTES < CTL_WIRE_BYTES) ? CTL_WIRE_BYTES :
+      {2'b00, rtx_len} + HDR_WIRE_BYTES;
+  assign host_wire_bytes = ({1'b0, host_bytes} < MIN_BYTES) ? CTL_WIRE_BYTES :
+      {1'b0, host_bytes} + EXTRA_BYTES;
+
+  assign rate_wide = {{BYTES_W{1'b0}}, csr_mac_rate};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_prod_q  <= {PROD_W{1'b0}};
+      ctl_prod_q  <= {PROD_W{1'b0}};
+      rtx_prod_q  <= {PROD_W{1'b0}};
+      host_prod_q <= {PROD_W{1'b0}};
+    end else begin
+      msg_prod_q  <= {16'd0, msg_bytes} * rate_wide;
+      ctl_prod_q  <= {16'd0, CTL_WIRE_BYTES} * rate_wide;
+      rtx_prod_q  <= {16'd0, rtx_bytes} * rate_wide;
+      host_prod_q <= {16'd0, host_wire_bytes} * rate_wide;
+    end
+  end
+
+  assign msg_wire  = wire_of(msg_prod_q);
+  assign ctl_wire  = wire_of(ctl_prod_q);
+  assign rtx_wire  = wire_of(rtx_prod_q);
+  assign host_wire = wire_of(host_prod_q);
+
+  // MAC OCCUPANCY
+  // Cycles until the MAC can take the first beat of another frame, counted from the frames
+  // this unit started at the configured rate.
+  reg  [WIRE_W-1:0] wire_left_q;
+  reg  [WIRE_W-1:0] go_wire_q;  // wire time of a control, retransmission or host go
+  wire [WIRE_W-1:0] wire_start;
+  wire [WIRE_W-1:0] go_wire;
+
+  assign go_wire = (sched_cls == OE_CLS_MSG) ? msg_wire : go_wire_q;
+  assign wire_start = (wire_left_q > GO_TO_BEAT) ? wire_left_q : GO_TO_BEAT;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_left_q <= {WIRE_W{1'b0}};
+    end else if (sched_go) begin
+      wire_left_q <= ((wire_left_q > GO_TO_BEAT - 12'd1) ? wire_left_q : GO_TO_BEAT - 12'd1) +
+          go_wire - 12'd1;
+    end else if (wire_left_q != {WIRE_W{1'b0}}) begin
+      wire_left_q <= wire_left_q - 12'd1;
+    end
+  end
+
+  // OPEN MESSAGE FRAMES
+  // At most two message frames are launched and unresolved: one on the wire, one waiting
+  // in the framer. They resolve in launch order.
+  reg  [         1:0] open_count;
+  reg  [ SESS_AW-1:0] open_sess      [0:1];
+  reg  [OE_LEN_W-1:0] open_len       [0:1];
+  reg                 open_spec      [0:1];
+  wire                msg_go;
+  wire                open_pop;
+  wire                open_push;
+  wire [ SESS_AW-1:0] head_sess;
+  wire                same_sess_open;
+  wire                spec_open;
+  wire                msg_open_any;
+
+  assign msg_go = sched_go && sched_cls == OE_CLS_MSG;
+  assign open_push = msg_go;
+  assign open_pop = frm_fate_valid && open_count != 2'd0;
+  assign head_sess = lq_sess[SESS_AW-1:0];
+  assign same_sess_open = (open_count != 2'd0 && open_sess[0] == head_sess && !open_pop) ||
+      (open_count == 2'd2 && open_sess[1] == head_sess);
+  assign spec_open = (open_count != 2'd0 && open_spec[0]) || (open_count == 2'd2 && open_spec[1]);
+  assign msg_open_any = open_count != 2'd0 || frm_msg_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count   <= 2'd0;
+      open_sess[0] <= {SESS_AW{1'b0}};
+      open_sess[1] <= {SESS_AW{1'b0}};
+      open_len[0]  <= {OE_LEN_W{1'b0}};
+      open_len[1]  <= {OE_LEN_W{1'b0}};
+      open_spec[0] <= 1'b0;
+      open_spec[1] <= 1'b0;
+    end else begin
+      open_count <= open_count + {1'b0, open_push} - {1'b0, open_pop};
+      if (open_pop) begin
+        open_sess[0] <= open_sess[1];
+        open_len[0]  <= open_len[1];
+        open_spec[0] <= open_spec[1];
+      end
+      if (open_push) begin
+        if (open_count == 2'd0 || (open_count == 2'd1 && open_pop)) begin
+          open_sess[0] <= sched_sess[SESS_AW-1:0];
+          open_len[0]  <= sched_len;
+          open_spec[0] <= sched_spec;
+        end else begin
+          open_sess[1] <= sched_sess[SESS_AW-1:0];
+          open_len[1]  <= sched_len;
+          open_spec[1] <= sched_spec;
+        end
+      end
+    end
+  end
+
+  // COMMIT BIAS
+  // snd_nxt of the framer shows a commit from T + 1 and the room flops from T + 2, so the
+  // committed length is taken off the room by hand in cycles T and T + 1.
+  reg                 bias_valid_q;
+  reg  [ SESS_AW-1:0] bias_sess_q;
+  reg  [OE_LEN_W-1:0] bias_len_q;
+  wire                bias_now;
+  wire [  ROOM_W-1:0] head_bias;
+
+  assign bias_now = open_pop && frm_fate_commit;
+  assign head_bias = (bias_now && open_sess[0] == head_sess) ? {1'b0, open_len[0]} :
+      (bias_valid_q && bias_sess_q == head_sess) ? {1'b0, bias_len_q} : {ROOM_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bias_valid_q <= 1'b0;
+      bias_sess_q  <= {SESS_AW{1'b0}};
+      bias_len_q   <= {OE_LEN_W{1'b0}};
+    end else begin
+      bias_valid_q <= bias_now;
+      bias_sess_q  <= open_sess[0];
+      bias_len_q   <= open_len[0];
+    end
+  end
+
+  // SESSION ROOM
+  // Room in the peer's window and under the in-flight cap, per session, one cycle behind
+  // the session variables. Each is one three-input 32-bit add.
+  reg [ROOM_W-1:0] wnd_room_q[0:NS-1];
+  reg [ROOM_W-1:0] cap_room_q[0:NS-1];
+  reg [ROOM_W-1:0] mss_room_q[0:NS-1];
+
+  function [ROOM_W-1:0] room_clamp;
+    input [31:0] room;
+    begin
+      if (room[31]) begin
+        room_clamp = {ROOM_W{1'b0}};
+      end else if (room[30:10] != 21'd0) begin
+        room_clamp = ROOM_CAP;
+      end else begin
+        room_clamp = {1'b0, room[9:0]};
+      end
+    end
+  endfunction
+
+  genvar sess_index;
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_room
+      wire [31:0] una;
+      wire [31:0] nxt;
+      wire [31:0] wnd_room;
+      wire [31:0] cap_room;
+      wire [15:0] mss;
+
+      assign una = ctl_snd_una[32*sess_index+:32];
+      assign nxt = frm_snd_nxt[32*sess_index+:32];
+      assign mss = ctl_peer_mss[16*sess_index+:16];
+      assign wnd_room = una + {16'd0, ctl_snd_wnd[16*sess_index+:16]} - nxt;
+      assign cap_room = una + {16'd0, csr_inflight[16*sess_index+:16]} - nxt;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wnd_room_q[sess_index] <= {ROOM_W{1'b0}};
+          cap_room_q[sess_index] <= {ROOM_W{1'b0}};
+          mss_room_q[sess_index] <= {ROOM_W{1'b0}};
+        end else begin
+          wnd_room_q[sess_index] <= room_clamp(wnd_room);
+          cap_room_q[sess_index] <= room_clamp(cap_room);
+          mss_room_q[sess_index] <= room_clamp({16'd0, mss});
+        end
+      end
+    end
+  endgenerate
+
+  // CONTROL REQUESTS
+  // A request is masked from its launch until ctl drops it, so it is never served twice.
+  wire    [KINDS*NS-1:0] ctl_req_all;
+  reg     [KINDS*NS-1:0] ctl_mask_q;
+  wire    [KINDS*NS-1:0] ctl_live;
+  reg     [      NS-1:0] rtx_mask_q;
+  wire    [      NS-1:0] rtx_live;
+  reg                    ctl_cand_q;
+  reg     [ SESS_AW-1:0] ctl_cand_sess_q;
+  reg     [OE_CTL_W-1:0] ctl_cand_kind_q;
+  reg                    rtx_cand_q;
+  reg     [ SESS_AW-1:0] rtx_cand_sess_q;
+  reg                    ctl_pick;
+  reg     [ SESS_AW-1:0] ctl_pick_sess;
+  reg     [OE_CTL_W-1:0] ctl_pick_kind;
+  reg                    rtx_pick;
+  reg     [ SESS_AW-1:0] rtx_pick_sess;
+  integer                scan;
+  integer                slot;
+
+  // Kind order within a session: RST, SYN, FIN, ACK, probe.
+  assign ctl_req_all = {ctl_req_probe, ctl_req_ack, ctl_req_fin, ctl_req_syn, ctl_req_rst};
+  assign ctl_live = ctl_req_all & ~ctl_mask_q;
+  assign rtx_live = ctl_rtx_req & ~rtx_mask_q;
+
+  function [OE_CTL_W-1:0] kind_of_slot;
+    input integer slot_number;
+    begin
+      case (slot_number)
+        0:       kind_of_slot = OE_CTL_RST;
+        1:       kind_of_slot = OE_CTL_SYN;
+        2:       kind_of_slot = OE_CTL_FIN;
+        3:       kind_of_slot = OE_CTL_ACK;
+        default: kind_of_slot = OE_CTL_PROBE;
+      endcase
+    end
+  endfunction
+
+  // Lowest session first, then the kind order. Both scans run from the far end, so the
+  // last hit is the wanted one.
+  always @(*) begin
+    ctl_pick      = 1'b0;
+    ctl_pick_sess = {SESS_AW{1'b0}};
+    ctl_pick_kind = OE_CTL_ACK;
+    for (scan = NS - 1; scan >= 0; scan = scan - 1) begin
+      for (slot = KINDS - 1; slot >= 0; slot = slot - 1) begin
+        if (ctl_live[slot*NS+scan]) begin
+          ctl_pick      = 1'b1;
+          ctl_pick_sess = scan[SESS_AW-1:0];
+          ctl_pick_kind = kind_of_slot(slot);
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    rtx_pick      = 1'b0;
+    rtx_pick_sess = {SESS_AW{1'b0}};
+    for (scan = NS - 1; scan >= 0; scan = scan - 1) begin
+      if (rtx_live[scan]) begin
+        rtx_pick      = 1'b1;
+        rtx_pick_sess = scan[SESS_AW-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_cand_q      <= 1'b0;
+      ctl_cand_sess_q <= {SESS_AW{1'b0}};
+      ctl_cand_kind_q <= OE_CTL_ACK;
+      rtx_cand_q      <= 1'b0;
+      rtx_cand_sess_q <= {SESS_AW{1'b0}};
+    end else begin
+      ctl_cand_q      <= ctl_pick;
+      ctl_cand_sess_q <= ctl_pick_sess;
+      ctl_cand_kind_q <= ctl_pick_kind;
+      rtx_cand_q      <= rtx_pick;
+      rtx_cand_sess_q <= rtx_pick_sess;
+    end
+  end
+
+  // The registered pick is checked against the live request, which ctl may have dropped.
+  wire [   KINDS-1:0] ctl_cand_slot;
+  wire [KINDS*NS-1:0] ctl_cand_onehot;
+  wire [      NS-1:0] rtx_cand_onehot;
+  wire [      NS-1:0] sess_onehot;
+  wire                ctl_ready;
+  wire                rtx_ready;
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < KINDS; slot_index = slot_index + 1) begin : g_slot
+      wire [NS-1:0] live_slot;
+
+      assign live_slot = ctl_live[slot_index*NS+:NS];
+      assign ctl_cand_slot[slot_index] = live_slot[ctl_cand_sess_q] && kind_of_slot(
+          slot_index
+      ) == ctl_cand_kind_q;
+      assign ctl_cand_onehot[slot_index*NS+:NS] = ctl_cand_slot[slot_index] ? sess_onehot :
+          {NS{1'b0}};
+    end
+  endgenerate
+
+  assign sess_onehot = {{(NS - 1) {1'b0}}, 1'b1} << ctl_cand_sess_q;
+  assign rtx_cand_onehot = {{(NS - 1) {1'b0}}, 1'b1} << rtx_cand_sess_q;
+  assign ctl_ready = ctl_cand_q && (ctl_cand_slot != {KINDS{1'b0}});
+  assign rtx_ready = rtx_cand_q && rtx_live[rtx_cand_sess_q];
+
+  // HEAD OF THE LAUNCH QUEUE
+  reg                 vrd_hold_q;  // a verdict taken by a resolution is still at the FIFO head
+  wire                busy;
+  wire                vrd_known;
+  wire                tag_match;
+  wire                known_send;
+  wire                known_drop;
+  wire                known_pairing;
+  wire                head_intake_refused;
+  wire                head_waits_launch;
+  wire [  ROOM_W-1:0] len_room;
+  wire [  ROOM_W-1:0] len_plain;
+  wire                head_fits;
+  wire                head_send_ok;
+  wire                head_ready;
+  reg                 head_res;
+  reg  [OE_OUT_W-1:0] head_res_outcome;
+  reg                 head_go;
+  wire                head_frame_ahead;
+
+  assign busy = !ready_q || sched_go || sched_res;
+
+  // A verdict counts as known only if it was in the FIFO when the message became the head,
+  // so one arriving while the head waits for its launch cycle does not move the launch.
+  // While a speculative frame is open the FIFO head is that frame's, and the look is put
+  // off until it resolves.
+  reg  head_seen_q;
+  reg  head_known_q;
+  wire head_look;
+
+  assign head_look = lq_valid && !head_seen_q && !spec_open && !vrd_hold_q;
+  assign vrd_known = head_seen_q ? head_known_q : (head_look && vrd_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_seen_q  <= 1'b0;
+      head_known_q <= 1'b0;
+    end else if (lq_pop) begin
+      head_seen_q  <= 1'b0;
+      head_known_q <= 1'b0;
+    end else if (head_look) begin
+      head_seen_q  <= 1'b1;
+      head_known_q <= vrd_valid;
+    end
+  end
+  assign tag_match = vrd_tag == lq_tag;
+  assign known_send = lq_spec && vrd_known && vrd_send && tag_match;
+  assign known_drop = lq_spec && vrd_known && !vrd_send && tag_match;
+  assign known_pairing = lq_spec && vrd_known && !tag_match;
+  assign head_intake_refused = lq_outcome != OE_OUT_SENT;
+  assign head_waits_launch = lq_spec && !known_send && !lq_due && (lq_countdown != 8'd1);
+  assign len_plain = {1'b0, lq_len};
+  assign len_room = len_plain + head_bias;
+  assign head_fits = (len_room <= wnd_room_q[head_sess]) &&
+      (len_room <= cap_room_q[head_sess]) &&
+      (len_plain <= mss_room_q[head_sess]);
+  assign head_send_ok = ctl_send_ok[head_sess];
+  assign head_ready = lq_valid && lq_complete && !busy;
+
+  // Resolutions without a frame wait for every open message frame, so that status records
+  // and verdict takes stay in message order.
+  always @(*) begin
+    head_res         = 1'b0;
+    head_res_outcome = OE_OUT_SENT;
+    head_go          = 1'b0;
+    if (head_ready && frm_sts_room) begin
+      if (head_intake_refused) begin
+        head_res         = !msg_open_any;
+        head_res_outcome = lq_outcome;
+      end else if (known_drop) begin
+        head_res         = !msg_open_any;
+        head_res_outcome = OE_OUT_DROPPED;
+      end else if (known_pairing) begin
+        head_res         = !msg_open_any;
+        head_res_outcome = OE_OUT_PAIRING;
+      end else if (!head_waits_launch && !same_sess_open) begin
+        if (!head_send_ok) begin
+          head_res         = !msg_open_any;
+          head_res_outcome = OE_OUT_CLOSED;
+        end else if (!head_fits) begin
+          head_res         = !msg_open_any;
+          head_res_outcome = OE_OUT_WINDOW;
+        end else begin
+          head_go = frm_ready;
+        end
+      end
+    end
+  end
+
+  // WIRE-TIME GUARD
+  // While the head waits for its launch cycle or its payload, another frame starts only if
+  // the MAC is free again by the head's earliest first beat: the later of its launch cycle
+  // and its payload at one beat per cycle. A head held by status backpressure has no such
+  // cycle, and a head free to leave simply goes first.
+  wire [WIRE_W-1:0] launch_rel;
+  wire [WIRE_W-1:0] complete_rel;
+  wire [WIRE_W-1:0] target_rel;
+  wire              head_free;
+  wire              guard_on;
+  wire              ctl_fits;
+  wire              rtx_fits;
+  wire              host_fits;
+
+  assign head_frame_ahead = lq_valid && !head_intake_refused && !known_drop && !known_pairing;
+  assign launch_rel = (lq_spec && !known_send) ? {4'd0, lq_countdown} + 12'd2 : {WIRE_W{1'b0}};
+  assign complete_rel = lq_complete ? GO_TO_BEAT : {5'd0, lq_remain} + GO_TO_BEAT;
+  assign target_rel = (launch_rel > complete_rel) ? launch_rel : complete_rel;
+  assign head_free = lq_complete && !head_waits_launch;
+  assign guard_on = head_frame_ahead && frm_sts_room && !head_free;
+  assign ctl_fits = !guard_on || (wire_start + ctl_wire <= target_rel);
+  assign rtx_fits = !guard_on || (wire_start + rtx_wire <= target_rel);
+  assign host_fits = !guard_on || (wire_start + host_wire <= target_rel);
+
+  // STARVATION GUARD
+  reg  [3:0] ctl_starve_q;
+  reg  [3:0] rtx_starve_q;
+  reg  [3:0] host_starve_q;
+  wire       ctl_ok;
+  wire       rtx_ok;
+  wire       host_ok;
+
+  assign ctl_ok  = !busy && frm_ready && ctl_ready && ctl_fits;
+  assign rtx_ok  = !busy && frm_ready && rtx_ready && rtx_fits;
+  assign host_ok = !busy && frm_ready && host_valid && host_fits;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_starve_q  <= 4'd0;
+      rtx_starve_q  <= 4'd0;
+      host_starve_q <= 4'd0;
+    end else if (sched_go) begin
+      ctl_starve_q <= (!ctl_ready || sched_cls == OE_CLS_CTL) ? 4'd0 :
+          (sched_cls == OE_CLS_MSG && ctl_starve_q != STARVE_LIMIT) ? ctl_starve_q + 4'd1 :
+          ctl_starve_q;
+      rtx_starve_q <= (!rtx_ready || sched_cls == OE_CLS_RTX) ? 4'd0 :
+          (sched_cls != OE_CLS_HOST && rtx_starve_q != STARVE_LIMIT) ? rtx_starve_q + 4'd1 :
+          rtx_starve_q;
+      host_starve_q <= (!host_valid || sched_cls == OE_CLS_HOST) ? 4'd0 :
+          (host_starve_q != STARVE_LIMIT) ? host_starve_q + 4'd1 : host_starve_q;
+    end else begin
+      ctl_starve_q  <= ctl_ready ? ctl_starve_q : 4'd0;
+      rtx_starve_q  <= rtx_ready ? rtx_starve_q : 4'd0;
+      host_starve_q <= host_valid ? host_starve_q : 4'd0;
+    end
+  end
+
+  // CHOICE
+  localparam [2:0] PICK_NONE = 3'd0;
+  localparam [2:0] PICK_RES = 3'd1;
+  localparam [2:0] PICK_MSG = 3'd2;
+  localparam [2:0] PICK_CTL = 3'd3;
+  localparam [2:0] PICK_RTX = 3'd4;
+  localparam [2:0] PICK_HOST = 3'd5;
+
+  reg [2:0] pick;
+
+  always @(*) begin
+    if (head_res) begin
+      pick = PICK_RES;
+    end else if (ctl_ok && ctl_starve_q == STARVE_LIMIT) begin
+      pick = PICK_CTL;
+    end else if (rtx_ok && rtx_starve_q == STARVE_LIMIT) begin
+      pick = PICK_RTX;
+    end else if (host_ok && host_starve_q == STARVE_LIMIT) begin
+      pick = PICK_HOST;
+    end else if (head_go) begin
+      pick = PICK_MSG;
+    end else if (ctl_ok) begin
+      pick = PICK_CTL;
+    end else if (rtx_ok) begin
+      pick = PICK_RTX;
+    end else if (host_ok) begin
+      pick = PICK_HOST;
+    end else begin
+      pick = PICK_NONE;
+    end
+  end
+
+  // OUTPUTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SESS_AW+3:0] ctl_sess_wide;  // zero-extends a session to the 4-bit field
+  wire [SESS_AW+3:0] rtx_sess_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctl_sess_wide = {4'd0, ctl_cand_sess_q};
+  assign rtx_sess_wide = {4'd0, rtx_cand_sess_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_go          <= 1'b0;
+      sched_res         <= 1'b0;
+      sched_cls         <= OE_CLS_MSG;
+      sched_sess        <= 4'd0;
+      sched_kind        <= OE_CTL_ACK;
+      sched_spec        <= 1'b0;
+      sched_tag         <= 16'd0;
+      sched_len         <= {OE_LEN_W{1'b0}};
+      sched_desc        <= {DESC_AW{1'b0}};
+      sched_start       <= {SBUF_AW{1'b0}};
+      sched_sum         <= 16'd0;
+      sched_res_outcome <= OE_OUT_SENT;
+      go_wire_q         <= {WIRE_W{1'b0}};
+      vrd_hold_q        <= 1'b0;
+    end else begin
+      sched_go <= pick == PICK_MSG || pick == PICK_CTL || pick == PICK_RTX || pick == PICK_HOST;
+      sched_res <= pick == PICK_RES;
+      vrd_hold_q <= sched_res && sched_spec;
+      sched_res_outcome <= head_res_outcome;
+      if (pick == PICK_RES || pick == PICK_MSG) begin
+        sched_cls   <= OE_CLS_MSG;
+        sched_sess  <= lq_sess;
+        sched_kind  <= OE_CTL_ACK;
+        sched_spec  <= lq_spec;
+        sched_tag   <= lq_tag;
+        sched_len   <= lq_len;
+        sched_desc  <= lq_desc;
+        sched_start <= lq_start;
+        sched_sum   <= lq_sum;
+      end else if (pick == PICK_CTL) begin
+        sched_cls  <= OE_CLS_CTL;
+        sched_sess <= ctl_sess_wide[3:0];
+        sched_kind <= ctl_cand_kind_q;
+        sched_spec <= 1'b0;
+        sched_len  <= {OE_LEN_W{1'b0}};
+        go_wire_q  <= ctl_wire;
+      end else if (pick == PICK_RTX) begin
+        sched_cls  <= OE_CLS_RTX;
+        sched_sess <= rtx_sess_wide[3:0];
+        sched_kind <= OE_CTL_ACK;
+        sched_spec <= 1'b0;
+        sched_len  <= rtx_len;
+        go_wire_q  <= rtx_wire;
+      end else if (pick == PICK_HOST) begin
+        sched_cls  <= OE_CLS_HOST;
+        sched_sess <= 4'd0;
+        sched_kind <= OE_CTL_ACK;
+        sched_spec <= 1'b0;
+        sched_len  <= {OE_LEN_W{1'b0}};
+        go_wire_q  <= host_wire;
+      end
+    end
+  end
+
+  assign lq_pop = sched_res || msg_go;
+  assign sched_ctl_sent = sched_go && sched_cls == OE_CLS_CTL;
+
+  // A mask bit is set on the edge that raises the go, so the next pick already skips it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_mask_q <= {KINDS * NS{1'b0}};
+      rtx_mask_q <= {NS{1'b0}};
+    end else begin
+      ctl_mask_q <= (ctl_mask_q & ctl_req_all) |
+          ((pick == PICK_CTL) ? ctl_cand_onehot : {KINDS * NS{1'b0}});
+      rtx_mask_q <= (rtx_mask_q & ctl_rtx_req) |
+          ((pick == PICK_RTX) ? rtx_cand_onehot : {NS{1'b0}});
+    end
+  end
+
+endmodule
