@@ -100,11 +100,17 @@ class Engine:
     ack_minus_one, rx_flip, status_seq, pairing_shift, bad_checksum, ignore_window."""
 
     def __init__(self, lib, rng, sessions=4, seed=1, fault=None, spec_delay=24, ack_delay=40,
-                 rcv_wnd=4096, venue_window=65535, words=256, descriptors=64, inflight=0xFFFF):
+                 rcv_wnd=4096, venue_window=65535, words=256, descriptors=64, inflight=0xFFFF,
+                 rbuf_aw=10, rx_busy=0.0):
         self.lib, self.rng, self.fault = lib, rng, fault
         self.spec_delay, self.ack_delay = spec_delay, ack_delay
         self.rcv_wnd, self.words, self.descriptors = rcv_wnd, words, descriptors
         self.inflight = inflight
+        self.rbuf_words = 1 << rbuf_aw
+        self.rbuf_used = 0
+        self.rx_busy = rx_busy
+        self.rx_hold = 0
+        self.room_drops = 0
         self.cycle = 0
         self.sessions = [Session(i, rng.getrandbits(32)) for i in range(sessions)]
         self.plan = []          # message plan: (start cycle, session, spec, stated, tag, payload, keep_bad)
@@ -126,6 +132,7 @@ class Engine:
         self.refused_spec = []
         sess_aw = max(1, (sessions - 1).bit_length())
         lib.sptr_oe_reset(sess_aw, words.bit_length() - 1, descriptors.bit_length() - 1, seed)
+        lib.sptr_oe_set_rx_buffer(rbuf_aw)
         self.write(0x010, LOCAL_MAC >> 32)
         self.write(0x014, LOCAL_MAC & 0xFFFFFFFF)
         self.write(0x018, LOCAL_IP)
@@ -214,9 +221,15 @@ class Engine:
                     current = None
             self.mac_tx()
             self.mac_rx()
-            if self.mrx:
-                data, keep, last, dest = self.mrx.pop(0)
+            if self.rx_hold:
+                self.rx_hold -= 1
+            elif self.rx_busy and self.rng.random() < self.rx_busy / 500:
+                self.rx_hold = self.rng.randrange(100, 1500)
+            if self.mrx and not self.rx_hold and self.rng.random() >= self.rx_busy:
+                data, keep, last, dest, words = self.mrx.pop(0)
                 self.lib.sptr_oe_rx_beat(data, keep, last, dest, 0, c)
+                if last:
+                    self.rbuf_used -= words
             self.cycle += 1
         self.current = current
 
@@ -424,9 +437,9 @@ class Engine:
         if last.value:
             self.rx = []
             if not error.value:
-                self.segment(parse(self.rx_bytes))
+                self.segment(parse(self.rx_bytes), (len(self.rx_bytes) + 15) // 16 + 1)
 
-    def segment(self, f):
+    def segment(self, f, words):
         for s in self.sessions:
             if f["sport"] == s.remote_port and f["dport"] == s.local_port:
                 break
@@ -451,6 +464,10 @@ class Engine:
             return
         if not f["flags"] & ACK or lt(s.snd_nxt, f["ack"]):
             return
+        if length and (self.rbuf_used + words > self.rbuf_words
+                       or (self.fault == "false_room_drop" and self.rng.random() < 0.05)):
+            self.room_drops += 1
+            return
         if lt(s.snd_una, f["ack"]):
             s.snd_una = f["ack"]
             s.snd_wnd = f["window"]
@@ -464,7 +481,8 @@ class Engine:
             if self.fault == "rx_flip" and self.rng.random() < 0.3:
                 new[0] ^= 0x40
             for data, keep, last in beats(bytes(new)):
-                self.mrx.append((data, keep, last, s.index))
+                self.mrx.append((data, keep, last, s.index, words))
+            self.rbuf_used += words
             s.rcv_nxt = (f["seq"] + length) & 0xFFFFFFFF
             if s.ack_due is None:
                 s.ack_due = c + self.ack_delay

@@ -97,6 +97,7 @@ def load(library):
         "sptr_oe_m_snd_nxt": (u32, [i32]),
         "sptr_oe_m_rcv_nxt": (u32, [i32]),
         "sptr_oe_set_net_hook": (None, [ctypes.c_void_p, ctypes.c_void_p]),
+        "sptr_oe_set_rx_buffer": (None, [i32]),
     }
     for name, (restype, argtypes) in signatures.items():
         function = getattr(lib, name)
@@ -452,7 +453,7 @@ HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint
                         ctypes.POINTER(ctypes.c_int), ctypes.c_uint64, ctypes.c_void_p)
 
 FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
-          "bad_checksum", "ignore_window"]
+          "bad_checksum", "ignore_window", "false_room_drop"]
 
 CONFIGS = [
     ("default sizes", {}),
@@ -482,7 +483,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
 
         hook = HOOK(drop)
         lib.sptr_oe_set_net_hook(ctypes.cast(hook, ctypes.c_void_p), None)
-    if loss or mac_errors:
+    if loss or mac_errors or config.get("rx_busy"):
         for session in range(len(engine.sessions)):
             lib.sptr_oe_v_set_rto(session, 3000, 12000)
     engine.add_messages(8, 1, gap=(0, 3))
@@ -511,7 +512,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
             for session in range(len(engine.sessions)):
                 lib.sptr_oe_v_rx_error_next(session)
     engine.run(end + 2000)
-    limit = engine.cycle + (400000 if loss or mac_errors else 100000)
+    limit = engine.cycle + (400000 if loss or mac_errors or config.get("rx_busy") else 100000)
     while engine.cycle < limit and not (engine.idle() and all(
             lib.sptr_oe_v_tx_acked(s) == report_bytes for s in range(len(engine.sessions)))):
         engine.run(engine.cycle + 1000)
@@ -575,6 +576,14 @@ def check_scenarios(lib, chk, seeds):
         chk.check("scenario MAC errors, minimum venue frames", acked == 2500 * len(engine.sessions),
                   f"seed {seed}: {acked} report bytes acknowledged")
 
+        engine = run_scenario(lib, 370 + seed, messages=150, report_bytes=6000, rbuf_aw=7, rx_busy=0.5)
+        count, shown = errors_of(lib)
+        acked = sum(lib.sptr_oe_v_tx_acked(s) for s in range(len(engine.sessions)))
+        chk.check("scenario m_rx held, segments dropped for room", count == 0, f"seed {seed}: {shown}")
+        chk.check("scenario m_rx held, segments dropped for room", engine.room_drops > 0, "no drop for room")
+        chk.check("scenario m_rx held, segments dropped for room", acked == 6000 * len(engine.sessions),
+                  f"seed {seed}: {acked} report bytes acknowledged")
+
     missing = [code for code in (oe_engine.SENT, oe_engine.DROPPED, oe_engine.LATE, oe_engine.PAIRING,
                                  oe_engine.STATE, oe_engine.LENGTH, oe_engine.SPACE, oe_engine.WINDOW)
                if not reached.get(code)]
@@ -590,7 +599,7 @@ def check_faults(lib, chk, seeds):
         while fired_runs < seeds and seed < 10 * seeds:
             engine = run_scenario(lib, 400 + seed, fault=fault, messages=150, **config)
             seed += 1
-            if fault == "late_commit" and not engine.fired:
+            if (fault == "late_commit" and not engine.fired) or (fault == "false_room_drop" and not engine.room_drops):
                 continue
             fired_runs += 1
             count, _ = errors_of(lib)

@@ -119,8 +119,22 @@ typedef struct {
 typedef struct {
     int session;
     int length;
+    int words;              /* receive buffer words its frame holds */
+    uint64_t done;          /* cycle of its last m_rx beat */
     uint8_t data[OE_FRAME_MAX];
 } packet_t;
+
+/* A checked frame of a session, taken in arrival order once its fate is known */
+typedef struct {
+    int session;
+    uint64_t first;
+    uint64_t cycle;
+    int words;
+    int doubtful;           /* kept or dropped for room, not yet known */
+    sptr_oe_hdr_t hdr;
+    int length;
+    uint8_t payload[OE_FRAME_MAX];
+} arrival_t;
 
 static struct {
     int sess_aw;
@@ -153,6 +167,13 @@ static struct {
     int verdict_capacity;
     int verdict_count;
 
+    arrival_t *arrivals;
+    int arrival_capacity;
+    int arrival_head;
+    int arrival_count;
+    uint64_t rx_first;
+    int rbuf_words;
+
     packet_t *packets;
     int packet_capacity;
     int packet_head;
@@ -181,6 +202,10 @@ static struct {
     sptr_oe_net_hook_t hook;
     void *hook_context;
 } oe;
+
+static int pending_for(int session);
+static void settle_by_ack(int index, uint32_t ack, uint64_t launch);
+static uint32_t rcv_nxt_reach(int index);
 
 /* ERRORS AND RANDOM */
 
@@ -267,6 +292,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     free(oe.messages);
     free(oe.verdicts);
     free(oe.packets);
+    free(oe.arrivals);
     memset(&oe, 0, sizeof(oe));
 
     oe.sess_aw = sess_aw < 0 ? 0 : sess_aw > 4 ? 4 : sess_aw;
@@ -283,11 +309,17 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_CTL] = 8;
     oe.windows[SPTR_OE_WIN_RECLAIM] = oe.sessions + 8;
     oe.windows[SPTR_OE_WIN_COMMAND] = 8;
+    oe.rbuf_words = 1 << 10;
     for (i = 0; i < oe.sessions; i++) {
         oe.session[i].inflight = 0xFFFF;
         record(&oe.session[i], 0);
     }
     venue_reset(oe.sessions);
+}
+
+void sptr_oe_set_rx_buffer(int rbuf_aw)
+{
+    oe.rbuf_words = 1 << (rbuf_aw < 1 ? 1 : rbuf_aw > 20 ? 20 : rbuf_aw);
 }
 
 void sptr_oe_set_window(int which, int cycles)
@@ -496,6 +528,10 @@ static void intake(message_t *m)
         else
             shut = 1;
     }
+    if (pending_for(m->session)) {
+        open = 1;
+        shut = 1;
+    }
     m->intake = shut ? BIT(STATE) : 0;
     if (!open)
         return;
@@ -506,6 +542,8 @@ static void intake(message_t *m)
 
     m->words = (m->stated + WORD_BYTES - 1) / WORD_BYTES;
     held_at(s, m->first, &words_max, &words_min, &desc_max, &desc_min);
+    if (pending_for(m->session))
+        words_min = desc_min = 0;
     if (words_min + m->words > oe.words || desc_min >= oe.descriptors) {
         m->intake |= BIT(SPACE);
         return;
@@ -625,10 +663,14 @@ static void check_header(int index, const sptr_oe_hdr_t *hdr, int syn, uint64_t 
     }
     if (hdr->data_offset != 5)
         oe_error("session %d: data offset %d", index, hdr->data_offset);
+    settle_by_ack(index, hdr->ack, launch);
     in_force(s, launch, RCV_NXT_LATENCY, &first, &last);
     for (k = first; k <= last; k++)
         if (hdr->ack == s->history[k].rcv_nxt)
             ack_ok = 1;
+    if (pending_for(index) && SEQ_LE(s->history[first].rcv_nxt, hdr->ack) &&
+        SEQ_LE(hdr->ack, rcv_nxt_reach(index)))
+        ack_ok = 1;
     if (!ack_ok)
         oe_error("session %d: ACK number %u at cycle %llu, rcv_nxt %u to %u", index, hdr->ack,
                  (unsigned long long)launch, s->history[first].rcv_nxt, s->history[last].rcv_nxt);
@@ -698,7 +740,7 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     for (k = first; k <= last; k++)
         if (accepting(s, &s->history[k]) && !window_fails(s, &s->history[k], length))
             fits = 1;
-    if (!fits)
+    if (!fits && !pending_for(index))
         oe_error("message %d: launched at %llu outside the window, in-flight cap or MSS",
                  (int)(m - oe.messages), (unsigned long long)launch);
 
@@ -870,14 +912,26 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
 
 /* FRAMES TO THE ENGINE */
 
-static void expect_packet(int index, const uint8_t *bytes, int length)
+static void expect_packet(int index, const uint8_t *bytes, int length, int words)
 {
     packet_t *p;
 
+    /* Delivered packets are dropped from the front now and then, keeping a few for the room
+       estimate */
+    if (oe.packet_head > 4096) {
+        int keep = 64;
+        int from = oe.packet_head - keep;
+
+        memmove(oe.packets, oe.packets + from, (size_t)(oe.packet_count - from) * sizeof(*oe.packets));
+        oe.packet_count -= from;
+        oe.packet_head -= from;
+    }
     GROW(oe.packets, oe.packet_capacity, oe.packet_count + 1);
     p = &oe.packets[oe.packet_count++];
     p->session = index;
     p->length = length;
+    p->words = words;
+    p->done = NEVER;
     memcpy(p->data, bytes, (size_t)length);
 }
 
@@ -896,7 +950,7 @@ static void note_acked(int index, uint32_t ack, uint64_t cycle)
 
 /* Session control's decision on a checked segment, as the specification gives it */
 static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
-                       uint64_t cycle)
+                       uint64_t cycle, int words)
 {
     session_t *s = &oe.session[index];
     snapshot_t *now = &s->now;
@@ -968,7 +1022,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         (now->state == S_ESTABLISHED || now->state == S_FIN_WAIT_1 || now->state == S_FIN_WAIT_2)) {
         int skip = (int)(now->rcv_nxt - hdr->seq);
 
-        expect_packet(index, payload + skip, length - skip);
+        expect_packet(index, payload + skip, length - skip, words);
         now->rcv_nxt = hdr->seq + (uint32_t)length;
         changed = 1;
     }
@@ -986,6 +1040,131 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         record(s, cycle);
 }
 
+/* Whether session control would deliver payload from the segment, by the rules of segment_in */
+static int delivers(const arrival_t *a)
+{
+    const session_t *s = &oe.session[a->session];
+    const sptr_oe_hdr_t *hdr = &a->hdr;
+    uint32_t rcv_nxt = s->now.rcv_nxt;
+
+    if (s->now.state != S_ESTABLISHED && s->now.state != S_FIN_WAIT_1 &&
+        s->now.state != S_FIN_WAIT_2)
+        return 0;
+    if (a->length == 0 || (hdr->flags & (SPTR_OE_RST | SPTR_OE_SYN)) || !(hdr->flags & SPTR_OE_ACK))
+        return 0;
+    if (!(SEQ_LE(hdr->seq, rcv_nxt) && SEQ_LT(rcv_nxt, hdr->seq + (uint32_t)a->length)))
+        return 0;
+    return SEQ_LE(hdr->ack, s->snd_nxt);
+}
+
+/* The room check is in doubt while packets that may still hold the buffer could leave too
+   little; those delivered a few cycles before the frame began are taken as gone. */
+static int room_certain(const arrival_t *a)
+{
+    int words = a->words, i;
+
+    for (i = oe.packet_count - 1; i >= 0; i--) {
+        const packet_t *p = &oe.packets[i];
+
+        if (i < oe.packet_head && p->done + 4 < a->first)
+            break;
+        words += p->words;
+    }
+    return words <= oe.rbuf_words;
+}
+
+static int pending_for(int session)
+{
+    int i;
+
+    for (i = oe.arrival_head; i < oe.arrival_count; i++)
+        if (oe.arrivals[i].session == session)
+            return 1;
+    return 0;
+}
+
+static void pop_arrival(void)
+{
+    oe.arrival_head++;
+    if (oe.arrival_head == oe.arrival_count)
+        oe.arrival_head = oe.arrival_count = 0;
+}
+
+static void drain_arrivals(void)
+{
+    while (oe.arrival_head < oe.arrival_count) {
+        arrival_t *a = &oe.arrivals[oe.arrival_head];
+
+        if (a->doubtful)
+            return;
+        if (delivers(a) && !room_certain(a)) {
+            a->doubtful = 1;
+            return;
+        }
+        segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle, a->words);
+        pop_arrival();
+    }
+}
+
+/* The doubtful frame at the head was kept or dropped */
+static void settle(int kept)
+{
+    arrival_t *a = &oe.arrivals[oe.arrival_head];
+
+    if (kept) {
+        a->doubtful = 0;
+        segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle, a->words);
+    }
+    pop_arrival();
+    drain_arrivals();
+}
+
+/* An m_rx packet begins while nothing known is waiting: it shows whether doubtful frames were
+   kept, by its session and first bytes. */
+static void settle_by_packet(int dest, uint64_t data, int keep)
+{
+    while (oe.packet_head >= oe.packet_count && oe.arrival_head < oe.arrival_count &&
+           oe.arrivals[oe.arrival_head].doubtful) {
+        arrival_t *a = &oe.arrivals[oe.arrival_head];
+        int skip = (int)(oe.session[a->session].now.rcv_nxt - a->hdr.seq);
+        int count = a->length - skip < 8 ? a->length - skip : 8;
+        int match = dest == a->session && keep == (1 << count) - 1, i;
+
+        for (i = 0; match && i < count; i++)
+            match = (uint8_t)(data >> (8 * i)) == a->payload[skip + i];
+        settle(match);
+    }
+}
+
+/* An engine frame of the session offered at least 8 cycles after a doubtful frame's last beat
+   carries rcv_nxt with or without it. */
+static void settle_by_ack(int index, uint32_t ack, uint64_t launch)
+{
+    while (oe.arrival_head < oe.arrival_count && oe.arrivals[oe.arrival_head].doubtful) {
+        arrival_t *a = &oe.arrivals[oe.arrival_head];
+
+        if (a->session != index || launch < a->cycle + RCV_NXT_LATENCY)
+            return;
+        settle(SEQ_LE(a->hdr.seq + (uint32_t)a->length, ack));
+    }
+}
+
+/* Highest rcv_nxt the session can reach by taking every waiting frame */
+static uint32_t rcv_nxt_reach(int index)
+{
+    uint32_t reach = oe.session[index].now.rcv_nxt;
+    int i;
+
+    for (i = oe.arrival_head; i < oe.arrival_count; i++) {
+        const arrival_t *a = &oe.arrivals[i];
+        uint32_t end = a->hdr.seq + (uint32_t)a->length;
+
+        if (a->session == index && SEQ_LE(a->hdr.seq, reach) && SEQ_LT(reach, end))
+            reach = end;
+    }
+    return reach;
+}
+
 static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle)
 {
     sptr_oe_hdr_t hdr;
@@ -1001,12 +1180,23 @@ static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle
         return;
     for (i = 0; i < oe.sessions; i++) {
         session_t *s = &oe.session[i];
+        arrival_t *a;
 
-        if (s->now.state != S_CLOSED && hdr.src_ip == s->remote_ip &&
-            hdr.src_port == s->remote_port && hdr.dst_port == s->local_port) {
-            segment_in(i, &hdr, frame + offset, payload, cycle);
-            return;
-        }
+        if (s->now.state == S_CLOSED || hdr.src_ip != s->remote_ip ||
+            hdr.src_port != s->remote_port || hdr.dst_port != s->local_port)
+            continue;
+        GROW(oe.arrivals, oe.arrival_capacity, oe.arrival_count + 1);
+        a = &oe.arrivals[oe.arrival_count++];
+        a->session = i;
+        a->first = oe.rx_first;
+        a->cycle = cycle;
+        a->words = (length + 15) / 16 + 1;
+        a->doubtful = 0;
+        a->hdr = hdr;
+        a->length = payload;
+        memcpy(a->payload, frame + offset, (size_t)payload);
+        drain_arrivals();
+        return;
     }
 }
 
@@ -1040,6 +1230,8 @@ uint64_t sptr_oe_mac_rx_beat(int index, uint64_t cycle, int *keep, int *last, in
         return 0;
     }
     data = sptr_oe_p_beat(oe.rx_frame, oe.rx_length, index, keep, last);
+    if (index == 0)
+        oe.rx_first = cycle;
     if (*last) {
         *error = oe.rx_error;
         frame_in(oe.rx_frame, oe.rx_length, *error, cycle);
@@ -1063,6 +1255,8 @@ static int allowed_without_frame(message_t *m, uint64_t cycle, int outcome)
     }
     if (outcome != WINDOW && outcome != CLOSED_OUT)
         return 0;
+    if (pending_for(m->session))
+        return 1;
     in_force(s, m->first, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
     in_force(s, cycle, oe.windows[SPTR_OE_WIN_CTL], &k, &last_late);
     for (k = first; k <= last_late; k++) {
@@ -1137,7 +1331,8 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
     packet_t *p;
     int i;
 
-    (void)cycle;
+    if (oe.rx_offset == 0)
+        settle_by_packet(dest, data, keep);
     if (oe.packet_head >= oe.packet_count) {
         oe_error("m_rx beat with no segment accepted (session %d)", dest);
         return;
@@ -1171,7 +1366,9 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
         GROW(s->delivered, s->delivered_capacity, s->delivered_length + p->length);
         memcpy(s->delivered + s->delivered_length, p->data, (size_t)p->length);
         s->delivered_length += p->length;
+        p->done = cycle;
         oe.packet_head++;
+        drain_arrivals();
         oe.rx_offset = 0;
         oe.rx_beat = 0;
     }
@@ -1203,6 +1400,8 @@ int sptr_oe_final(uint64_t cycle)
     int i;
 
     (void)cycle;
+    while (oe.arrival_head < oe.arrival_count)
+        settle(0);
     if (current_message)
         oe_error("final: a message is still arriving");
     if (oe.record_next != oe.message_count)

@@ -88,6 +88,8 @@ uint64_t sptr_oe_p_beat(const uint8_t *bytes, int length, int index, int *keep, 
 void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed);
 /* Every register write the testbench makes, with the cycle its write was accepted */
 void sptr_oe_reg_write(int address, uint32_t data, uint64_t cycle);
+/* Receive buffer size, 2^rbuf_aw words of 16 bytes (RBUF_AW, 10 unless set) */
+void sptr_oe_set_rx_buffer(int rbuf_aw);
 /* Uncertainty windows of internal timing the specification leaves open, in cycles */
 void sptr_oe_set_window(int which, int cycles);
 enum {

@@ -6,6 +6,7 @@ import "DPI-C" function void sptr_oe_reset(input int sess_aw, input int sbuf_aw,
 import "DPI-C" function void sptr_oe_reg_write(input int address, input int unsigned data,
                                                input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_set_window(input int which, input int cycles);
+import "DPI-C" function void sptr_oe_set_rx_buffer(input int rbuf_aw);
 
 // VENUE
 import "DPI-C" function void sptr_oe_v_config(input int session, input longint unsigned mac,
