@@ -55,6 +55,18 @@ bit             exe_in_msg;
 int             n_exe_tready_low;
 bit             touched_handle[int];
 
+// orders inside a report's release window, see release_window_note
+class sptr_release_alt;
+  sptr_exp_rec e;
+  sptr_in_rec  m;
+  int unsigned mask;
+endclass
+
+bit              release_window_on;
+sptr_release_alt release_alts[$];
+int              n_window_orders;  // orders whose reason depends on the window
+int              n_window_taken;   // records that showed another reason than the model's first
+
 // venue state
 sptr_live_order live[int];         // open at the venue, by handle
 int             closed_recent[$];  // handles the venue closed, newest last
@@ -468,17 +480,6 @@ endtask
 // first reports in that window gives another reason, the record may carry it, and the model
 // then decides the order again with that reason. Only tests that set release_window_on use
 // this, because x_expo_meet allows the other reason on its own.
-class sptr_release_alt;
-  sptr_exp_rec e;
-  sptr_in_rec  m;
-  int unsigned mask;
-endclass
-
-bit              release_window_on;
-sptr_release_alt release_alts[$];
-int              n_window_orders;  // orders whose reason depends on the window
-int              n_window_taken;   // records that showed another reason than the model's first
-
 function automatic void release_window_note(sptr_in_rec m, sptr_exp_rec e);
   sptr_release_alt alt;
   int n;

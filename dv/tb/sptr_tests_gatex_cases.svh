@@ -1566,7 +1566,7 @@ task automatic xc_rsv_access_at(int k, int op, ref int n_first, ref int n_after)
   longint b0, h, s;
   int hd, handle, id, acct, instr, perr, oid;
   longint unsigned n, add, old;
-  bit [63:0] ra, rb, ra_first, ra_after, rsv_first, rsv_after, value;
+  bit [63:0] ra, ra_first, ra_after, rsv_first, rsv_after, value;
   bit first_ok, after_ok, seen_first;
   sptr_in_rec rec;
   wait_quiet();
