@@ -7,3 +7,7 @@ dv/checkers/sptr_oe_txin_checker.sv
 dv/checkers/sptr_oe_txin_bind.sv
 dv/checkers/sptr_oe_txsched_checker.sv
 dv/checkers/sptr_oe_txsched_bind.sv
+dv/checkers/sptr_oe_rx_checker.sv
+dv/checkers/sptr_oe_rx_bind.sv
+dv/checkers/sptr_oe_rbuf_checker.sv
+dv/checkers/sptr_oe_rbuf_bind.sv

@@ -1,0 +1,31 @@
+bind sptr_oe_rx sptr_oe_rx_checker #(
+    .RBUF_AW(RBUF_AW)
+) u_oe_rx_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_mac_tvalid     (s_mac_tvalid),
+    .s_mac_tkeep      (s_mac_tkeep),
+    .s_mac_tlast      (s_mac_tlast),
+    .seg_valid        (seg_valid),
+    .seg_sess         (seg_sess),
+    .seg_flags        (seg_flags),
+    .seg_len          (seg_len),
+    .seg_mss          (seg_mss),
+    .seg_kept         (seg_kept),
+    .seg_end          (seg_end),
+    .rx_cnt_drop      (rx_cnt_drop),
+    .rx_cnt_drop_cause(rx_cnt_drop_cause),
+    .rx_cnt_seg       (rx_cnt_seg),
+    .rx_cnt_seg_sess  (rx_cnt_seg_sess),
+    .rx_host_valid    (rx_host_valid),
+    .rx_host_end      (rx_host_end),
+    .rx_host_commit   (rx_host_commit),
+    .rbuf_wr_phase    (rbuf_wr_phase),
+    .rbuf_head        (rbuf_head),
+    .rbuf_wr_en       (rbuf_wr_en),
+    .rbuf_wr_addr     (rbuf_wr_addr),
+    .word_push        (word_push),
+    .wq_pop           (wq_pop),
+    .wq_count         (wq_count),
+    .wr_base          (wr_base)
+);

@@ -1,0 +1,943 @@
+// MESSAGES AND VERDICTS
+
+class oe_msg;
+  int        id;
+  int        session;
+  bit        spec;
+  int        stated;              // length in tuser
+  int        tag;
+  bit [7:0]  payload[$];          // bytes actually driven
+  bit [63:0] beat_data[$];
+  bit [7:0]  beat_keep[$];
+  bit        beat_last[$];
+  int        beat_gap[$];         // idle cycles before the beat
+  bit        bad_keep;            // a tkeep that breaks the port rule
+  bit        measure_plain;       // latency sample of the plain target
+  bit        measure_spec;        // latency sample of the speculative target
+
+  longint    f_offer;
+  longint    f_acc;
+  longint    e_acc;
+  int        spec_index;
+  bit        complete;
+
+  bit        framed;
+  longint    frame_start;         // first frame beat offered
+  longint    frame_take;          // first frame beat taken
+  longint    frame_t;             // last frame beat first offered
+  bit        frame_bad;
+  int        exp_outcome;         // from the frame and its verdict, -1 when unknown
+
+  bit        has_rec;
+  int        outcome;
+  longint    rec_cyc;
+  int unsigned rec_seq;
+
+  function new();
+    f_offer     = -1;
+    f_acc       = -1;
+    e_acc       = -1;
+    spec_index  = -1;
+    frame_start = -1;
+    frame_take  = -1;
+    frame_t     = -1;
+    exp_outcome = -1;
+    rec_cyc     = -1;
+  endfunction
+
+  function bit length_bad();
+    return stated == 0 || stated > OE_MSG_MAX || stated != payload.size() || bad_keep;
+  endfunction
+endclass
+
+localparam VM_FIXED = 0;     // param cycles after the first beat is offered
+localparam VM_NOW = 1;       // param cycles after the verdict is queued
+localparam VM_DEADLINE = 2;  // param cycles from T, predicted when the frame starts
+localparam VM_AFTER = 3;     // param cycles after the message's status record
+
+class oe_vrd;
+  oe_msg     msg;
+  bit [23:0] data;
+  int        mode;
+  int        param;
+  longint    queued;
+  longint    ready;
+  longint    t_pred;
+
+  function new();
+    ready  = -1;
+    t_pred = -1;
+  endfunction
+endclass
+
+// frame classes returned by the model
+localparam TX_MESSAGE = 1;
+localparam TX_CONTROL = 2;
+localparam TX_RETRANSMIT = 3;
+localparam TX_OTHER = 4;
+
+// venue counters
+localparam VC_RETRANSMITS = 5;
+
+localparam BP_READY = 0;
+localparam BP_RANDOM = 1;
+localparam BP_HOLD = 2;
+
+// TESTBENCH STATE
+
+int          n_err;
+longint      cyc;
+int          tb_seed;
+bit          in_reset;
+int          n_resets;
+
+oe_msg       msgs[$];           // every message handed to the driver since reset
+int          drv_idx;           // next message to drive
+int          acc_idx;           // message whose beats are being accepted
+int          sts_idx;           // message of the next status record
+int          spec_count;        // speculative messages accepted since reset
+oe_msg       frame_pending[$];  // accepted messages that may still get a frame
+
+oe_vrd       vrd_q[$];
+longint      vrd_acc_cyc[$];    // accepted verdicts since reset, in order
+bit [23:0]   vrd_acc_data[$];
+
+// app driver
+oe_msg       app_cur;
+int          app_beat;
+int          app_gap;
+int          app_acc_beat;
+
+// sinks
+int          sts_mode;
+int          sts_pct;
+int          rx_mode;
+int          rx_pct;
+bit          mac_pace_off;      // every beat taken at once, for the first frames of a test only
+
+// MAC transmit side
+int unsigned tb_mac_rate;
+bit          mtx_in_frame;
+bit          mtx_holding;
+longint      mtx_offer_cur;
+longint      mtx_first_offer;
+longint      mtx_first_take;
+int          mtx_beat;
+longint      mtx_wire_free;
+bit [7:0]    mtx_bytes[$];
+longint      mtx_last_end;      // cycle the last beat of the previous frame was taken
+int          mtx_frames;
+int          mtx_class_count[8];
+longint      mtx_busy_cycles;
+int          mtx_aborted;
+
+// MAC receive side
+bit          rxd_enable;
+int          rxd_gap_pct;
+int          rxd_n;
+int          rxd_idx;
+bit [7:0]    rxd_bytes[$];
+bit          rxd_error;
+int          rxd_frames;
+int          rxd_data_frames;
+longint      rxd_run;           // frames in the current back-to-back run
+longint      rxd_run_max;
+longint      rxd_last_cyc;      // cycle of the previous frame's last beat
+
+// stream rule checks, previous cycle
+bit          pv_valid[8];
+bit          pv_ready[8];
+bit [127:0]  pv_data[8];
+
+// sessions
+bit [47:0]   local_mac;
+int unsigned local_ip;
+int unsigned sess_iss[16];
+int unsigned venue_iss[16];
+int          sess_lport[16];
+int          sess_rport[16];
+int unsigned sess_rip[16];
+bit [47:0]   sess_rmac[16];
+int          sess_known[16];    // 1 open and enabled, 2 closed, 0 changing
+int unsigned sent_seq_next[16];
+int          venue_mss[16];
+int          venue_window[16];
+int          sess_inflight[16];
+int          spec_delay;
+int          ack_delay;
+oe_msg       sent_list[16][$];
+
+// receive data seen on s_mac, by session and sequence number
+bit [7:0]    rx_seen[longint];
+bit          rx_base_known[16];
+int unsigned rx_next[16];
+longint      rx_delivered[16];
+int          rx_packets[16];
+
+// statistics
+int          n_records;
+int          outcome_count[16];
+int          n_host_frames;
+int          model_errors_seen;
+longint      vrd_dead_offsets[int];  // verdict offset from T, by offset: count in time
+longint      vrd_dead_late[int];
+
+// target samples
+longint      lat_plain_min, lat_plain_max;
+int          lat_plain_n;
+longint      lat_spec_min, lat_spec_max;
+int          lat_spec_n;
+bit          b2b_check;
+int          b2b_gaps;
+int          b2b_samples;
+int          ack_frames[16];    // pure ACK frames per session
+
+// register write monitor
+bit          wmon_aw;
+bit          wmon_w;
+bit [11:0]   wmon_addr;
+bit [31:0]   wmon_data;
+bit          axil_busy;
+
+// watchdog
+longint      last_progress;
+int          wd_limit;
+longint      max_cycles;
+
+// FIELD HELPERS
+
+function automatic bit [31:0] app_tuser(oe_msg m);
+  bit [31:0] u;
+  u = 0;
+  u[OE_AU_TAG_LSB+:16] = m.tag[15:0];
+  u[OE_AU_LEN_LSB+:10] = m.stated[9:0];
+  u[OE_AU_SPEC_BIT] = m.spec;
+  u[OE_AU_SESS_LSB+:4] = m.session[3:0];
+  return u;
+endfunction
+
+function automatic int sess_mask(int s);
+  return s & (SESSIONS - 1);
+endfunction
+
+function automatic bit keep_ok(bit [7:0] k, bit last);
+  if (!last) return k == 8'hFF;
+  for (int i = 0; i < 8; i++) if (k == (8'hFF >> i)) return 1;
+  return 0;
+endfunction
+
+function automatic int keep_ones(bit [7:0] k);
+  int n;
+  n = 0;
+  for (int i = 0; i < 8; i++) n += k[i];
+  return n;
+endfunction
+
+// Wire time of a frame of B bytes, in cycles
+function automatic longint wire_cycles(int bytes);
+  longint b;
+  b = (bytes < OE_WIRE_MIN) ? OE_WIRE_MIN : bytes;
+  return ((b + OE_WIRE_EXTRA) * tb_mac_rate + 65535) / 65536;
+endfunction
+
+// Earliest cycle, after the first beat, at which the MAC takes beat i of a frame
+function automatic longint beat_pace(int i);
+  return (longint'(i) * 8 * tb_mac_rate) / 65536;
+endfunction
+
+function automatic string outcome_name(int o);
+  case (o)
+    0: return "SENT";
+    1: return "DROPPED";
+    2: return "LATE";
+    3: return "PAIRING";
+    4: return "STATE";
+    5: return "LENGTH";
+    6: return "SPACE";
+    7: return "WINDOW";
+    8: return "PARITY";
+    9: return "CLOSED";
+    default: return $sformatf("code %0d", o);
+  endcase
+endfunction
+
+function automatic int session_of_ports(int lport, int rport);
+  for (int s = 0; s < SESSIONS; s++) if (sess_lport[s] == lport && sess_rport[s] == rport) return s;
+  return -1;
+endfunction
+
+task automatic tb_fail(string what);
+  $error("%s", what);
+  n_err++;
+endtask
+
+// Model errors are printed once each as the count grows.
+task automatic model_errors_step();
+  int n;
+  n = sptr_oe_errors();
+  while (model_errors_seen < n) begin
+    if (model_errors_seen < 64) tb_fail($sformatf("model: %s", sptr_oe_error(model_errors_seen)));
+    else tb_fail("model: further error");
+    model_errors_seen++;
+  end
+endtask
+
+// STREAM RULES
+
+// Port indices of the rule checks
+localparam P_APP = 0;
+localparam P_VRD = 1;
+localparam P_STS = 2;
+localparam P_MAC = 3;
+localparam P_RX = 4;
+localparam P_HOST = 5;
+localparam P_SHOST = 6;
+
+task automatic stream_rule(int p, string name, bit valid, bit ready, bit [127:0] data);
+  if (pv_valid[p] && !pv_ready[p]) begin
+    if (!valid) tb_fail($sformatf("%s: tvalid fell before tready at cycle %0d", name, cyc));
+    else if (data !== pv_data[p])
+      tb_fail($sformatf("%s: data changed while waiting for tready at cycle %0d", name, cyc));
+  end
+  pv_valid[p] = valid;
+  pv_ready[p] = ready;
+  pv_data[p]  = data;
+endtask
+
+// APPLICATION PORT
+
+task automatic mon_app();
+  oe_msg m;
+  if (acc_idx < msgs.size() && s_app_tvalid && app_acc_beat == 0 && msgs[acc_idx].f_offer < 0)
+    msgs[acc_idx].f_offer = cyc;
+  if (!(s_app_tvalid && s_app_tready)) return;
+  last_progress = cyc;
+  if (acc_idx >= msgs.size()) begin
+    tb_fail($sformatf("s_app: beat accepted with no message at cycle %0d", cyc));
+    return;
+  end
+  m = msgs[acc_idx];
+  sptr_oe_app_beat(s_app_tdata, s_app_tkeep, s_app_tlast, s_app_tuser, cyc);
+  if (app_acc_beat == 0) begin
+    m.f_acc = cyc;
+    if (m.spec) m.spec_index = spec_count++;
+    frame_pending.push_back(m);
+  end
+  app_acc_beat++;
+  if (s_app_tlast) begin
+    m.e_acc = cyc;
+    m.complete = 1;
+    acc_idx++;
+    app_acc_beat = 0;
+  end
+endtask
+
+// Beats for the next cycle; a beat stays on the port until it is taken.
+task automatic drive_app();
+  if (s_app_tvalid && !s_app_tready) return;
+  if (app_cur != null && s_app_tvalid && s_app_tready) begin
+    app_beat++;
+    if (app_beat >= app_cur.beat_data.size()) app_cur = null;
+    else app_gap = app_cur.beat_gap[app_beat];
+  end
+  if (app_cur == null && drv_idx < msgs.size()) begin
+    app_cur  = msgs[drv_idx++];
+    app_beat = 0;
+    app_gap  = app_cur.beat_gap[0];
+  end
+  if (app_cur == null || app_gap > 0) begin
+    if (app_gap > 0) app_gap--;
+    s_app_tvalid <= 1'b0;
+    return;
+  end
+  s_app_tvalid <= 1'b1;
+  s_app_tdata  <= app_cur.beat_data[app_beat];
+  s_app_tkeep  <= app_cur.beat_keep[app_beat];
+  s_app_tlast  <= app_cur.beat_last[app_beat];
+  s_app_tuser  <= app_tuser(app_cur);
+endtask
+
+// VERDICT PORT
+
+function automatic bit vrd_in_time(oe_msg m, longint t);
+  if (m.spec_index < 0 || m.spec_index >= vrd_acc_cyc.size()) return 0;
+  return vrd_acc_cyc[m.spec_index] <= t - OE_VRD_LEAD;
+endfunction
+
+task automatic mon_vrd();
+  if (!(s_vrd_tvalid && s_vrd_tready)) return;
+  last_progress = cyc;
+  sptr_oe_vrd(s_vrd_tdata, cyc);
+  vrd_acc_cyc.push_back(cyc);
+  vrd_acc_data.push_back(s_vrd_tdata);
+  if (vrd_q.size() == 0 || vrd_q[0].data !== s_vrd_tdata)
+    tb_fail($sformatf("s_vrd: accepted verdict %h is not the head of the source", s_vrd_tdata));
+  else void'(vrd_q.pop_front());
+endtask
+
+task automatic vrd_schedule(oe_vrd v);
+  if (v.ready >= 0) return;
+  case (v.mode)
+    VM_FIXED: if (v.msg.f_offer >= 0) v.ready = v.msg.f_offer + v.param;
+    VM_NOW: v.ready = v.queued + v.param;
+    VM_DEADLINE: if (v.t_pred >= 0) v.ready = v.t_pred + v.param;
+    VM_AFTER: if (v.msg.has_rec) v.ready = v.msg.rec_cyc + v.param;
+    default: ;
+  endcase
+
+  // A message resolved without a frame still takes its verdict.
+  if (v.ready < 0 && v.msg.has_rec && v.mode != VM_AFTER) v.ready = cyc;
+endtask
+
+task automatic drive_vrd();
+  if (s_vrd_tvalid && !s_vrd_tready) return;
+  if (vrd_q.size() == 0) begin
+    s_vrd_tvalid <= 1'b0;
+    return;
+  end
+  vrd_schedule(vrd_q[0]);
+  if (vrd_q[0].ready >= 0 && vrd_q[0].ready <= cyc + 1) begin
+    s_vrd_tvalid <= 1'b1;
+    s_vrd_tdata  <= vrd_q[0].data;
+  end else s_vrd_tvalid <= 1'b0;
+endtask
+
+// STATUS PORT
+
+task automatic check_record(oe_msg m, bit [63:0] r);
+  int out;
+  out = r[OE_STS_OUT_LSB+:4];
+  if (r[15:0] !== m.tag[15:0] || r[19:16] !== m.session[3:0] || r[24] !== m.spec ||
+      r[31:25] !== 0)
+    tb_fail($sformatf("status of message %0d: record %h, expected tag %h session %0d spec %0d",
+                      m.id, r, m.tag[15:0], m.session, m.spec));
+  if (out != OE_OUT_SENT && r[63:32] !== 0)
+    tb_fail($sformatf("status of message %0d: %s with sequence %h", m.id, outcome_name(out),
+                      r[63:32]));
+
+  // intake outcomes that the testbench knows from the stimulus
+  if (sess_known[m.session] == 2 && out != OE_OUT_STATE)
+    tb_fail($sformatf("message %0d on closed session %0d: %s, expected STATE", m.id, m.session,
+                      outcome_name(out)));
+  if (sess_known[m.session] == 1 && m.length_bad() && out != OE_OUT_LENGTH)
+    tb_fail($sformatf("message %0d stated %0d, actual %0d bytes: %s, expected LENGTH", m.id,
+                      m.stated, m.payload.size(), outcome_name(out)));
+
+  // the verdict behind every speculative outcome
+  if (m.spec && (out == OE_OUT_SENT || out == OE_OUT_DROPPED || out == OE_OUT_PAIRING)) begin
+    if (m.spec_index >= vrd_acc_cyc.size())
+      tb_fail($sformatf("message %0d: %s before its verdict was accepted", m.id,
+                        outcome_name(out)));
+    else begin
+      bit [23:0] v;
+      bit tag_ok;
+      v = vrd_acc_data[m.spec_index];
+      tag_ok = v[15:0] == m.tag[15:0];
+      if (out == OE_OUT_SENT && !(tag_ok && v[OE_VRD_SEND_BIT]))
+        tb_fail($sformatf("message %0d SENT with verdict %h (tag %h)", m.id, v, m.tag[15:0]));
+      if (out == OE_OUT_DROPPED && !(tag_ok && !v[OE_VRD_SEND_BIT]))
+        tb_fail($sformatf("message %0d DROPPED with verdict %h (tag %h)", m.id, v, m.tag[15:0]));
+      if (out == OE_OUT_PAIRING && tag_ok)
+        tb_fail($sformatf("message %0d PAIRING with verdict %h (tag %h)", m.id, v, m.tag[15:0]));
+    end
+  end
+  if (!m.spec && (out == OE_OUT_DROPPED || out == OE_OUT_LATE || out == OE_OUT_PAIRING))
+    tb_fail($sformatf("plain message %0d: %s", m.id, outcome_name(out)));
+
+  // sequence numbers of a session follow each other
+  if (out == OE_OUT_SENT) begin
+    if (r[63:32] !== sent_seq_next[m.session])
+      tb_fail($sformatf("message %0d SENT at sequence %h, expected %h", m.id, r[63:32],
+                        sent_seq_next[m.session]));
+    sent_seq_next[m.session] = r[63:32] + m.payload.size();
+    sent_list[m.session].push_back(m);
+  end
+  if (m.exp_outcome >= 0 && m.exp_outcome != out)
+    tb_fail($sformatf("message %0d: record %s, its frame and verdict give %s", m.id,
+                      outcome_name(out), outcome_name(m.exp_outcome)));
+endtask
+
+task automatic mon_sts();
+  oe_msg m;
+  bit [63:0] expected;
+  int ok;
+  if (!(m_sts_tvalid && m_sts_tready)) return;
+  last_progress = cyc;
+  n_records++;
+  if (sts_idx >= acc_idx + (app_acc_beat > 0 ? 1 : 0)) begin
+    tb_fail($sformatf("m_sts: record %h with no message waiting at cycle %0d", m_sts_tdata, cyc));
+    return;
+  end
+  m = msgs[sts_idx++];
+  m.has_rec = 1;
+  m.rec_cyc = cyc;
+  m.outcome = m_sts_tdata[OE_STS_OUT_LSB+:4];
+  m.rec_seq = m_sts_tdata[63:32];
+  outcome_count[m.outcome]++;
+  check_record(m, m_sts_tdata);
+  ok = sptr_oe_sts(m_sts_tdata, cyc, expected);
+  if (ok == 0)
+    tb_fail($sformatf("m_sts: message %0d record %h (%s), model %h (%s) at cycle %0d", m.id,
+                      m_sts_tdata, outcome_name(m.outcome), expected,
+                      outcome_name(expected[OE_STS_OUT_LSB+:4]), cyc));
+endtask
+
+// MAC TRANSMIT SIDE
+
+// The frame that carries a message is found by its session and payload, among accepted
+// messages in message order.
+function automatic oe_msg match_frame(int s, int offset, int length);
+  foreach (frame_pending[i]) begin
+    oe_msg m;
+    bit same;
+    m = frame_pending[i];
+    if (m.session != s || m.payload.size() != length) continue;
+    same = 1;
+    for (int b = 0; b < length && same; b++) if (m.payload[b] !== mtx_bytes[offset+b]) same = 0;
+    if (same) begin
+      frame_pending.delete(i);
+      return m;
+    end
+  end
+  return null;
+endfunction
+
+task automatic prune_frame_pending();
+  int i;
+  i = 0;
+  while (i < frame_pending.size()) begin
+    if (frame_pending[i].has_rec && cyc - frame_pending[i].rec_cyc > 64) frame_pending.delete(i);
+    else i++;
+  end
+endtask
+
+task automatic frame_done(int cls, bit bad);
+  int total, doff, plen, poff, s, lport, rport;
+  bit [7:0] flags;
+  oe_msg m;
+  mtx_frames++;
+  mtx_class_count[cls]++;
+  if (bad) mtx_aborted++;
+  if (mtx_bytes.size() < 54) begin
+    tb_fail($sformatf("m_mac: frame of %0d bytes at cycle %0d", mtx_bytes.size(), cyc));
+    return;
+  end
+  total = {mtx_bytes[16], mtx_bytes[17]};
+  lport = {mtx_bytes[34], mtx_bytes[35]};
+  rport = {mtx_bytes[36], mtx_bytes[37]};
+  doff  = mtx_bytes[46][7:4];
+  flags = mtx_bytes[47];
+  poff  = 14 + 20 + 4 * doff;
+  plen  = total - 20 - 4 * doff;
+  s     = session_of_ports(lport, rport);
+  if (plen == 0 && flags == (1 << OE_TCP_ACK) && s >= 0) ack_frames[s]++;
+  if (plen <= 0 || flags[OE_TCP_SYN] || flags[OE_TCP_FIN] || flags[OE_TCP_RST]) return;
+  if (poff + plen > mtx_bytes.size()) return;
+  m = match_frame(s, poff, plen);
+  if (m == null) begin
+    if (cls == TX_MESSAGE)
+      tb_fail($sformatf("m_mac: message frame of session %0d at cycle %0d matches no message",
+                        s, cyc));
+    return;
+  end
+  m.framed      = 1;
+  m.frame_start = mtx_first_offer;
+  m.frame_take  = mtx_first_take;
+  m.frame_t     = mtx_offer_cur;
+  m.frame_bad   = bad;
+  if (!m.spec) m.exp_outcome = OE_OUT_SENT;
+  else if (!vrd_in_time(m, m.frame_t)) m.exp_outcome = OE_OUT_LATE;
+  else if (vrd_acc_data[m.spec_index][15:0] != m.tag[15:0]) m.exp_outcome = OE_OUT_PAIRING;
+  else if (vrd_acc_data[m.spec_index][OE_VRD_SEND_BIT]) m.exp_outcome = OE_OUT_SENT;
+  else m.exp_outcome = OE_OUT_DROPPED;
+  if (bad != (m.exp_outcome != OE_OUT_SENT))
+    tb_fail($sformatf("m_mac: frame of message %0d ends with bad FCS %0d, its verdict gives %s",
+                      m.id, bad, outcome_name(m.exp_outcome)));
+  if (m.has_rec && m.outcome != m.exp_outcome)
+    tb_fail($sformatf("message %0d: record %s, its frame and verdict give %s", m.id,
+                      outcome_name(m.outcome), outcome_name(m.exp_outcome)));
+
+  // verdict offsets from T, for the sweep report
+  if (m.spec && m.spec_index < vrd_acc_cyc.size()) begin
+    int off;
+    off = vrd_acc_cyc[m.spec_index] - m.frame_t;
+    if (off >= -8 && off <= 8) begin
+      if (m.exp_outcome == OE_OUT_LATE) begin
+        if (!vrd_dead_late.exists(off)) vrd_dead_late[off] = 0;
+        vrd_dead_late[off]++;
+      end else begin
+        if (!vrd_dead_offsets.exists(off)) vrd_dead_offsets[off] = 0;
+        vrd_dead_offsets[off]++;
+      end
+    end
+  end
+
+  // target samples
+  if (m.measure_plain && !m.spec) begin
+    longint l;
+    l = m.frame_start - m.e_acc;
+    if (lat_plain_n == 0 || l < lat_plain_min) lat_plain_min = l;
+    if (lat_plain_n == 0 || l > lat_plain_max) lat_plain_max = l;
+    lat_plain_n++;
+    if (l != OE_PLAIN_LAT)
+      tb_fail($sformatf("plain latency: message %0d first frame beat %0d cycles after its last beat",
+                        m.id, l));
+  end
+  if (m.measure_spec && m.spec) begin
+    longint l;
+    l = m.frame_start - m.f_acc;
+    if (lat_spec_n == 0 || l < lat_spec_min) lat_spec_min = l;
+    if (lat_spec_n == 0 || l > lat_spec_max) lat_spec_max = l;
+    lat_spec_n++;
+    if (l != spec_delay)
+      tb_fail($sformatf("speculative launch: message %0d first frame beat %0d cycles after its first beat, SPEC_DELAY %0d",
+                        m.id, l, spec_delay));
+  end
+endtask
+
+// T of a deadline verdict, predicted from the frame's first beat and the MAC's pacing
+task automatic predict_deadline();
+  int total, lport, rport, s, beats, plen;
+  oe_vrd v;
+  if (vrd_q.size() == 0 || vrd_q[0].mode != VM_DEADLINE || vrd_q[0].t_pred >= 0) return;
+  v = vrd_q[0];
+  total = {mtx_bytes[16], mtx_bytes[17]};
+  lport = {mtx_bytes[34], mtx_bytes[35]};
+  rport = {mtx_bytes[36], mtx_bytes[37]};
+  s = session_of_ports(lport, rport);
+  plen = total - 40;
+  if (s != v.msg.session || plen != v.msg.payload.size() || v.msg.framed || v.msg.f_acc < 0)
+    return;
+  beats = (14 + total + 7) / 8;
+  v.t_pred = mtx_first_take + beat_pace(beats - 2) + 1;
+  if (mac_pace_off) v.t_pred = mtx_first_take + beats - 1;
+endtask
+
+task automatic mon_mac_tx();
+  int cls;
+  if (m_mac_tvalid && !mtx_holding) begin
+    mtx_holding   = 1;
+    mtx_offer_cur = cyc;
+    if (!mtx_in_frame) mtx_first_offer = cyc;
+  end
+  if (mtx_in_frame && !m_mac_tvalid)
+    tb_fail($sformatf("m_mac: tvalid low inside a frame at cycle %0d", cyc));
+  if (m_mac_tvalid && !keep_ok(m_mac_tkeep, m_mac_tlast))
+    tb_fail($sformatf("m_mac: tkeep %b with tlast %b at cycle %0d", m_mac_tkeep, m_mac_tlast, cyc));
+  if (mtx_in_frame || (m_mac_tvalid && m_mac_tready)) mtx_busy_cycles++;
+  if (!(m_mac_tvalid && m_mac_tready)) return;
+  last_progress = cyc;
+  mtx_holding = 0;
+  if (!mtx_in_frame) begin
+    mtx_in_frame   = 1;
+    mtx_first_take = cyc;
+    mtx_beat       = 0;
+    mtx_bytes.delete();
+    if (b2b_check && mtx_last_end >= 0 && mtx_first_offer > mtx_last_end + 1 && b2b_free_at(mtx_last_end + 1)) begin
+      b2b_gaps++;
+      tb_fail($sformatf("back to back: frame offered at cycle %0d, a message was free to leave at %0d",
+                        mtx_first_offer, mtx_last_end + 1));
+    end
+  end
+  for (int i = 0; i < 8; i++) if (m_mac_tkeep[i]) mtx_bytes.push_back(m_mac_tdata[8*i+:8]);
+  cls = sptr_oe_mac_tx_beat(m_mac_tdata, m_mac_tkeep, m_mac_tlast, m_mac_tlast && m_mac_tuser,
+                            mtx_offer_cur, cyc);
+  if (mtx_beat == 4) predict_deadline();
+  mtx_beat++;
+  if (m_mac_tlast) begin
+    mtx_in_frame = 0;
+    mtx_wire_free = mtx_first_take + wire_cycles(mtx_bytes.size());
+    if (b2b_check && mtx_last_end >= 0) b2b_samples++;
+    mtx_last_end = cyc;
+    if (cls < 0 || cls > 7) cls = 0;
+    frame_done(cls, m_mac_tuser);
+  end
+endtask
+
+// Is a plain message at the head of the launch order free to leave at cycle c?
+function automatic bit b2b_free_at(longint c);
+  foreach (frame_pending[i]) begin
+    oe_msg m;
+    m = frame_pending[i];
+    if (m.has_rec) continue;
+    if (m.spec || !m.complete) return 0;
+    return m.e_acc + OE_PLAIN_LAT <= c;
+  end
+  return 0;
+endfunction
+
+// Ready of the next cycle: the wire must be free for a first beat, and inside a frame the
+// beats follow the byte credit.
+function automatic bit mac_ready_next();
+  longint next;
+  next = cyc + 1;
+  if (mac_pace_off) return 1;
+  if (!mtx_in_frame) return next >= mtx_wire_free;
+  return next >= mtx_first_take + beat_pace(mtx_beat);
+endfunction
+
+// MAC RECEIVE SIDE
+
+task automatic rx_frame_done();
+  int total, doff, plen, poff, s, lport, rport;
+  int unsigned seq;
+  bit [7:0] flags;
+  rxd_frames++;
+  if (rxd_bytes.size() < 54 || rxd_error) return;
+  total = {rxd_bytes[16], rxd_bytes[17]};
+  rport = {rxd_bytes[34], rxd_bytes[35]};
+  lport = {rxd_bytes[36], rxd_bytes[37]};
+  seq   = {rxd_bytes[38], rxd_bytes[39], rxd_bytes[40], rxd_bytes[41]};
+  doff  = rxd_bytes[46][7:4];
+  flags = rxd_bytes[47];
+  poff  = 14 + 20 + 4 * doff;
+  plen  = total - 20 - 4 * doff;
+  s     = session_of_ports(lport, rport);
+  if (s < 0) return;
+  if (flags[OE_TCP_SYN]) begin
+    rx_base_known[s] = 1;
+    rx_next[s] = seq + 1;
+    venue_iss[s] = seq;
+    return;
+  end
+  if (plen <= 0 || poff + plen > rxd_bytes.size()) return;
+  rxd_data_frames++;
+  for (int b = 0; b < plen; b++) begin
+    longint key;
+    int unsigned at, diff;
+    at = seq + b;
+    diff = at - rx_next[s];
+    if (rx_base_known[s] && diff[31]) continue;
+    key = (longint'(s) << 32) | longint'(at);
+    if (rx_seen.exists(key) && rx_seen[key] !== rxd_bytes[poff+b])
+      tb_fail($sformatf("venue: session %0d sent two values at sequence %h", s, seq + b));
+    rx_seen[key] = rxd_bytes[poff+b];
+  end
+endtask
+
+task automatic drive_mac_rx();
+  longint next;
+  int keep, last, error;
+  bit [63:0] d;
+  next = cyc + 1;
+  if (rxd_idx >= rxd_n) begin
+    rxd_n = 0;
+    rxd_idx = 0;
+    if (rxd_enable && ($urandom % 100) >= rxd_gap_pct) rxd_n = sptr_oe_mac_rx_poll(next);
+    if (rxd_n > 0) begin
+      rxd_bytes.delete();
+      rxd_error = 0;
+      if (rxd_last_cyc == cyc) rxd_run++;
+      else rxd_run = 1;
+      if (rxd_run > rxd_run_max) rxd_run_max = rxd_run;
+    end
+  end
+  if (rxd_idx >= rxd_n) begin
+    s_mac_tvalid <= 1'b0;
+    s_mac_tlast  <= 1'b0;
+    s_mac_tuser  <= 1'b0;
+    return;
+  end
+  d = sptr_oe_mac_rx_beat(rxd_idx, next, keep, last, error);
+  s_mac_tvalid <= 1'b1;
+  s_mac_tdata  <= d;
+  s_mac_tkeep  <= keep[7:0];
+  s_mac_tlast  <= last != 0;
+  s_mac_tuser  <= (last != 0) && (error != 0);
+  last_progress = cyc;
+  for (int i = 0; i < 8; i++) if (keep[i]) rxd_bytes.push_back(d[8*i+:8]);
+  rxd_idx++;
+  if (last != 0) begin
+    if (rxd_idx != rxd_n)
+      tb_fail($sformatf("model: frame of %0d beats ended at beat %0d", rxd_n, rxd_idx));
+    rxd_error = error != 0;
+    rxd_n = rxd_idx;
+    rxd_last_cyc = next;
+    rx_frame_done();
+  end else if (rxd_idx >= rxd_n) tb_fail("model: frame without its last beat");
+endtask
+
+// RECEIVED PAYLOAD
+
+task automatic mon_rx();
+  int s;
+  if (m_rx_tvalid && !keep_ok(m_rx_tkeep, m_rx_tlast))
+    tb_fail($sformatf("m_rx: tkeep %b with tlast %b at cycle %0d", m_rx_tkeep, m_rx_tlast, cyc));
+  if (!(m_rx_tvalid && m_rx_tready)) return;
+  last_progress = cyc;
+  sptr_oe_rx_beat(m_rx_tdata, m_rx_tkeep, m_rx_tlast, m_rx_tdest, m_rx_tuser, cyc);
+  s = m_rx_tdest;
+  if (m_rx_tlast && m_rx_tuser) tb_fail($sformatf("m_rx: parity flag at cycle %0d", cyc));
+  if (s >= SESSIONS || !rx_base_known[s]) begin
+    tb_fail($sformatf("m_rx: payload for session %0d before its SYN-ACK at cycle %0d", s, cyc));
+    return;
+  end
+  for (int i = 0; i < 8; i++) begin
+    longint key;
+    if (!m_rx_tkeep[i]) continue;
+    key = (longint'(s) << 32) | longint'(rx_next[s]);
+    if (!rx_seen.exists(key))
+      tb_fail($sformatf("m_rx: session %0d byte at sequence %h was never sent by the venue",
+                        s, rx_next[s]));
+    else if (rx_seen[key] !== m_rx_tdata[8*i+:8])
+      tb_fail($sformatf("m_rx: session %0d byte at sequence %h is %h, the venue sent %h", s,
+                        rx_next[s], m_rx_tdata[8*i+:8], rx_seen[key]));
+    else rx_seen.delete(key);
+    rx_next[s]++;
+    rx_delivered[s]++;
+  end
+  if (m_rx_tlast) rx_packets[s]++;
+endtask
+
+task automatic mon_host();
+  if (m_host_tvalid && m_host_tready && m_host_tlast) n_host_frames++;
+endtask
+
+// REGISTER WRITE MONITOR
+
+task automatic mon_axil();
+  if (s_axil_awvalid && s_axil_awready) begin
+    wmon_aw   = 1;
+    wmon_addr = s_axil_awaddr;
+    last_progress = cyc;
+  end
+  if (s_axil_wvalid && s_axil_wready) begin
+    wmon_w    = 1;
+    wmon_data = s_axil_wdata;
+    last_progress = cyc;
+  end
+  if (wmon_aw && wmon_w) begin
+    sptr_oe_reg_write(wmon_addr, wmon_data, cyc);
+    wmon_aw = 0;
+    wmon_w  = 0;
+  end
+  if (s_axil_bvalid && s_axil_bready || s_axil_rvalid && s_axil_rready) last_progress = cyc;
+endtask
+
+// SINKS
+
+function automatic bit bp_ready(int mode, int pct);
+  if (mode == BP_HOLD) return 0;
+  if (mode == BP_RANDOM) return ($urandom % 100) >= pct;
+  return 1;
+endfunction
+
+// RESET OF THE TESTBENCH STATE
+
+task automatic flush_tb_state();
+  msgs.delete();
+  frame_pending.delete();
+  vrd_q.delete();
+  vrd_acc_cyc.delete();
+  vrd_acc_data.delete();
+  rx_seen.delete();
+  drv_idx = 0;
+  acc_idx = 0;
+  sts_idx = 0;
+  spec_count = 0;
+  app_cur = null;
+  app_beat = 0;
+  app_gap = 0;
+  app_acc_beat = 0;
+  mtx_in_frame = 0;
+  mtx_holding = 0;
+  mtx_wire_free = 0;
+  mtx_last_end = -1;
+  rxd_n = 0;
+  rxd_idx = 0;
+  rxd_last_cyc = -1;
+  rxd_run = 0;
+  wmon_aw = 0;
+  wmon_w = 0;
+  for (int p = 0; p < 8; p++) begin
+    pv_valid[p] = 0;
+    pv_ready[p] = 0;
+  end
+  for (int s = 0; s < 16; s++) begin
+    sess_known[s] = 2;
+    rx_base_known[s] = 0;
+    rx_delivered[s] = 0;
+    sent_list[s].delete();
+  end
+  tb_mac_rate = OE_RST_MAC_RATE;
+  spec_delay = OE_RST_SPEC_DELAY;
+  ack_delay = OE_RST_ACK_DELAY;
+endtask
+
+// PER-CYCLE PROCESS
+
+always @(posedge clk) cyc <= cyc + 1;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    if (!in_reset) begin
+      in_reset = 1;
+      n_resets++;
+      flush_tb_state();
+      sptr_oe_reset(SESS_AW, SBUF_AW, DESC_AW, tb_seed + n_resets);
+      if ($test$plusargs("verbose")) sptr_oe_set_verbose(1);
+    end else if (s_app_tready !== 1'b0 || s_vrd_tready !== 1'b0 || m_sts_tvalid !== 1'b0 ||
+                 m_mac_tvalid !== 1'b0 || m_rx_tvalid !== 1'b0 || m_host_tvalid !== 1'b0 ||
+                 s_host_tready !== 1'b0 || s_axil_awready !== 1'b0 ||
+                 s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0 ||
+                 s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0)
+      tb_fail($sformatf("a port is ready or valid in reset at cycle %0d", cyc));
+    s_app_tvalid <= 1'b0;
+    s_vrd_tvalid <= 1'b0;
+    s_mac_tvalid <= 1'b0;
+    s_host_tvalid <= 1'b0;
+    last_progress = cyc;
+  end else begin
+    in_reset = 0;
+
+    // rules of every stream port
+    stream_rule(P_APP, "s_app", s_app_tvalid, s_app_tready,
+                {s_app_tuser, s_app_tlast, s_app_tkeep, s_app_tdata});
+    stream_rule(P_VRD, "s_vrd", s_vrd_tvalid, s_vrd_tready, {104'h0, s_vrd_tdata});
+    stream_rule(P_STS, "m_sts", m_sts_tvalid, m_sts_tready, {64'h0, m_sts_tdata});
+    stream_rule(P_MAC, "m_mac", m_mac_tvalid, m_mac_tready,
+                {m_mac_tuser, m_mac_tlast, m_mac_tkeep, m_mac_tdata});
+    stream_rule(P_RX, "m_rx", m_rx_tvalid, m_rx_tready,
+                {m_rx_tuser, m_rx_tdest, m_rx_tlast, m_rx_tkeep, m_rx_tdata});
+    stream_rule(P_HOST, "m_host", m_host_tvalid, m_host_tready,
+                {m_host_tlast, m_host_tkeep, m_host_tdata});
+
+    // monitors, in the order the model expects
+    mon_axil();
+    mon_app();
+    mon_vrd();
+    mon_mac_tx();
+    mon_sts();
+    mon_rx();
+    mon_host();
+    model_errors_step();
+    if (cyc % 256 == 0) prune_frame_pending();
+
+    // watchdog
+    if (drv_idx >= msgs.size() && sts_idx >= msgs.size() && vrd_q.size() == 0 && !axil_busy &&
+        !mtx_in_frame && rxd_n == 0)
+      last_progress = cyc;
+    if (cyc - last_progress > wd_limit) begin
+      tb_fail($sformatf("watchdog: no progress for %0d cycles at cycle %0d (messages %0d, driven %0d, records %0d, verdicts waiting %0d)",
+                        wd_limit, cyc, msgs.size(), drv_idx, sts_idx, vrd_q.size()));
+      finish_test();
+    end
+    if (cyc > max_cycles) begin
+      tb_fail($sformatf("watchdog: test still running at cycle %0d", cyc));
+      finish_test();
+    end
+    if (n_err > 100) begin
+      tb_fail($sformatf("stopping after %0d errors", n_err));
+      finish_test();
+    end
+
+    // drivers and sinks for the next cycle
+    drive_app();
+    drive_vrd();
+    drive_mac_rx();
+    m_sts_tready  <= bp_ready(sts_mode, sts_pct);
+    m_rx_tready   <= bp_ready(rx_mode, rx_pct);
+    m_mac_tready  <= mac_ready_next();
+    m_host_tready <= 1'b1;
+  end
+end

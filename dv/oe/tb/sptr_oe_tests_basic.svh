@@ -1,0 +1,306 @@
+// HELPERS OF THE TESTS
+
+// Wait for the status record of one message
+task automatic wait_record(oe_msg m);
+  while (rst_n && !m.has_rec) @(posedge clk);
+endtask
+
+// Wait until the MAC holds no frame and its wire is free
+task automatic wait_mac_idle(int extra = 0);
+  while (rst_n && (mtx_in_frame || m_mac_tvalid || cyc < mtx_wire_free)) @(posedge clk);
+  repeat (extra) @(posedge clk);
+endtask
+
+function automatic int rand_open_session(int count);
+  return $urandom % count;
+endfunction
+
+// Venue reports on random sessions
+task automatic venue_reports(int count, int max_bytes);
+  for (int i = 0; i < count; i++) sptr_oe_v_send($urandom % SESSIONS, 1 + $urandom % max_bytes, cyc);
+endtask
+
+task automatic check_outcome(oe_msg m, int expected, string what);
+  wait_record(m);
+  if (m.outcome != expected)
+    tb_fail($sformatf("%s: message %0d on session %0d is %s, expected %s", what, m.id, m.session,
+                      outcome_name(m.outcome), outcome_name(expected)));
+endtask
+
+// OPEN ALL SESSIONS
+
+task automatic t_open_all();
+  int unsigned d;
+  reg_check(OE_REG_ID, 32'hFFFF_FFFF, OE_ID_VALUE, "ID");
+  reg_check(OE_REG_SPEC_DELAY, 32'hFF, OE_RST_SPEC_DELAY, "SPEC_DELAY after reset");
+  reg_check(OE_REG_ACK_DELAY, 32'hFFFF, OE_RST_ACK_DELAY, "ACK_DELAY after reset");
+  reg_check(OE_REG_MAC_RATE, 32'hFFFF, OE_RST_MAC_RATE, "MAC_RATE after reset");
+  reg_check(OE_REG_LOCAL_MSS, 32'hFFFF, OE_RST_LOCAL_MSS, "LOCAL_MSS after reset");
+  reg_check(OE_REG_IP_CFG, 32'hFF, OE_RST_TTL, "TTL after reset");
+  reg_check(OE_REG_CONTROL, 32'h3, 0, "CONTROL after reset");
+  reg_check(sreg(0, OE_SR_INFLIGHT), 32'hFFFF, 16'hFFFF, "INFLIGHT after reset");
+  for (int s = 0; s < SESSIONS; s++)
+    reg_check(sreg(s, OE_SR_STATE), 32'hF, OE_ST_CLOSED, $sformatf("session %0d after reset", s));
+  reg_check(OE_REG_EVENT, 32'h8000_0000, 0, "EVENT after reset");
+  if (irq !== 1'b0) tb_fail("irq high after reset");
+
+  open_sessions(SESSIONS);
+  reg_check(OE_REG_EVENT, 32'h8000_0000, 0, "EVENT after the OPENED events");
+  reg_check(OE_REG_STATUS, 32'h1, 0, "STATUS event bit after the OPENED events");
+  if (irq !== 1'b0) tb_fail("irq high with the event FIFO empty");
+
+  // a message on every session
+  for (int s = 0; s < SESSIONS; s++) send_msg(s, 0, 1 + $urandom % 512);
+  for (int s = 0; s < SESSIONS; s++) send_msg(s, 1, 1 + $urandom % 512, 0, 1, VM_NOW, 0);
+  wait_records();
+  for (int i = 0; i < msgs.size(); i++) check_outcome(msgs[i], OE_OUT_SENT, "open_all");
+  wait_quiet();
+  for (int s = 0; s < SESSIONS; s++) begin
+    reg_check(sreg(s, OE_SR_SND_NXT), 32'hFFFF_FFFF, sent_seq_next[s],
+              $sformatf("session %0d SND_NXT after traffic", s));
+    reg_check(sreg(s, OE_SR_SND_UNA), 32'hFFFF_FFFF, sent_seq_next[s],
+              $sformatf("session %0d SND_UNA after traffic", s));
+  end
+endtask
+
+// RANDOM PLAIN AND SPECULATIVE MESSAGES
+
+task automatic t_plain_spec_random();
+  int n;
+  if (!$value$plusargs("messages=%d", n)) n = 600;
+  open_sessions(SESSIONS);
+  for (int i = 0; i < n; i++) begin
+    bit spec;
+    int vmode, vparam;
+    spec = $urandom % 2;
+    case ($urandom % 4)
+      0: begin
+        vmode = VM_NOW;
+        vparam = 0;
+      end
+      1: begin
+        vmode = VM_FIXED;
+        vparam = 48;
+      end
+      2: begin
+        vmode = VM_FIXED;
+        vparam = 10 + $urandom % 200;
+      end
+      default: begin
+        vmode = VM_FIXED;
+        vparam = $urandom % 40;
+      end
+    endcase
+    send_msg($urandom % SESSIONS, spec, rand_length(), 10, ($urandom % 5) != 0, vmode, vparam);
+    if ($urandom % 16 == 0) venue_reports(1, 300);
+    while (msgs.size() - sts_idx > 40) @(posedge clk);
+  end
+endtask
+
+// MESSAGE LENGTHS
+
+// Lengths 1 to 512 with the beat boundaries, then lengths that break the stated length or
+// the tkeep rule, each refused with LENGTH, and a good message right behind each.
+task automatic t_lengths();
+  int lengths[$];
+  open_sessions(SESSIONS);
+  lengths = '{1, 2, 7, 8, 9, 15, 16, 17, 63, 64, 65, 255, 256, 257, 504, 505, 510, 511, 512};
+  foreach (lengths[i]) begin
+    send_msg(i % SESSIONS, 0, lengths[i], 0);
+    send_msg((i + 3) % SESSIONS, 1, lengths[i], 20, 1, VM_NOW, 0);
+  end
+  for (int i = 0; i < 200; i++) send_msg($urandom % SESSIONS, $urandom % 2, 1 + $urandom % 512, 15);
+  wait_records();
+  foreach (msgs[i]) check_outcome(msgs[i], OE_OUT_SENT, "lengths");
+
+  for (int i = 0; i < 60; i++) begin
+    oe_msg m;
+    int length, s;
+    s = $urandom % SESSIONS;
+    length = 1 + $urandom % 512;
+    m = new_msg(s, $urandom % 2, length);
+    case (i % 6)
+      0: m.stated = 0;
+      1: m.stated = 513 + $urandom % 511;
+      2: m.stated = length + 1 + $urandom % 8;
+      3: m.stated = (length > 1) ? length - 1 - $urandom % ((length > 8) ? 8 : length - 1) : 2;
+      default: ;
+    endcase
+    build_beats(m, 10);
+    if (i % 6 == 4 && m.beat_data.size() > 1) begin
+      m.beat_keep[0] = 8'h7F;
+      m.bad_keep = 1;
+    end
+    if (i % 6 == 5) begin
+      m.beat_keep[m.beat_keep.size()-1] = 8'h02 | m.beat_keep[m.beat_keep.size()-1] << 2;
+      m.bad_keep = 1;
+    end
+    if (!m.length_bad()) m.stated = 0;
+    send(m);
+    if (m.spec) give_verdict(m, 1, VM_FIXED, 30);
+    send_msg(s, $urandom % 2, 1 + $urandom % 512, 0, 1, VM_FIXED, 20);
+  end
+endtask
+
+// WINDOW LIMITS
+
+// Session 3's venue announces an MSS of 100; session 4 has an in-flight cap of 300 with a
+// venue that acknowledges late; session 5's venue keeps a window of 400 bytes.
+task automatic t_window();
+  oe_msg m;
+  venue_mss[3] = 100;
+  venue_window[5] = 400;
+  sess_inflight[4] = 300;
+  open_sessions(SESSIONS);
+
+  // peer MSS
+  for (int i = 0; i < 20; i++) begin
+    int length;
+    length = (i % 2) ? 101 + $urandom % 400 : 1 + $urandom % 100;
+    m = new_msg(3, i % 4 == 1, length);
+    build_beats(m);
+    send(m);
+    if (m.spec) give_verdict(m, 1, VM_NOW, 0);
+    check_outcome(m, (i % 2) ? OE_OUT_WINDOW : OE_OUT_SENT, "peer MSS");
+  end
+
+  // in-flight cap
+  sptr_oe_v_set_ack_delay(4, 3000);
+  m = new_msg(4, 0, 200);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, "in-flight cap, first message");
+  for (int i = 0; i < 5; i++) begin
+    m = new_msg(4, 0, 101 + $urandom % 200);
+    build_beats(m);
+    send(m);
+    check_outcome(m, OE_OUT_WINDOW, "in-flight cap");
+  end
+  m = new_msg(4, 0, 100);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, "in-flight cap, message that fits");
+  wait_quiet();
+  m = new_msg(4, 0, 300);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, "in-flight cap after the ACK");
+  sptr_oe_v_set_ack_delay(4, 0);
+
+  // peer window: the venue keeps its window at 400 bytes and acknowledges late
+  sptr_oe_v_set_ack_delay(5, 3000);
+  m = new_msg(5, 0, 300);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, "peer window, first message");
+  m = new_msg(5, 1, 300);
+  build_beats(m);
+  send(m);
+  give_verdict(m, 1, VM_NOW, 0);
+  check_outcome(m, OE_OUT_WINDOW, "peer window");
+  m = new_msg(5, 0, 100);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, "peer window, message that fits");
+  wait_quiet();
+  m = new_msg(5, 0, 401 + $urandom % 112);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_WINDOW, "peer window, message longer than the window");
+  m = new_msg(5, 0, 400);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, "peer window after the ACK");
+  sptr_oe_v_set_ack_delay(5, 0);
+
+  // everything at random around the limits
+  for (int i = 0; i < 200; i++) send_msg(3 + $urandom % 3, $urandom % 2, rand_length(), 5, 1, VM_NOW, 0);
+endtask
+
+// VENUE REPORTS BETWEEN ORDERS
+
+task automatic t_reports();
+  open_sessions(SESSIONS);
+  for (int i = 0; i < 600; i++) begin
+    send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, 1, VM_FIXED, 20);
+    if ($urandom % 3 == 0) venue_reports(1, 1460);
+    if ($urandom % 64 == 0) sptr_oe_v_set_ack_delay($urandom % SESSIONS, $urandom % 2000);
+    while (msgs.size() - sts_idx > 30) @(posedge clk);
+  end
+  for (int s = 0; s < SESSIONS; s++) sptr_oe_v_send(s, 3000, cyc);
+endtask
+
+// BACKPRESSURE ON THE STATUS AND RECEIVE PORTS
+
+task automatic t_backpressure();
+  open_sessions(SESSIONS);
+  sts_mode = BP_RANDOM;
+  sts_pct  = 50;
+  rx_mode  = BP_RANDOM;
+  rx_pct   = 60;
+  for (int i = 0; i < 800; i++) begin
+    send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 5, ($urandom % 4) != 0,
+             VM_FIXED, 10 + $urandom % 60);
+    if ($urandom % 2 == 0) venue_reports(1, 1460);
+
+    // long hold-offs of each port
+    if (i % 200 == 100) begin
+      sts_mode = BP_HOLD;
+      rx_mode  = BP_HOLD;
+      wait_cycles(3000);
+      sts_mode = BP_RANDOM;
+      rx_mode  = BP_RANDOM;
+    end
+    while (msgs.size() - sts_idx > 60) @(posedge clk);
+  end
+  wait_records();
+  sts_mode = BP_READY;
+  rx_mode  = BP_READY;
+endtask
+
+// RESET IN TRAFFIC
+
+task automatic t_reset_mid();
+  longint first;
+  int unsigned d;
+  bit [1:0] resp;
+  longint c;
+  open_sessions(SESSIONS);
+  for (int round = 0; round < 3; round++) begin
+    for (int i = 0; i < 150; i++) begin
+      send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, 1, VM_FIXED, 40);
+      if (i % 4 == 0) venue_reports(1, 1460);
+    end
+    wait_cycles(1500 + $urandom % 3000);
+    $display("reset at cycle %0d with %0d messages resolved of %0d, frame on m_mac %0d", cyc,
+             sts_idx, msgs.size(), mtx_in_frame);
+    pulse_reset(3 + $urandom % 5, first);
+
+    // an access in the first cycle after reset
+    axil_read(OE_REG_ID, d, resp, c);
+    if (d !== OE_ID_VALUE || resp !== 2'b00)
+      tb_fail($sformatf("first read after reset: ID %h response %b", d, resp));
+    $display("first read after reset: address accepted %0d cycles after the first cycle",
+             c - first);
+    reg_wr(OE_REG_SPEC_DELAY, 40);
+    reg_check(OE_REG_SPEC_DELAY, 32'hFF, 40, "SPEC_DELAY written after reset");
+    for (int s = 0; s < SESSIONS; s++)
+      reg_check(sreg(s, OE_SR_STATE), 32'hF, OE_ST_CLOSED, $sformatf("session %0d after reset", s));
+    open_sessions(SESSIONS);
+  end
+  for (int i = 0; i < 200; i++) send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, 1, VM_FIXED, 40);
+endtask
+
+task automatic run_basic(input string name, output bit found);
+  found = 1;
+  case (name)
+    "open_all": t_open_all();
+    "plain_spec_random": t_plain_spec_random();
+    "lengths": t_lengths();
+    "window": t_window();
+    "reports": t_reports();
+    "backpressure": t_backpressure();
+    "reset_mid": t_reset_mid();
+    default: found = 0;
+  endcase
+endtask
