@@ -11,3 +11,5 @@ dv/checkers/sptr_oe_rx_checker.sv
 dv/checkers/sptr_oe_rx_bind.sv
 dv/checkers/sptr_oe_rbuf_checker.sv
 dv/checkers/sptr_oe_rbuf_bind.sv
+dv/checkers/sptr_oe_rxdel_checker.sv
+dv/checkers/sptr_oe_rxdel_bind.sv
