@@ -311,6 +311,8 @@ class Engine:
     # TRANSMIT
 
     def send_frame(self, data, decide=None):
+        if self.fault == "padding" and len(data) < 60:
+            data += bytes(60 - len(data))
         self.tx = beats(data)
         self.tx_decide = decide
         self.ident += 1

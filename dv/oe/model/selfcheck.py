@@ -453,7 +453,7 @@ HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint
                         ctypes.POINTER(ctypes.c_int), ctypes.c_uint64, ctypes.c_void_p)
 
 FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
-          "bad_checksum", "ignore_window", "false_room_drop"]
+          "bad_checksum", "ignore_window", "false_room_drop", "padding"]
 
 CONFIGS = [
     ("default sizes", {}),

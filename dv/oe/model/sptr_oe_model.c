@@ -889,6 +889,9 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
         oe.other_length = frame_bytes;
         return SPTR_OE_TX_OTHER;
     }
+    if (frame_bytes != 14 + hdr.ip_total)
+        oe_error("session %d: frame of %d bytes for an IP total length of %d", index, frame_bytes,
+                 hdr.ip_total);
     kind = session_frame(index, &hdr, oe.tx_frame + offset, length, bad_fcs,
                          oe.tx_offered_first, offered, cycle);
     if (!bad_fcs) {
