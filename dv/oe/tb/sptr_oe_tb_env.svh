@@ -140,6 +140,7 @@ bit [7:0]    rxd_bytes[$];
 bit          rxd_error;
 int          rxd_frames;
 int          rxd_data_frames;
+int          rxd_error_frames;
 longint      rxd_run;           // frames in the current back-to-back run
 longint      rxd_run_max;
 longint      rxd_last_cyc;      // cycle of the previous frame's last beat
@@ -203,6 +204,17 @@ bit          axil_busy;
 longint      last_progress;
 int          wd_limit;
 longint      max_cycles;
+
+// COVER POINTS
+
+int          cover_hits[string];
+int          sts_wait;          // cycles m_sts has waited for tready
+int          rx_wait;
+
+function automatic void cover_hit(string name);
+  if (!cover_hits.exists(name)) cover_hits[name] = 0;
+  cover_hits[name]++;
+endfunction
 
 // FIELD HELPERS
 
@@ -474,6 +486,20 @@ task automatic mon_sts();
   m.outcome = m_sts_tdata[OE_STS_OUT_LSB+:4];
   m.rec_seq = m_sts_tdata[63:32];
   outcome_count[m.outcome]++;
+  cover_hit($sformatf("cp_outcome_%s", outcome_name(m.outcome)));
+  if (m.spec && !m.framed && (m.outcome == OE_OUT_DROPPED || m.outcome == OE_OUT_PAIRING))
+    cover_hit("c_spec_resolved_without_frame");
+  if (m.spec && m.spec_index < vrd_acc_cyc.size() && vrd_acc_cyc[m.spec_index] < m.f_acc)
+    cover_hit("c_verdict_before_message");
+  if (m.spec && m.spec_index >= vrd_acc_cyc.size()) cover_hit("c_verdict_owed");
+  if (m.outcome == OE_OUT_SENT) begin
+    int unsigned end_seq;
+    end_seq = m_sts_tdata[63:32] + m.payload.size();
+    if (end_seq < m_sts_tdata[63:32]) cover_hit("c_sent_across_sequence_wrap");
+    if (m.payload.size() == 1 || m.payload.size() == 8 || m.payload.size() == 9 ||
+        m.payload.size() == 512)
+      cover_hit($sformatf("cp_sent_length_%0d", m.payload.size()));
+  end
   check_record(m, m_sts_tdata);
   ok = sptr_oe_sts(m_sts_tdata, cyc, expected);
   if (ok == 0)
@@ -530,7 +556,15 @@ task automatic frame_done(int cls, bit bad);
   poff  = 14 + 20 + 4 * doff;
   plen  = total - 20 - 4 * doff;
   s     = session_of_ports(lport, rport);
-  if (plen == 0 && flags == (1 << OE_TCP_ACK) && s >= 0) ack_frames[s]++;
+  if (plen == 0 && flags == (1 << OE_TCP_ACK) && s >= 0) begin
+    ack_frames[s]++;
+    if (app_cur != null && app_cur.spec && app_acc_beat > 0) cover_hit("c_ack_during_speculative_intake");
+    foreach (frame_pending[i])
+      if (frame_pending[i].spec && !frame_pending[i].has_rec && frame_pending[i].complete) begin
+        cover_hit("c_ack_while_speculative_head_waits");
+        break;
+      end
+  end
   if (plen <= 0 || flags[OE_TCP_SYN] || flags[OE_TCP_FIN] || flags[OE_TCP_RST]) return;
   if (poff + plen > mtx_bytes.size()) return;
   m = match_frame(s, poff, plen);
@@ -561,6 +595,7 @@ task automatic frame_done(int cls, bit bad);
   if (m.spec && m.spec_index < vrd_acc_cyc.size()) begin
     int off;
     off = vrd_acc_cyc[m.spec_index] - m.frame_t;
+    if (off >= -3 && off <= -1) cover_hit($sformatf("cp_verdict_at_T%0d", off));
     if (off >= -8 && off <= 8) begin
       if (m.exp_outcome == OE_OUT_LATE) begin
         if (!vrd_dead_late.exists(off)) vrd_dead_late[off] = 0;
@@ -751,6 +786,7 @@ task automatic drive_mac_rx();
     if (rxd_idx != rxd_n)
       tb_fail($sformatf("model: frame of %0d beats ended at beat %0d", rxd_n, rxd_idx));
     rxd_error = error != 0;
+    if (rxd_error) rxd_error_frames++;
     rxd_n = rxd_idx;
     rxd_last_cyc = next;
     rx_frame_done();
@@ -784,6 +820,7 @@ task automatic mon_rx();
                         rx_next[s], m_rx_tdata[8*i+:8], rx_seen[key]));
     else rx_seen.delete(key);
     rx_next[s]++;
+    if (rx_next[s] == 0) cover_hit("c_rx_across_sequence_wrap");
     rx_delivered[s]++;
   end
   if (m_rx_tlast) rx_packets[s]++;
@@ -873,8 +910,14 @@ always @(posedge clk) begin
     if (!in_reset) begin
       in_reset = 1;
       n_resets++;
+      if (n_resets > 1) begin
+        if (app_acc_beat > 0) cover_hit("c_reset_mid_message");
+        if (mtx_in_frame) cover_hit("c_reset_mid_frame");
+        if (sts_idx < acc_idx) cover_hit("c_reset_records_owed");
+      end
       flush_tb_state();
       sptr_oe_reset(SESS_AW, SBUF_AW, DESC_AW, tb_seed + n_resets);
+      sptr_oe_set_rx_buffer(RBUF_AW);
       if ($test$plusargs("verbose")) sptr_oe_set_verbose(1);
     end else if (s_app_tready !== 1'b0 || s_vrd_tready !== 1'b0 || m_sts_tvalid !== 1'b0 ||
                  m_mac_tvalid !== 1'b0 || m_rx_tvalid !== 1'b0 || m_host_tvalid !== 1'b0 ||
@@ -901,6 +944,18 @@ always @(posedge clk) begin
                 {m_rx_tuser, m_rx_tdest, m_rx_tlast, m_rx_tkeep, m_rx_tdata});
     stream_rule(P_HOST, "m_host", m_host_tvalid, m_host_tready,
                 {m_host_tlast, m_host_tkeep, m_host_tdata});
+
+    // port covers
+    if (s_app_tvalid && !s_app_tready) cover_hit("c_app_tready_low");
+    if (s_vrd_tvalid && !s_vrd_tready) cover_hit("c_vrd_tready_low");
+    sts_wait = (m_sts_tvalid && !m_sts_tready) ? sts_wait + 1 : 0;
+    rx_wait = (m_rx_tvalid && !m_rx_tready) ? rx_wait + 1 : 0;
+    if (sts_wait == 16) cover_hit("c_sts_held_16");
+    if (rx_wait == 16) cover_hit("c_rx_held_16");
+    if (mtx_in_frame && m_mac_tvalid && !m_mac_tready) cover_hit("c_mac_paced_inside_frame");
+    if (m_mac_tvalid && !mtx_in_frame && !mtx_holding && mtx_last_end == cyc - 1)
+      cover_hit("c_frame_back_to_back");
+    if (s_mac_tvalid && s_mac_tlast && s_mac_tuser) cover_hit("c_mac_error_frame");
 
     // monitors, in the order the model expects
     mon_axil();

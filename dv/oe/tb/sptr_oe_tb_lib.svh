@@ -56,6 +56,9 @@ task automatic tb_init();
   mtx_busy_cycles = 0;
   rxd_frames     = 0;
   rxd_data_frames = 0;
+  rxd_error_frames = 0;
+  sts_wait       = 0;
+  rx_wait        = 0;
   model_errors_seen = 0;
   last_progress  = 0;
   wd_limit       = 20000;
@@ -248,6 +251,7 @@ task automatic open_sessions(int count, int rcv_wnd = 65535);
     else if (opened[d[11:8]]) tb_fail($sformatf("open: second OPENED event of session %0d", d[11:8]));
     else begin
       opened[d[11:8]] = 1;
+      cover_hit("c_session_opened");
       n_open++;
     end
   end
@@ -462,6 +466,7 @@ task automatic final_report();
   $display("frames from the MAC %0d (with payload %0d, longest back-to-back run %0d), host frames out %0d",
            rxd_frames, rxd_data_frames, rxd_run_max, n_host_frames);
   report_targets();
+  foreach (cover_hits[name]) $display("cover %s: %0d", name, cover_hits[name]);
 endtask
 
 // Summary line and exit, also from the watchdog

@@ -230,6 +230,29 @@ task automatic t_reports();
   for (int s = 0; s < SESSIONS; s++) sptr_oe_v_send(s, 3000, cyc);
 endtask
 
+// MAC ERRORS ON RECEIVE
+
+// Venue frames that end with the MAC's error flag are dropped whole; the venue retransmits
+// them and m_rx still carries each session's stream once, in order.
+task automatic t_rx_mac_error();
+  int errors;
+  open_sessions(SESSIONS);
+  for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_rto(s, 3000, 24000);
+  errors = 0;
+  for (int i = 0; i < 400; i++) begin
+    send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, 1, VM_FIXED, 20);
+    if ($urandom % 2 == 0) venue_reports(1, 1460);
+    if ($urandom % 8 == 0) begin
+      sptr_oe_v_rx_error_next($urandom % SESSIONS);
+      errors++;
+    end
+    while (msgs.size() - sts_idx > 30) @(posedge clk);
+  end
+  $display("MAC errors: %0d frames marked, %0d frames with the error flag driven", errors,
+           rxd_error_frames);
+  if (rxd_error_frames == 0) tb_fail("MAC errors: no frame carried the error flag");
+endtask
+
 // BACKPRESSURE ON THE STATUS AND RECEIVE PORTS
 
 task automatic t_backpressure();
@@ -282,6 +305,7 @@ task automatic t_reset_mid();
       tb_fail($sformatf("first read after reset: ID %h response %b", d, resp));
     $display("first read after reset: address accepted %0d cycles after the first cycle",
              c - first);
+    if (c == first) cover_hit("c_register_first_cycle");
     reg_wr(OE_REG_SPEC_DELAY, 40);
     reg_check(OE_REG_SPEC_DELAY, 32'hFF, 40, "SPEC_DELAY written after reset");
     for (int s = 0; s < SESSIONS; s++)
@@ -300,6 +324,7 @@ task automatic run_basic(input string name, output bit found);
     "window": t_window();
     "reports": t_reports();
     "backpressure": t_backpressure();
+    "rx_mac_error": t_rx_mac_error();
     "reset_mid": t_reset_mid();
     default: found = 0;
   endcase

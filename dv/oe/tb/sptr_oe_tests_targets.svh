@@ -122,8 +122,8 @@ endtask
 
 // RECEIVE THROUGHPUT
 
-// The venue sends segments of at most 6 bytes on every session, so every frame on s_mac is a
-// minimum frame, driven back to back at one beat per cycle, while plain messages keep the
+// The venue sends 6-byte segments on every session, so every frame on s_mac is a minimum
+// frame, driven back to back at one beat per cycle, while plain messages keep the
 // transmit side at the MAC's rate. No segment may be dropped.
 task automatic t_rx_throughput();
   int per_session, packets, retransmits, target;
@@ -132,7 +132,10 @@ task automatic t_rx_throughput();
   if (!$value$plusargs("frames=%d", target)) target = 10000;
   per_session = (target + SESSIONS * 40) / SESSIONS;
   b2b_check = 1;
-  for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_segment_max(s, 6);
+  for (int s = 0; s < SESSIONS; s++) begin
+    sptr_oe_v_set_segment_max(s, 6);
+    sptr_oe_v_set_segment_min(s, 6);
+  end
   rxd_run_max = 0;
   busy_start = mtx_busy_cycles;
   cyc_start = cyc;
@@ -154,6 +157,7 @@ task automatic t_rx_throughput();
   $display("target receive throughput: %0d frames back to back at one beat per cycle (at least %0d required), %0d segments with payload, %0d packets on m_rx, %0d venue retransmissions: %s",
            rxd_run_max, target, rxd_data_frames, packets, retransmits,
            (rxd_run_max >= target && packets == rxd_data_frames && retransmits == 0) ? "met" : "MISSED");
+  if (rxd_run_max >= target) cover_hit("c_receive_run_target");
   if (rxd_run_max < target)
     tb_fail($sformatf("receive throughput: longest back-to-back run %0d frames", rxd_run_max));
   if (packets != rxd_data_frames || retransmits != 0)
