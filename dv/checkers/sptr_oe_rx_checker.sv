@@ -69,7 +69,7 @@ module sptr_oe_rx_checker #(
   a_drop_cause :
   assert property (rx_cnt_drop |-> rx_cnt_drop_cause <= OE_DROP_NO_ROOM);
   a_host_beats :
-  assert property (rx_host_valid == $past(s_mac_tvalid));
+  assert property (rx_host_valid == $past(s_mac_tvalid && rst_n));
 
   // SEGMENT EVENTS
   a_seg_spacing :
