@@ -1,0 +1,275 @@
+Order-entry engine test plan
+============================
+
+We verify the order-entry engine (``sptr_oe``) at the top level, through its ports only. The
+testbench (``dv/oe/tb``) drives messages, verdicts, register accesses and the venues' frames,
+takes frames, status records and received payload, and compares everything with the C
+reference model of ``dv/oe/model`` over DPI. The model and the tests are written from the
+engine's interface specification. The model also plays the venues, one RFC 9293 peer per
+session, and decodes every frame with its own header and checksum code. Every test runs in
+the simulator with the bound checkers of ``dv/checkers/checkers_oe.f`` and with assertions on.
+
+The suite is the ``oe`` suite of ``make test-sim`` (``dv/oe/tb/tests.list``). One test runs
+with ``make test-sim ONLY=oe:NAME``.
+
+Testbench
+---------
+
+============== ===================================================================================
+part           behaviour
+============== ===================================================================================
+message source one message per ``s_app`` packet, session, speculative flag, stated length and tag
+               in ``tuser``, lengths 1 to 512, idle cycles between and inside messages, long
+               stalls before a chosen beat, lengths and ``tkeep`` that break the port rules
+verdict source one verdict per speculative message, in message order, at a fixed latency from the
+               message's first beat (offered, so verdicts run ahead when ``s_app`` is held
+               off), at once, at an offset from the frame's ``T``, or after the message's
+               status record; a wrong tag on demand
+status sink    ``m_sts`` ready, random or held off
+MAC            takes a frame's first beat only when the previous frame's wire time
+               ``ceil((max(B, 60) + 24) × MAC_RATE / 65536)`` has passed since it took that
+               frame's first beat, and beat ``i`` of a frame no earlier than
+               ``floor(i × 8 × MAC_RATE / 65536)`` cycles after the first; passes every beat to
+               the model, which discards aborted frames and hands the others to the venue
+receive side   the venue's frames on ``s_mac`` back to back at one beat per cycle, or with gaps,
+               with the MAC error flag on demand
+``m_rx`` sink  ready, random or held off
+register port  AXI4-Lite reads and writes; every accepted write goes to the model
+============== ===================================================================================
+
+Checks common to every test
+---------------------------
+
+The scoreboards apply these checks in every test, so the test table lists only what a test
+adds:
+
+* every status record equal to the model's, in message order, with its tag, session and
+  speculative flag, and a sequence number only when SENT
+* a SENT record's sequence number continues its session's previous SENT message exactly
+* every speculative outcome consistent with its own verdict, the n-th accepted verdict: SENT
+  only with a send verdict of the right tag, DROPPED only with a drop verdict of the right
+  tag, PAIRING only with a wrong tag
+* every message frame found by its session and payload, and its fate recomputed from its
+  verdict's acceptance cycle against ``T − 2``: the bad-FCS flag and the record must agree
+* STATE for every message on a session known to be closed, LENGTH for every stated or actual
+  length or ``tkeep`` that breaks the rules on a session known to be open
+* every frame's headers and checksums, checked by the model's decoder
+* at the end, each venue's received stream equal to the concatenation of its session's SENT
+  messages, in order, once
+* ``m_rx`` byte for byte against the venue's bytes at their sequence numbers, in order, once,
+  and at the end every byte the venue sent delivered
+* AXI4-Stream rules on every port (``tvalid`` held until ``tready``, data stable), ``tkeep``
+  rules on ``m_mac`` and ``m_rx``, ``m_mac_tvalid`` never low inside a frame
+* in reset, no port ready or valid
+* a cycle watchdog (20,000 cycles without progress) and a cycle limit in every test
+
+Each test prints its target figures where it measures them, the cover points it hit, and one
+summary line (``TEST PASSED`` or ``TEST FAILED``). Any mismatch is an ``$error``.
+
+Tests
+-----
+
+The review column names the rows of the design review table whose failing case the test
+builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 10
+
+   * - test
+     - scenario and what it adds
+     - review
+   * - open_all
+     - Reset values of the main registers, then all 16 sessions opened (SYN, SYN-ACK, ACK),
+       each with its OPENED event, ESTABLISHED, ``SND_NXT``, ``SND_UNA``, ``RCV_NXT`` and
+       ``WINDOW`` as the handshake gives them, an empty event FIFO and ``irq`` low after, and a
+       plain and a speculative message on every session.
+     -
+   * - plain_spec_random
+     - Plain and speculative messages on all sessions at random, random lengths and idle
+       cycles, verdicts at once, at 48 cycles or at random latencies, some drops, venue
+       reports. Also run at 4 sessions with 4-entry launch queue and verdict FIFO, 1 KB send buffers and 8 descriptors.
+     -
+   * - lengths
+     - Lengths 1, 2, 7 to 9, 15 to 17, 63 to 65, 255 to 257 and 504 to 512, plain and
+       speculative, all SENT; then stated lengths of 0, above 512, longer and shorter than the
+       data, and ``tkeep`` broken on a middle or last beat, each refused with LENGTH and
+       followed by a good message.
+     -
+   * - window
+     - A peer MSS of 100 bytes, an in-flight cap of 300 bytes and a peer window of 400 bytes,
+       each with messages on both sides of the limit (WINDOW), then random traffic around them.
+     -
+   * - reports
+     - Venue reports of random sizes on all sessions between orders, with changing venue ACK
+       delays.
+     -
+   * - backpressure
+     - Random backpressure on ``m_sts`` and ``m_rx`` and 3,000-cycle hold-offs of both, with
+       orders and reports.
+     -
+   * - rx_mac_error
+     - Venue frames ending with the MAC error flag, dropped by the engine and retransmitted
+       by the venue.
+     -
+   * - reset_mid
+     - Three resets in traffic (mid-message, mid-frame, records owed), a register read in the
+       first cycle after each, a write and read-back, all sessions CLOSED, then reopened.
+     -
+   * - deadline_sweep
+     - One speculative message at a time, its verdict placed from ``T − 6`` to ``T + 2``;
+       verdicts up to ``T − 2`` decide, from ``T − 1`` the message is LATE. Fails unless
+       verdicts land at ``T − 3``, ``T − 2`` and ``T − 1``.
+     -
+   * - verdict48
+     - Verdicts 48 cycles after the message's first beat, as the gate answers, with
+       ``SPEC_DELAY`` 48: no message may be LATE.
+     -
+   * - e1_sts_held
+     - ``m_sts`` held off while verdicts run ahead of their messages, the launch queue fills
+       and ``s_app_tready`` falls; then released. Fails unless verdicts were accepted before
+       their messages.
+     - E1
+   * - e1_late_after
+     - Verdicts that arrive after their message has resolved LATE, mixed with verdicts in
+       time; the model must owe none at the end.
+     - E1
+   * - e1_refused_spec
+     - Speculative messages refused with STATE (a closed session), LENGTH and SPACE (a venue
+       that acknowledges late), each taking its verdict. Fails unless all three occur.
+     - E1
+   * - e1_tag_mismatch
+     - Verdicts with a wrong tag, in time and already waiting: PAIRING records and one
+       PAIRING event each (up to the FIFO's 16).
+     - E1
+   * - e2_dead_run
+     - 300 dropped and LATE messages on one session, several times its descriptors and
+       buffer, then 100 plain messages that must all be SENT.
+     - E2
+   * - e2_drop_random
+     - 1,500 messages on all sessions with a high drop and LATE rate, then a plain message
+       per session that must be SENT.
+     - E2
+   * - latency_plain
+     - Plain 64-byte messages with the MAC idle and ready and nothing queued ahead, with and
+       without idle cycles inside the message.
+     -
+   * - spec_launch
+     - Speculative messages short enough to be complete by their launch cycle, while the
+       other sessions receive venue data and owe ACKs with ``ACK_DELAY`` 16 to 31, so control
+       frames wait around every launch cycle. The verdict comes after the launch cycle.
+     - E3
+   * - e4_stall
+     - A 512-byte speculative message stalled for 3,000 cycles after 10 beats while every
+       other session owes an ACK: each must send its pure ACK during the stall. Then 512-byte
+       speculative messages at full rate with ``SPEC_DELAY`` 31 while ACKs are owed.
+     - E4
+   * - b2b
+     - 1,000 plain messages queued faster than the MAC takes them.
+     -
+   * - rx_throughput
+     - 6-byte venue segments on all sessions driven back to back while plain messages keep
+       the transmit side busy.
+     -
+
+Targets
+-------
+
+The figures are the specification's. A test fails when its target is missed.
+
+================================ ============================================== =================
+target                           measured as                                    test
+================================ ============================================== =================
+plain latency                    first frame beat offered minus the cycle of     latency_plain
+                                 the message's last beat, exactly 4, spread 0
+speculative launch               first frame beat offered minus the cycle of     spec_launch
+                                 the message's first beat, exactly
+                                 ``SPEC_DELAY``, spread 0
+back to back                     no frame offered later than the cycle after     b2b,
+                                 the previous last beat was taken while a        rx_throughput
+                                 plain message was free to leave
+receive throughput               at least 10,000 frames back to back at one      rx_throughput
+                                 beat per cycle, every segment delivered on
+                                 ``m_rx``, no venue retransmission
+================================ ============================================== =================
+
+The back-to-back check knows only message frames. A control frame's due cycle cannot be seen
+from the ports, so a gap before a control frame is not caught.
+
+Cover points
+------------
+
+The testbench counts its cover points at the ports and prints them at the end of each log.
+No make target reads them yet, so a point that no test hits is seen only in the logs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 48 20
+
+   * - cover point
+     - hit when
+     - tests that hit it
+   * - ``cp_outcome_*`` (10 bins)
+     - a status record of each outcome
+     - all; PARITY and CLOSED by none
+   * - ``cp_verdict_at_T-3``, ``-2``, ``-1``
+     - a speculative frame's verdict accepted that many cycles before ``T``
+     - deadline_sweep
+   * - ``c_verdict_before_message``
+     - a verdict accepted before its message's first beat
+     - e1_sts_held, plain_spec_random
+   * - ``c_verdict_owed``
+     - a speculative message resolved before its verdict was accepted
+     - e1_late_after, e2_dead_run, deadline_sweep
+   * - ``c_spec_resolved_without_frame``
+     - a DROPPED or PAIRING message without a frame
+     - e1_tag_mismatch, e2_dead_run
+   * - ``c_app_tready_low``, ``c_vrd_tready_low``
+     - ``s_app`` or ``s_vrd`` offered while not ready
+     - e1_sts_held, b2b
+   * - ``c_sts_held_16``, ``c_rx_held_16``
+     - ``m_sts`` or ``m_rx`` valid for 16 cycles without ``tready``
+     - e1_sts_held, backpressure
+   * - ``c_mac_paced_inside_frame``
+     - the MAC holds a beat inside a frame for its byte credit
+     - all
+   * - ``c_frame_back_to_back``
+     - a first beat offered in the cycle after the previous last beat was taken
+     - b2b, rx_throughput
+   * - ``c_ack_during_speculative_intake``, ``c_ack_while_speculative_head_waits``
+     - a pure ACK frame ends while a speculative message is still arriving, or while a
+       complete one waits for its launch cycle
+     - e4_stall, spec_launch
+   * - ``c_sent_across_sequence_wrap``, ``c_rx_across_sequence_wrap``
+     - a SENT segment or received bytes cross 2\ :sup:`32` (sessions 1 and 2 start near it)
+     - every test with traffic on those sessions
+   * - ``cp_sent_length_1``, ``_8``, ``_9``, ``_512``
+     - a SENT message of that length
+     - lengths
+   * - ``c_mac_error_frame``
+     - a venue frame with the MAC error flag
+     - rx_mac_error
+   * - ``c_reset_mid_message``, ``c_reset_mid_frame``, ``c_reset_records_owed``
+     - reset falls inside a message, inside a frame, or with records owed
+     - reset_mid
+   * - ``c_register_first_cycle``
+     - a register read accepted in the first cycle after reset
+     - reset_mid
+   * - ``c_session_opened``
+     - an OPENED event read
+     - all
+   * - ``c_receive_run_target``
+     - a back-to-back run of 10,000 frames
+     - rx_throughput
+
+Not covered
+-----------
+
+* The engine's second step (retransmission, zero-window probes, the receive rules for
+  out-of-window, RST and SYN segments, close and abort, timers, the host path, parity and
+  the counters) has no test yet. PARITY and CLOSED outcomes are never produced.
+* Loss, duplication, reordering and corruption of frames in the network are not used. The
+  only receive error is the MAC error flag.
+* Register accesses are checked only where the tests need them. There is no sweep of the
+  register map, its unmapped addresses or its byte strobes.
+* ``s_host`` and ``m_host`` are idle except that ``m_host`` frames are counted.
