@@ -106,7 +106,7 @@ bits   width field
 ====== ===== ================================================================================
 
 The actual length is 8 times the number of beats before the last one plus the number of ones
-in the last beat's ``tkeep``.
+in the last beat's ``tkeep``. A last beat whose ``tkeep`` is zero breaks the ``tkeep`` rule.
 
 ``s_app_tready`` is low during reset and while the launch queue is full. It never falls
 because a message is refused: a refused message is taken at one beat per cycle like any other.
@@ -130,7 +130,10 @@ keeps its place, and a refused speculative message still takes its verdict (see 
 
 An accepted message is stored in the session's send buffer from a word boundary, so it uses
 ``ceil(length / 16)`` words, and takes one descriptor. Both are freed when the message is
-resolved without being sent, or when every byte of its segment has been acknowledged.
+resolved without being sent, or when every byte of its segment has been acknowledged. Space
+returns in message order within a session: a message's space is free at the latest
+2\ :sup:`SESS_AW` + 8 cycles after it became freeable and the space of the session's message
+before it was free, and never earlier than the cycle after it became freeable.
 
 Verdict port
 ------------
@@ -170,10 +173,14 @@ last beat of the message's frame is first offered on ``m_mac`` (``m_mac_tvalid``
 A verdict accepted at ``T − 1`` or later is too late: the frame is aborted with outcome LATE,
 and the verdict is taken against the message and discarded when it comes.
 
-A speculative message whose verdict is already in the FIFO when it reaches the head of the
-launch queue is treated by that verdict at once: a send verdict with the right tag sends it as
-a plain message (it leaves as soon as a plain message would); a drop verdict or a wrong tag
-resolves it without a frame (DROPPED or PAIRING).
+A speculative message whose verdict is in the FIFO while it waits at the head of the launch
+queue is treated by that verdict. A drop verdict or a wrong tag resolves it without a frame
+(DROPPED or PAIRING), ahead of the launch checks. A send verdict with the right tag lets it
+leave like a plain message: with the verdict accepted at cycle ``v``, its first beat is
+offered at the earlier of ``max(E + 4, v + 3)`` and ``max(E + 4, F + SPEC_DELAY)`` when the
+MAC is idle and ready. The frame still commits or aborts by the rules above, and a verdict
+accepted before its launch is always in time. A message is at the head of the launch queue
+from its first beat when the queue holds nothing older.
 
 Status port
 -----------
@@ -225,7 +232,9 @@ Frames leave one at a time. Between frames the engine picks the next one in this
 #. retransmissions;
 #. frames from ``s_host``.
 
-A lower class waiting while 8 frames of higher classes have left in a row goes next.
+A lower class waiting while 8 frames of higher classes have left in a row goes next. While
+``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
+queued.
 
 A plain message can launch from its complete cycle, ``E + 4`` where ``E`` is the cycle its last
 beat was accepted. A speculative message can launch from the later of its complete cycle and
@@ -243,6 +252,12 @@ At launch a message is checked again, and the first failure resolves it without 
 #. WINDOW: ``snd_nxt + length > snd_una + snd_wnd``, or the bytes in flight
    (``snd_nxt − snd_una``) plus the length exceed the session's in-flight cap, or the length
    exceeds the peer's MSS. ``snd_nxt`` here includes the commit of every earlier message.
+
+A message resolved without a frame is resolved at the earliest in the cycle after the message
+before it resolved, with the session's state as it stands then. The commit of a message frame
+is known at its ``T``, so a message of the same session as the message frame before it has its
+first beat offered no earlier than that frame's ``T + 3``; the MAC's own end-of-frame time
+(FCS, gap and preamble, 3.7 cycles at 25 Gb/s) covers it.
 
 Targets, with the MAC idle and ready and nothing ahead in the launch queue:
 
@@ -279,7 +294,8 @@ EtherType         0x0800
 version, IHL      0x45
 DSCP, ECN         ``DSCP`` in bits 7:2, ECN zero
 total length      20 + TCP header + payload
-identification    a 16-bit counter, zero after reset, incremented for every frame sent
+identification    a 16-bit counter, zero after reset, advanced by every frame the engine
+                  builds, aborted frames included
 flags, offset     0x4000 (DF)
 TTL               ``TTL``
 protocol          6
@@ -299,7 +315,8 @@ options           SYN only: MSS (kind 2, length 4) with ``LOCAL_MSS``
 ================= ===============================================================================
 
 A retransmitted segment carries the bytes and sequence number it was first sent with, and the
-current ACK number and window.
+current ACK number and window. Frames from ``s_host`` are sent as they are, and do not advance
+the identification counter.
 
 The ACK number of a frame is ``rcv_nxt`` as it stands when the frame's first beat is offered.
 A segment whose last beat arrives on ``s_mac`` at cycle ``t`` and is accepted is counted in
@@ -310,7 +327,9 @@ Receive
 -------
 
 ``s_mac`` delivers a beat whenever it has one, up to one every cycle, and cannot be held
-off. A frame is checked in this order, and the first failure decides its fate:
+off. A frame whose first beat arrives while ``CONTROL`` bit 1 (receive enable) is clear is
+ignored whole and not counted. A frame is checked in this order, and the first failure decides
+its fate:
 
 ==== ================ ==================================================================== =========
 #    check            failure                                                              fate
@@ -326,7 +345,8 @@ off. A frame is checked in this order, and the first failure decides its fate:
 8    TCP checksum     wrong                                                                drop
 9    session          no session with this remote IP, remote port and local port that is   host
                       not CLOSED
-10   room             the receive buffer has no room for the whole frame                   drop
+10   room             the segment has payload and the receive buffer has no room for the   drop
+                      frame
 ==== ================ ==================================================================== =========
 
 Drops are counted per cause (``DROP_MAC_ERROR`` to ``DROP_NO_ROOM`` in the register map). A
@@ -363,9 +383,13 @@ an RST acknowledging the SYN closes the session with OPEN_FAILED.
 Data
 ~~~~
 
-In ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2, a segment is acceptable when its first sequence
-number is at or below ``rcv_nxt`` and its end beyond it (sequence comparisons are modulo
-2\ :sup:`32`). Its new bytes are delivered and ``rcv_nxt`` advances past them. An ACK is then
+In ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2, a segment with payload is acceptable when its
+first sequence number is at or below ``rcv_nxt`` and its end beyond it (sequence comparisons
+are modulo 2\ :sup:`32`). A segment without payload is acceptable when its sequence number
+equals ``rcv_nxt``; it delivers nothing. The ACK number and window of a segment are used only
+when the segment is acceptable. A segment in SYN_SENT that is not the expected SYN-ACK, and
+every other unacceptable segment, is dropped by session control and counted as
+``DROP_SEGMENT``. Its new bytes are delivered and ``rcv_nxt`` advances past them. An ACK is then
 owed: it rides on any frame of the session whose first beat is offered within ``ACK_DELAY``
 cycles, and otherwise a pure ACK is launched when ``ACK_DELAY`` cycles have passed. A segment
 that starts beyond ``rcv_nxt`` is dropped and answered at once with a duplicate ACK. A segment
@@ -413,6 +437,11 @@ Other RSTs are dropped.
 Timers
 ~~~~~~
 
+A segment whose last beat arrives at ``t`` takes effect on the session's ``snd_una``, window,
+peer MSS and state, as the launch and intake checks see them, from a cycle in ``t + 1`` to
+``t + 8``. A command takes effect likewise from a cycle in ``c + 1`` to ``c + 8``, where ``c`` is
+the cycle in which the register port accepts its write data.
+
 Timers count ticks of ``PRESCALE + 1`` cycles. Each session's timers are examined once every
 2\ :sup:`SESS_AW` cycles, so an expiry is seen up to that many cycles late.
 
@@ -450,7 +479,8 @@ as an underrun.
 Registers
 ---------
 
-The register port answers from the first cycle after reset. A read of an unmapped address
+The register port answers from the first cycle after reset: ``awready`` and ``arready`` are
+high in it. A read of an unmapped address
 returns zero with OKAY, and a write to it or to a read-only register is ignored with OKAY.
 MAC addresses are split with bytes 0 and 1 (first on the wire) in bits 15:0 of ``_HI``, byte
 0 in bits 15:8, and bytes 2 to 5 in ``_LO``, byte 2 in bits 31:24. IP addresses have their
@@ -492,7 +522,8 @@ address      name             type description
 ============ ================ ==== ===============================================================
 
 Registers of a session block, at offsets from its base. Configuration (offsets 0x00 to 0x1C)
-is written while the session is CLOSED; a write in another state is ignored.
+is written while the session is CLOSED; a write in another state is ignored. Configuration is
+zero after reset, except INFLIGHT.
 
 ====== ============== ==== =========================================================================
 offset name           type description
