@@ -101,11 +101,12 @@ class Engine:
 
     def __init__(self, lib, rng, sessions=4, seed=1, fault=None, spec_delay=24, ack_delay=40,
                  rcv_wnd=4096, venue_window=65535, words=256, descriptors=64, inflight=0xFFFF,
-                 rbuf_aw=10, rx_busy=0.0):
+                 rbuf_aw=10, rx_busy=0.0, id_counts_aborted=True):
         self.lib, self.rng, self.fault = lib, rng, fault
         self.spec_delay, self.ack_delay = spec_delay, ack_delay
         self.rcv_wnd, self.words, self.descriptors = rcv_wnd, words, descriptors
         self.inflight = inflight
+        self.id_counts_aborted = id_counts_aborted
         self.rbuf_words = 1 << rbuf_aw
         self.rbuf_used = 0
         self.rx_busy = rx_busy
@@ -318,6 +319,8 @@ class Engine:
         self.ident += 1
 
     def header(self, s, seq, flags, payload=b"", mss=None):
+        if self.fault == "id_skip" and self.rng.random() < 0.02:
+            self.ident += 1
         ack = 0 if flags == SYN else s.rcv_nxt
         if self.fault == "ack_minus_one" and payload:
             ack -= 1
@@ -404,6 +407,8 @@ class Engine:
                         s.sent.append(((seq + length) & 0xFFFFFFFF, m))
                         s.ack_due = None
                     else:
+                        if not self.id_counts_aborted:
+                            self.ident -= 1
                         if self.fault == "seq_gap":
                             s.snd_nxt = (s.snd_nxt + length) & 0xFFFFFFFF
                         self.release(m)

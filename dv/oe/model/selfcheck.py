@@ -453,7 +453,7 @@ HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint
                         ctypes.POINTER(ctypes.c_int), ctypes.c_uint64, ctypes.c_void_p)
 
 FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
-          "bad_checksum", "ignore_window", "false_room_drop", "padding"]
+          "bad_checksum", "ignore_window", "false_room_drop", "padding", "id_skip"]
 
 CONFIGS = [
     ("default sizes", {}),
@@ -461,6 +461,7 @@ CONFIGS = [
     ("tight window", dict(venue_window=700, words=64, descriptors=8, inflight=900, spec_delay=5,
                           ack_delay=0)),
     ("one session", dict(sessions=1, venue_window=3000, spec_delay=60)),
+    ("aborted frames keep their identification", dict(id_counts_aborted=False)),
 ]
 
 

@@ -187,7 +187,8 @@ static struct {
     int tx_overflow;
     uint8_t other_frame[OE_FRAME_MAX + 16];
     int other_length;
-    uint16_t ip_id;
+    uint16_t ip_id[4];      /* by counting rule: bit 0 aborted frames count, bit 1 host frames */
+    int id_rules;           /* rules still consistent with every frame seen */
 
     uint8_t rx_frame[OE_FRAME_MAX + 16];
     int rx_length;
@@ -310,6 +311,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_RECLAIM] = oe.sessions + 8;
     oe.windows[SPTR_OE_WIN_COMMAND] = 8;
     oe.rbuf_words = 1 << 10;
+    oe.id_rules = 0xF;
     for (i = 0; i < oe.sessions; i++) {
         oe.session[i].inflight = 0xFFFF;
         record(&oe.session[i], 0);
@@ -638,6 +640,40 @@ static int find_session(const sptr_oe_hdr_t *hdr)
     return -1;
 }
 
+/* Whether aborted frames and host frames advance the identification counter is open in the
+   specification, so each of the four rules is followed until a frame contradicts it. */
+static void check_ip_id(int index, uint16_t id)
+{
+    int rule, left = 0;
+
+    for (rule = 0; rule < 4; rule++)
+        if (((oe.id_rules >> rule) & 1) && oe.ip_id[rule] == id)
+            left |= 1 << rule;
+    if (!left) {
+        for (rule = 0; rule < 3 && !((oe.id_rules >> rule) & 1); rule++)
+            ;
+        oe_error("session %d: IP identification %u, expected %u", index, id, oe.ip_id[rule]);
+        left = 0xF;
+    }
+    oe.id_rules = left;
+    for (rule = 0; rule < 4; rule++)
+        oe.ip_id[rule] = (uint16_t)(id + 1);
+}
+
+/* After an aborted frame the rules that do not count it are back at its own value; a host
+   frame keeps its own identification and advances only the rules that count it */
+static void count_ip_id(int aborted, int host)
+{
+    int rule;
+
+    for (rule = 0; rule < 4; rule++) {
+        if (aborted && !(rule & 1))
+            oe.ip_id[rule]--;
+        if (host && (rule & 2))
+            oe.ip_id[rule]++;
+    }
+}
+
 static void check_header(int index, const sptr_oe_hdr_t *hdr, int syn, uint64_t launch)
 {
     session_t *s = &oe.session[index];
@@ -649,9 +685,7 @@ static void check_header(int index, const sptr_oe_hdr_t *hdr, int syn, uint64_t 
     if (hdr->tos != (oe.dscp << 2) || hdr->ip_frag != 0x4000 || hdr->ttl != oe.ttl)
         oe_error("session %d: IP fields tos %02x flags %04x ttl %d", index, hdr->tos,
                  hdr->ip_frag, hdr->ttl);
-    if (hdr->ip_id != oe.ip_id)
-        oe_error("session %d: IP identification %u, expected %u", index, hdr->ip_id, oe.ip_id);
-    oe.ip_id = (uint16_t)(hdr->ip_id + 1);
+    check_ip_id(index, hdr->ip_id);
     if (hdr->window != s->rcv_wnd || hdr->urgent != 0)
         oe_error("session %d: window %u urgent %u, expected window %d", index, hdr->window,
                  hdr->urgent, s->rcv_wnd);
@@ -885,6 +919,7 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
         }
     }
     if (index < 0) {
+        count_ip_id(0, 1);
         memcpy(oe.other_frame, oe.tx_frame, (size_t)frame_bytes);
         oe.other_length = frame_bytes;
         return SPTR_OE_TX_OTHER;
@@ -894,6 +929,8 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
                  hdr.ip_total);
     kind = session_frame(index, &hdr, oe.tx_frame + offset, length, bad_fcs,
                          oe.tx_offered_first, offered, cycle);
+    if (bad_fcs)
+        count_ip_id(1, 0);
     if (!bad_fcs) {
         int frame_length = offset + length;
         int keep_frame = 1;
