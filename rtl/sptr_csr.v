@@ -369,7 +369,7 @@ module sptr_csr (
   wire               wr_full_strobe;
   wire [AXIL_DW-1:0] wr_mask;
 
-  assign s_axil_awready = rst_n & ~aw_full;
+  assign s_axil_awready = rst_n & ~aw_full & ~s_axil_bvalid;
   assign aw_fire = s_axil_awvalid & s_axil_awready;
   assign s_axil_wready = rst_n & aw_full & ~s_axil_bvalid & ~wr_stall;
   assign wr_fire = s_axil_wvalid & s_axil_wready;

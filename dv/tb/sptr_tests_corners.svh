@@ -1155,6 +1155,88 @@ task automatic t_reset_ports();
   check_exposure();
 endtask
 
+// A master that holds bready low with a second write ready: the port takes nothing of the
+// second write until the first response is taken, so one write is outstanding at a time.
+task automatic t_axil_b_held();
+  longint start, b1_cyc, aw2_cyc, w2_cyc;
+  bit aw_done, w_done;
+  int n_b;
+  setup_basic();
+  axil_lock();
+  s_axil_bready  <= 0;
+  s_axil_awaddr  <= REG_SEQ_LAST;
+  s_axil_wdata   <= 32'd1234;
+  s_axil_wstrb   <= 4'hF;
+  s_axil_awvalid <= 1;
+  s_axil_wvalid  <= 1;
+  aw_done = 0;
+  w_done  = 0;
+  start   = cyc;
+  while (!(aw_done && w_done) && cyc - start < 100) begin
+    @(posedge clk);
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_done = 1;
+      s_axil_awvalid <= 0;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_done = 1;
+      s_axil_wvalid <= 0;
+    end
+  end
+  if (!(aw_done && w_done)) begin
+    $error("first write not taken");
+    n_err++;
+  end
+
+  // Second write offered at once, with the first response held for 12 cycles.
+  s_axil_awaddr  <= REG_PRESCALE;
+  s_axil_wdata   <= 32'd77;
+  s_axil_awvalid <= 1;
+  s_axil_wvalid  <= 1;
+  aw_done = 0;
+  w_done  = 0;
+  n_b     = 0;
+  b1_cyc  = -1;
+  aw2_cyc = -1;
+  w2_cyc  = -1;
+  start   = cyc;
+  while (!(aw_done && w_done && n_b == 2) && cyc - start < 200) begin
+    @(posedge clk);
+    if (s_axil_bvalid && s_axil_bready) begin
+      n_b++;
+      if (n_b == 1) b1_cyc = cyc;
+      if (s_axil_bresp !== RESP_OKAY) begin
+        $error("write response %0d: %b", n_b, s_axil_bresp);
+        n_err++;
+      end
+    end
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_done = 1;
+      aw2_cyc = cyc;
+      s_axil_awvalid <= 0;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_done = 1;
+      w2_cyc = cyc;
+      s_axil_wvalid <= 0;
+    end
+    s_axil_bready <= (cyc - start >= 12);
+  end
+  axil_abort();
+  $display("bready held: first response taken at +%0d, second write address at +%0d, data at +%0d",
+           b1_cyc - start, aw2_cyc - start, w2_cyc - start);
+  if (n_b != 2 || !aw_done || !w_done) begin
+    $error("second write not completed: %0d responses", n_b);
+    n_err++;
+  end else if (aw2_cyc < b1_cyc || w2_cyc < b1_cyc) begin
+    $error("second write taken at cycles %0d and %0d, before the first response at %0d",
+           aw2_cyc, w2_cyc, b1_cyc);
+    n_err++;
+  end
+  reg_check(REG_SEQ_LAST, 32'hFFFF_FFFF, 1234, "SEQ_LAST after the held response");
+  reg_check(REG_PRESCALE, 32'hFFFF_FFFF, 77, "PRESCALE written behind the held response");
+endtask
+
 task automatic run_corners(input string name, output bit found);
   found = 1;
   case (name)
@@ -1164,6 +1246,7 @@ task automatic run_corners(input string name, output bit found);
     "parity_traffic": t_parity_traffic();
     "inject_withdraw": t_inject_withdraw();
     "reset_ports": t_reset_ports();
+    "axil_b_held": t_axil_b_held();
     default: found = 0;
   endcase
 endtask
