@@ -12,6 +12,7 @@ module sptr_oe_rx #(
     input wire        s_mac_tlast,
     input wire        s_mac_tuser,
 
+    input wire                     csr_rx_en,
     input wire [             47:0] csr_local_mac,
     input wire [             31:0] csr_local_ip,
     input wire [(32<<SESS_AW)-1:0] csr_remote_ip,
@@ -93,6 +94,24 @@ module sptr_oe_rx #(
     end
   endgenerate
 
+  // RECEIVE ENABLE
+  // A frame whose first beat finds receive disabled is ignored whole; its beats are still
+  // counted so that the next frame's start is found.
+  reg  ign_frame;
+  wire mac_first;
+  wire mac_valid;
+
+  assign mac_first = port_count == {BEAT_W{1'b0}};
+  assign mac_valid = s_mac_tvalid & (mac_first ? csr_rx_en : ~ign_frame);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ign_frame <= 1'b0;
+    end else if (s_mac_tvalid && mac_first) begin
+      ign_frame <= ~csr_rx_en;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_count <= {BEAT_W{1'b0}};
@@ -102,7 +121,7 @@ module sptr_oe_rx #(
       in_beat_r  <= {BEAT_W{1'b0}};
       in_hdr_r   <= {HDR_BEATS{1'b0}};
     end else begin
-      in_valid_r <= s_mac_tvalid;
+      in_valid_r <= mac_valid;
       if (s_mac_tvalid) begin
         in_last_r <= s_mac_tlast;
         in_user_r <= s_mac_tuser;
@@ -533,7 +552,7 @@ module sptr_oe_rx #(
       fate_cause = OE_DROP_TCP_CHECKSUM;
     end else if (!sess_any) begin
       fate_host = 1'b1;
-    end else if (no_room || pay_big) begin
+    end else if ((no_room && pay_len != 16'd0) || pay_big) begin
       fate_drop  = 1'b1;
       fate_cause = OE_DROP_NO_ROOM;
     end else begin

@@ -6,6 +6,7 @@ bind sptr_oe_rx sptr_oe_rx_checker #(
     .s_mac_tvalid     (s_mac_tvalid),
     .s_mac_tkeep      (s_mac_tkeep),
     .s_mac_tlast      (s_mac_tlast),
+    .mac_valid        (mac_valid),
     .seg_valid        (seg_valid),
     .seg_sess         (seg_sess),
     .seg_flags        (seg_flags),

@@ -8,6 +8,7 @@ module sptr_oe_rx_checker #(
     input logic       s_mac_tvalid,
     input logic [7:0] s_mac_tkeep,
     input logic       s_mac_tlast,
+    input logic       mac_valid,  // a beat of a frame that receive enable lets in
 
     input logic               seg_valid,
     input logic [        3:0] seg_sess,
@@ -57,11 +58,11 @@ module sptr_oe_rx_checker #(
       s_mac_tkeep != 8'h00 && ((s_mac_tkeep + 8'd1) & s_mac_tkeep) == 8'h00);
 
   // FATE
-  // Every frame has exactly one fate, three cycles after its last beat.
+  // Every frame let in has exactly one fate, three cycles after its last beat.
   a_fate_time :
-  assert property (s_mac_tvalid && s_mac_tlast |-> ##3 rx_host_end);
+  assert property (mac_valid && s_mac_tlast |-> ##3 rx_host_end);
   a_fate_only_after_last :
-  assert property (rx_host_end |-> $past(s_mac_tvalid && s_mac_tlast, 3));
+  assert property (rx_host_end |-> $past(mac_valid && s_mac_tlast, 3));
   a_fate_one :
   assert property (rx_host_end |-> $onehot({seg_valid, rx_cnt_drop, rx_host_commit}));
   a_fate_none_between :
@@ -69,7 +70,7 @@ module sptr_oe_rx_checker #(
   a_drop_cause :
   assert property (rx_cnt_drop |-> rx_cnt_drop_cause <= OE_DROP_NO_ROOM);
   a_host_beats :
-  assert property (rx_host_valid == $past(s_mac_tvalid && rst_n));
+  assert property (rx_host_valid == $past(mac_valid && rst_n));
 
   // SEGMENT EVENTS
   a_seg_spacing :
