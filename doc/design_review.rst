@@ -209,3 +209,77 @@ column names the test or run that shows the fix.
      - Measured: the reservation select alone meets 2,083 ps at the slow corner with 6 ps to
        spare, and the full Gate-X build meets it too, so the exception stands with its figure.
      - ``make synth-expo-rsv``.
+
+
+Order-entry engine
+------------------
+
+The plan of the order-entry engine was reviewed once, before any design work, by a reviewer
+given only the requirements and that plan, who covered ordinary operation, limits and errors,
+and the budgets. The plan and the engine's specification carry each fix. Rows found later by
+the protocol models are added below the review's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E1
+     - The status port is held off, the launch queue fills and ``s_app_tready`` falls while
+       the verdict source runs on. A verdict that arrives before its message finds no
+       speculative message waiting and is dropped, so the message takes the next verdict
+       (send) and an order that the gate rejected reaches the venue. A LATE message whose
+       verdict arrives after it resolves shifts the pairing the same way.
+     - high
+     - Verdicts pair with speculative messages strictly by count and are never dropped.
+       Early verdicts wait in a FIFO with ``tready``; a message resolved without its verdict
+       owes one and discards the next arrival; the verdict carries the message's tag and a
+       mismatch fails closed (PAIRING).
+     - Tests ``e1_sts_held``, ``e1_late_after``, ``e1_refused_spec`` and
+       ``e1_tag_mismatch``; the status scoreboard checks every commit against its own
+       verdict.
+   * - E2
+     - A session is idle and 64 speculative orders all get verdict drop. Their descriptors
+       are dead, nothing is sent and no ACK comes, so a rule that frees only what lies wholly
+       below ``snd_una`` never frees them and every later order is refused for space. One
+       dead descriptor at the head blocks in-order reclaim the same way.
+     - high
+     - The reclaimer walks each ring in order and frees dead descriptors (dropped, LATE,
+       refused at launch) as well as sent ones wholly below ``snd_una``. Only a refusal at
+       intake rolls the tail back.
+     - Tests ``e2_dead_run`` (a long run of dropped and LATE messages on one session, then
+       plain messages that must be accepted) and ``e2_drop_random``.
+   * - E3
+     - A pure ACK due 8 cycles before a speculative launch passes a guard that counts 8 beats
+       at one per cycle, but at 25 Gb/s with preamble, gap and FCS it holds the MAC about 13
+       cycles, so the speculative frame leaves 5 cycles late.
+     - medium
+     - The guard counts wire time (bytes, at least 60, plus 24 bytes of overhead, at the
+       ``MAC_RATE`` register's rate), not beats.
+     - Test ``spec_launch``: the speculative first beat exactly ``SPEC_DELAY`` after the first
+       message beat with ACKs queued around its launch cycle.
+   * - E4
+     - A 512-byte speculative message arrives over 64 cycles with ``SPEC_DELAY`` 31, or its
+       source stalls mid-message. Past its launch cycle no frame can end before it, so ACKs
+       and frames of every other session wait until its payload completes.
+     - medium
+     - The guard takes the later of the launch cycle and the payload's earliest completion
+       at one beat per cycle, so a head short of its payload never blocks the other classes.
+     - Test ``e4_stall``: a speculative message stalled mid-payload while other sessions owe
+       ACKs, which must leave.
+   * - E5
+     - The venue advertises a zero window for 0.5 s with everything acknowledged. Probes at
+       1, 3, 7 ms and so on are each answered without advancing ``snd_una``, yet count toward
+       ``RETRY_MAX`` = 8, and the engine resets a healthy session after 191 ms.
+     - medium
+     - Probes are zero-length segments at ``snd_una`` − 1 that back off to ``RTO_MAX`` and
+       continue while answered; any segment from the peer clears the unanswered-expiry
+       count, so only silence counts toward ``RETRY_MAX``.
+     - Not built yet: zero-window probes come with retransmission. The test (a zero window
+       held for many ``RTO_MAX`` periods with answered probes, then a silent peer) is in the
+       engine's test plan.
+
