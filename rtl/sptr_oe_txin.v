@@ -46,6 +46,9 @@ module sptr_oe_txin #(
     output wire        vrd_valid,
     output wire        vrd_send,
     output wire [15:0] vrd_tag,
+    output wire        vrd_in_valid,
+    output wire        vrd_in_send,
+    output wire [15:0] vrd_in_tag,
     input  wire        vrd_take,
 
     input  wire                       sbuf_txin_grant,
@@ -600,5 +603,10 @@ module sptr_oe_txin #(
   assign vrd_send     = vf_send[vf_rd_ptr];
   assign vrd_tag      = vf_tag[vf_rd_ptr];
   assign s_vrd_tready = ready_q && (vf_count != VRD_FULL);
+
+  // The verdict taken in this cycle that will be the FIFO head in the next one.
+  assign vrd_in_valid = vf_push && (vf_count == {(VRD_AW + 1) {1'b0}});
+  assign vrd_in_send  = s_vrd_tdata[OE_VRD_SEND_BIT];
+  assign vrd_in_tag   = s_vrd_tdata[OE_VRD_TAG_LSB+:OE_TAG_W];
 
 endmodule

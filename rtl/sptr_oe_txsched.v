@@ -25,6 +25,9 @@ module sptr_oe_txsched #(
     input wire        vrd_valid,
     input wire        vrd_send,
     input wire [15:0] vrd_tag,
+    input wire        vrd_in_valid,
+    input wire        vrd_in_send,
+    input wire [15:0] vrd_in_tag,
 
     input wire [ (1<<SESS_AW)-1:0] ctl_send_ok,
     input wire [(32<<SESS_AW)-1:0] ctl_snd_una,
@@ -32,6 +35,7 @@ module sptr_oe_txsched #(
     input wire [(16<<SESS_AW)-1:0] ctl_peer_mss,
     input wire [(16<<SESS_AW)-1:0] csr_inflight,
     input wire [             15:0] csr_mac_rate,
+    input wire                     csr_tx_en,
 
     input wire [(1<<SESS_AW)-1:0] ctl_req_ack,
     input wire [(1<<SESS_AW)-1:0] ctl_req_syn,
@@ -428,32 +432,21 @@ module sptr_oe_txsched #(
 
   assign busy = !ready_q || sched_go || sched_res;
 
-  // A verdict counts as known only if it was in the FIFO when the message became the head,
-  // so one arriving while the head waits for its launch cycle does not move the launch.
-  // While a speculative frame is open the FIFO head is that frame's, and the look is put
-  // off until it resolves.
-  reg  head_seen_q;
-  reg  head_known_q;
-  wire head_look;
+  // The verdict accepted in this cycle into an empty FIFO is looked at already, so that a
+  // head released by it has its first beat three cycles after the verdict. While a
+  // speculative frame is open the FIFO head is that frame's.
+  wire        view_valid;
+  wire        view_send;
+  wire [15:0] view_tag;
 
-  assign head_look = lq_valid && !head_seen_q && !spec_open && !vrd_hold_q;
-  assign vrd_known = head_seen_q ? head_known_q : (head_look && vrd_valid);
+  assign view_valid = vrd_valid || vrd_in_valid;
+  assign view_send = vrd_valid ? vrd_send : vrd_in_send;
+  assign view_tag = vrd_valid ? vrd_tag : vrd_in_tag;
+  assign vrd_known = view_valid && !spec_open && !vrd_hold_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_seen_q  <= 1'b0;
-      head_known_q <= 1'b0;
-    end else if (lq_pop) begin
-      head_seen_q  <= 1'b0;
-      head_known_q <= 1'b0;
-    end else if (head_look) begin
-      head_seen_q  <= 1'b1;
-      head_known_q <= vrd_valid;
-    end
-  end
-  assign tag_match = vrd_tag == lq_tag;
-  assign known_send = lq_spec && vrd_known && vrd_send && tag_match;
-  assign known_drop = lq_spec && vrd_known && !vrd_send && tag_match;
+  assign tag_match = view_tag == lq_tag;
+  assign known_send = lq_spec && vrd_known && view_send && tag_match;
+  assign known_drop = lq_spec && vrd_known && !view_send && tag_match;
   assign known_pairing = lq_spec && vrd_known && !tag_match;
   assign head_intake_refused = lq_outcome != OE_OUT_SENT;
   assign head_waits_launch = lq_spec && !known_send && !lq_due && (lq_countdown != 8'd1);
@@ -489,7 +482,7 @@ module sptr_oe_txsched #(
           head_res         = !msg_open_any;
           head_res_outcome = OE_OUT_WINDOW;
         end else begin
-          head_go = frm_ready;
+          head_go = frm_ready && csr_tx_en;
         end
       end
     end
@@ -527,9 +520,10 @@ module sptr_oe_txsched #(
   wire       rtx_ok;
   wire       host_ok;
 
-  assign ctl_ok  = !busy && frm_ready && ctl_ready && ctl_fits;
-  assign rtx_ok  = !busy && frm_ready && rtx_ready && rtx_fits;
-  assign host_ok = !busy && frm_ready && host_valid && host_fits;
+  // With transmit disabled no frame starts, and queued messages still resolve.
+  assign ctl_ok  = !busy && frm_ready && csr_tx_en && ctl_ready && ctl_fits;
+  assign rtx_ok  = !busy && frm_ready && csr_tx_en && rtx_ready && rtx_fits;
+  assign host_ok = !busy && frm_ready && csr_tx_en && host_valid && host_fits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
