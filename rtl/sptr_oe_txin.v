@@ -42,6 +42,7 @@ module sptr_oe_txin #(
     output wire               lq_due,
     output wire [        7:0] lq_countdown,
     input  wire               lq_pop,
+    output wire               txin_first,
 
     output wire        vrd_valid,
     output wire        vrd_send,
@@ -553,6 +554,9 @@ module sptr_oe_txin #(
   assign lq_due       = e_countdown[lq_rd_ptr] == 8'd0;
 
   assign s_app_tready = ready_q && !lq_full;
+
+  // A first beat into an empty queue: the message is the head from this cycle.
+  assign txin_first   = lq_push && (lq_count == {(LQ_AW + 1) {1'b0}});
 
   // VERDICT FIFO
   reg  [OE_TAG_W-1:0] vf_tag         [0:VRD_DEPTH-1];

@@ -21,6 +21,7 @@ module sptr_oe_txsched #(
     input  wire               lq_due,
     input  wire [        7:0] lq_countdown,
     output wire               lq_pop,
+    input  wire               txin_first,
 
     input wire        vrd_valid,
     input wire        vrd_send,
@@ -520,10 +521,15 @@ module sptr_oe_txsched #(
   wire       rtx_ok;
   wire       host_ok;
 
-  // With transmit disabled no frame starts, and queued messages still resolve.
-  assign ctl_ok  = !busy && frm_ready && csr_tx_en && ctl_ready && ctl_fits;
-  assign rtx_ok  = !busy && frm_ready && csr_tx_en && rtx_ready && rtx_fits;
-  assign host_ok = !busy && frm_ready && csr_tx_en && host_valid && host_fits;
+  // With transmit disabled no frame starts, and queued messages still resolve. A message
+  // whose first beat enters an empty queue is the head already, before its entry shows, so
+  // other classes wait that one cycle rather than pass a guard they cannot see.
+  wire       others_ok;
+
+  assign others_ok = !busy && frm_ready && csr_tx_en && (lq_valid || !txin_first);
+  assign ctl_ok    = others_ok && ctl_ready && ctl_fits;
+  assign rtx_ok    = others_ok && rtx_ready && rtx_fits;
+  assign host_ok   = others_ok && host_valid && host_fits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
