@@ -92,6 +92,7 @@ class Session:
         self.descriptors = 0
         self.sent = []          # (end sequence, words) of committed messages awaiting ACK
         self.local_port = 40000 + index
+        self.last_end = -10
         self.remote_port = 9000 + index
 
 
@@ -128,6 +129,7 @@ class Engine:
         self.mismatch = 0
         self.outcomes = {}
         self.fired = 0
+        self.control = 0
         self.pending_app = None
         self.current = None
         self.refused_spec = []
@@ -158,6 +160,8 @@ class Engine:
 
     def write(self, address, data):
         self.lib.sptr_oe_reg_write(address, data & 0xFFFFFFFF, self.cycle)
+        if address == 0x004:
+            self.control = data & 3
 
     def open_all(self):
         for s in self.sessions:
@@ -357,6 +361,8 @@ class Engine:
 
     def choose(self):
         c = self.cycle
+        if not self.control & 1 and self.fault != "tx_disable_ignored":
+            return
         if self.queue and "last" in self.queue[0]:
             m = self.queue[0]
             s = self.sessions[m["session"]]
@@ -366,7 +372,12 @@ class Engine:
                 return
             v = self.verdict(m) if m["spec"] else None
             known = v is not None and v[0] < c
-            ready = c >= m["complete"] and (not m["spec"] or known or c >= m["first"] + self.spec_delay)
+            plain = known and v[0] + 3 <= c
+            ready = (c >= m["complete"] and c >= s.last_end + 3
+                     and (not m["spec"] or plain or c >= m["first"] + self.spec_delay))
+            if known and (v[1] != m["tag"] or not v[2]) and c >= m["complete"]:
+                self.resolve(m, PAIRING if v[1] != m["tag"] else DROPPED)
+                return
             if ready:
                 length = len(m["payload"])
                 if known and (v[1] != m["tag"] or not v[2]):
@@ -386,6 +397,10 @@ class Engine:
                 if self.fault == "bad_checksum" and self.rng.random() < 0.2:
                     data = data[:40] + bytes([data[40] ^ 1]) + data[41:]
                 end = c + (len(data) + 7) // 8 - 1
+
+                s.last_end = end
+                if self.fault == "early_same_session":
+                    s.last_end = -10
 
                 def decide(m=m, s=s, end=end, length=length):
                     v = self.verdict(m) if m["spec"] else None

@@ -453,7 +453,8 @@ HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint
                         ctypes.POINTER(ctypes.c_int), ctypes.c_uint64, ctypes.c_void_p)
 
 FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
-          "bad_checksum", "ignore_window", "false_room_drop", "padding", "id_skip"]
+          "bad_checksum", "ignore_window", "false_room_drop", "padding", "id_skip",
+          "id_aborted_not_counted", "early_same_session", "tx_disable_ignored"]
 
 CONFIGS = [
     ("default sizes", {}),
@@ -461,7 +462,7 @@ CONFIGS = [
     ("tight window", dict(venue_window=700, words=64, descriptors=8, inflight=900, spec_delay=5,
                           ack_delay=0)),
     ("one session", dict(sessions=1, venue_window=3000, spec_delay=60)),
-    ("aborted frames keep their identification", dict(id_counts_aborted=False)),
+    ("transmit paused", dict(tx_pause=True)),
 ]
 
 
@@ -471,7 +472,7 @@ def errors_of(lib):
 
 
 def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=False, loss=0.0,
-                 mac_errors=False, segment=None, **config):
+                 mac_errors=False, segment=None, tx_pause=False, **config):
     rng = random.Random(seed)
     engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, **config)
     hook = None
@@ -507,6 +508,12 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
         engine.run(middle + 12000)
         for session in range(len(engine.sessions)):
             lib.sptr_oe_v_set_rcv_window(session, 4000, engine.cycle)
+    if tx_pause:
+        for step in range(1, 4):
+            engine.run(300 + (end - 300) * step // 4)
+            engine.write(0x004, 2)
+            engine.run(engine.cycle + 1500)
+            engine.write(0x004, 3)
     if mac_errors:
         for step in range(1, 9):
             engine.run(300 + (end - 300) * step // 10)
@@ -595,6 +602,10 @@ def check_scenarios(lib, chk, seeds):
 def check_faults(lib, chk, seeds):
     for fault in FAULTS:
         config = dict(CONFIGS[2][1]) if fault == "ignore_window" else {}
+        if fault == "id_aborted_not_counted":
+            config = dict(id_counts_aborted=False)
+        if fault == "tx_disable_ignored":
+            config = dict(tx_pause=True)
         fired_runs = 0
         seed = 0
         while fired_runs < seeds and seed < 10 * seeds:

@@ -56,6 +56,8 @@ typedef struct {
     int history_count;
     uint32_t snd_nxt;
     int fin_sent;
+    int open_pending;       /* open command taken in a state the model still shows as busy */
+    uint64_t last_message_end;  /* T of the session's last message frame */
 
     /* COMMITTED STREAM */
     uint8_t *stream;
@@ -152,6 +154,8 @@ static struct {
     int ack_delay;
     int local_mss;
     int control;
+    uint64_t control_cycle;
+    int control_before;     /* CONTROL before its last write */
     int windows[3];
 
     session_t session[OE_MAX_SESSIONS];
@@ -172,6 +176,7 @@ static struct {
     int arrival_head;
     int arrival_count;
     uint64_t rx_first;
+    int rx_enabled;         /* receive enable at the frame's first beat */
     int rbuf_words;
 
     packet_t *packets;
@@ -311,7 +316,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_RECLAIM] = oe.sessions + 8;
     oe.windows[SPTR_OE_WIN_COMMAND] = 8;
     oe.rbuf_words = 1 << 10;
-    oe.id_rules = 0xF;
+    oe.id_rules = 1 << 1;
     for (i = 0; i < oe.sessions; i++) {
         oe.session[i].inflight = 0xFFFF;
         record(&oe.session[i], 0);
@@ -334,7 +339,10 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
 {
     int code = (int)(data & 3);
 
+    if (code == 1 && s->now.state != S_CLOSED)
+        s->open_pending = 1;
     if (code == 1 && s->now.state == S_CLOSED) {
+        s->open_pending = 0;
         s->now.state = S_SYN_SENT;
         s->now.snd_una = s->iss;
         s->now.snd_wnd = 0;
@@ -387,7 +395,11 @@ void sptr_oe_reg_write(int address, uint32_t data, uint64_t cycle)
         return;
     }
     switch (address) {
-    case 0x004: oe.control = (int)(data & 3); break;
+    case 0x004:
+        oe.control_before = oe.control;
+        oe.control_cycle = cycle;
+        oe.control = (int)(data & 3);
+        break;
     case 0x010: oe.local_mac = (oe.local_mac & 0xFFFFFFFFull) | ((uint64_t)(data & 0xFFFF) << 32); break;
     case 0x014: oe.local_mac = (oe.local_mac & 0xFFFF00000000ull) | data; break;
     case 0x018: oe.local_ip = data; break;
@@ -450,7 +462,7 @@ static int free_bounds(const message_t *m, uint64_t *early, uint64_t *late)
         return 1;
     }
     if (m->has_frame && m->aborted) {
-        *early = m->frame_end + 1;
+        *early = m->deadline_beat + 1;
         *late = m->frame_end + 1;
     } else if (m->has_frame) {
         if (m->acked_cycle != NEVER) {
@@ -586,7 +598,7 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
         count++;
     if (!last && keep != 0xFF)
         m->keep_bad = 1;
-    if (last && (keep >> count) != 0)
+    if (last && (keep == 0 || (keep >> count) != 0))
         m->keep_bad = 1;
     for (i = 0; i < count; i++) {
         if (m->actual + i < OE_MSG_MAX)
@@ -640,8 +652,8 @@ static int find_session(const sptr_oe_hdr_t *hdr)
     return -1;
 }
 
-/* Whether aborted frames and host frames advance the identification counter is open in the
-   specification, so each of the four rules is followed until a frame contradicts it. */
+/* Four counting rules are kept (bit 0 aborted frames advance the counter, bit 1 host frames
+   do), so that another rule can be allowed by widening id_rules; the specification's is 1. */
 static void check_ip_id(int index, uint16_t id)
 {
     int rule, left = 0;
@@ -653,7 +665,7 @@ static void check_ip_id(int index, uint16_t id)
         for (rule = 0; rule < 3 && !((oe.id_rules >> rule) & 1); rule++)
             ;
         oe_error("session %d: IP identification %u, expected %u", index, id, oe.ip_id[rule]);
-        left = 0xF;
+        left = 1 << 1;
     }
     oe.id_rules = left;
     for (rule = 0; rule < 4; rule++)
@@ -766,10 +778,21 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         oe_error("message %d: frame offered at %llu, before its complete cycle %llu",
                  (int)(m - oe.messages), (unsigned long long)launch,
                  (unsigned long long)(m->last + PLAIN_LATENCY));
-    if (m->spec && (!v || v->cycle >= launch) && launch < m->first + (uint64_t)oe.spec_delay)
-        oe_error("message %d: speculative frame offered at %llu, before its launch cycle %llu",
-                 (int)(m - oe.messages), (unsigned long long)launch,
-                 (unsigned long long)(m->first + (uint64_t)oe.spec_delay));
+    if (m->spec) {
+        uint64_t earliest = m->first + (uint64_t)oe.spec_delay;
+
+        /* A send verdict known at the head lets the message leave like a plain one */
+        if (v && v->cycle < launch && v->send && v->tag == m->tag && v->cycle + 3 < earliest)
+            earliest = v->cycle + 3;
+        if (launch < earliest)
+            oe_error("message %d: speculative frame offered at %llu, before %llu",
+                     (int)(m - oe.messages), (unsigned long long)launch,
+                     (unsigned long long)earliest);
+    }
+    if (s->last_message_end && launch < s->last_message_end + 3)
+        oe_error("message %d: frame offered at %llu, before T + 3 of the session's frame before",
+                 (int)(m - oe.messages), (unsigned long long)launch);
+    s->last_message_end = offered_last;
     in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
     for (k = first; k <= last; k++)
         if (accepting(s, &s->history[k]) && !window_fails(s, &s->history[k], length))
@@ -845,11 +868,29 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     if (bad_fcs)
         oe_error("session %d: control frame aborted (flags 0x%02x)", index, flags);
     if (flags == SPTR_OE_SYN) {
+        /* TIME_WAIT and failed opens end on timers the model does not run, so an open command
+           taken then shows first as this SYN */
+        if (s->open_pending && (s->now.state == S_TIME_WAIT || s->now.state == S_SYN_SENT ||
+                                s->now.state == S_CLOSED)) {
+            s->open_pending = 0;
+            s->now.state = S_CLOSED;
+            command(index, s, 1, cycle);
+        }
         if (s->now.state != S_SYN_SENT || hdr->seq != s->iss)
             oe_error("session %d: SYN at %u in state %d", index, hdr->seq, s->now.state);
     } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK)) {
-        if (!s->now.closing && s->now.state != S_CLOSED)
-            oe_error("session %d: RST without a reason", index);
+        /* Besides an abort, an RST ends a session whose retries ran out */
+        int retrying = s->now.state == S_SYN_SENT || s->now.snd_una != s->snd_nxt ||
+                       s->now.snd_wnd == 0;
+
+        if (!s->now.closing && s->now.state != S_CLOSED && !retrying)
+            oe_error("session %d: RST with nothing unanswered and no abort", index);
+        if (hdr->seq != s->snd_nxt)
+            oe_error("session %d: RST at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
+        if (s->now.state != S_CLOSED) {
+            s->now.state = S_CLOSED;
+            record(s, cycle);
+        }
     } else if (flags == (SPTR_OE_FIN | SPTR_OE_ACK)) {
         if (!s->now.closing && s->now.state != S_CLOSE_WAIT)
             oe_error("session %d: FIN without a close", index);
@@ -924,6 +965,9 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
         oe.other_length = frame_bytes;
         return SPTR_OE_TX_OTHER;
     }
+    /* A frame may start within 8 cycles of the write that cleared transmit enable */
+    if (!(oe.control & 1) && (!(oe.control_before & 1) || oe.tx_offered_first > oe.control_cycle + 8))
+        oe_error("session %d: frame started with transmit disabled", index);
     if (frame_bytes != 14 + hdr.ip_total)
         oe_error("session %d: frame of %d bytes for an IP total length of %d", index, frame_bytes,
                  hdr.ip_total);
@@ -1210,7 +1254,7 @@ static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle
     sptr_oe_hdr_t hdr;
     int offset, payload, i;
 
-    if (error || !(oe.control & 2))
+    if (error || !oe.rx_enabled)
         return;
     if (sptr_oe_p_decode(frame, length, &hdr, &offset, &payload) != SPTR_OE_P_OK)
         return;
@@ -1270,8 +1314,10 @@ uint64_t sptr_oe_mac_rx_beat(int index, uint64_t cycle, int *keep, int *last, in
         return 0;
     }
     data = sptr_oe_p_beat(oe.rx_frame, oe.rx_length, index, keep, last);
-    if (index == 0)
+    if (index == 0) {
         oe.rx_first = cycle;
+        oe.rx_enabled = (oe.control & 2) != 0;
+    }
     if (*last) {
         *error = oe.rx_error;
         frame_in(oe.rx_frame, oe.rx_length, *error, cycle);
@@ -1295,9 +1341,14 @@ static int allowed_without_frame(message_t *m, uint64_t cycle, int outcome)
     }
     if (outcome != WINDOW && outcome != CLOSED_OUT)
         return 0;
+
+    /* A drop or a wrong tag waiting in the FIFO resolves the message ahead of the launch
+       checks, which come no earlier than the complete cycle */
+    if (m->spec && v && (v->tag != m->tag || !v->send) && v->cycle < m->last + PLAIN_LATENCY)
+        return 0;
     if (pending_for(m->session))
         return 1;
-    in_force(s, m->first, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
+    in_force(s, m->last + PLAIN_LATENCY, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
     in_force(s, cycle, oe.windows[SPTR_OE_WIN_CTL], &k, &last_late);
     for (k = first; k <= last_late; k++) {
         const snapshot_t *snap = &s->history[k];
