@@ -375,12 +375,13 @@ class Engine:
             plain = known and v[0] + 3 <= c
             ready = (c >= m["complete"] and c >= s.last_end + 3
                      and (not m["spec"] or plain or c >= m["first"] + self.spec_delay))
-            if known and (v[1] != m["tag"] or not v[2]) and c >= m["complete"]:
+            if (known and (v[1] != m["tag"] or not v[2]) and c >= m["complete"]
+                    and self.fault != "launch_despite_drop"):
                 self.resolve(m, PAIRING if v[1] != m["tag"] else DROPPED)
                 return
             if ready:
                 length = len(m["payload"])
-                if known and (v[1] != m["tag"] or not v[2]):
+                if known and (v[1] != m["tag"] or not v[2]) and self.fault != "launch_despite_drop":
                     self.resolve(m, PAIRING if v[1] != m["tag"] else DROPPED)
                     return
                 if s.state != S_ESTABLISHED:

@@ -454,7 +454,8 @@ HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint
 
 FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
           "bad_checksum", "ignore_window", "false_room_drop", "padding", "id_skip",
-          "id_aborted_not_counted", "early_same_session", "tx_disable_ignored"]
+          "id_aborted_not_counted", "early_same_session", "tx_disable_ignored",
+          "launch_despite_drop"]
 
 CONFIGS = [
     ("default sizes", {}),

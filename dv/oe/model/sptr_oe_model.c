@@ -794,9 +794,14 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
                  (int)(m - oe.messages), (unsigned long long)launch);
     s->last_message_end = offered_last;
     in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
-    for (k = first; k <= last; k++)
-        if (accepting(s, &s->history[k]) && !window_fails(s, &s->history[k], length))
+    /* A close requested after intake does not stop the launch, only the state does */
+    for (k = first; k <= last; k++) {
+        const snapshot_t *snap = &s->history[k];
+
+        if ((snap->state == S_ESTABLISHED || snap->state == S_CLOSE_WAIT) &&
+            !window_fails(s, snap, length))
             fits = 1;
+    }
     if (!fits && !pending_for(index))
         oe_error("message %d: launched at %llu outside the window, in-flight cap or MSS",
                  (int)(m - oe.messages), (unsigned long long)launch);
@@ -811,9 +816,12 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     } else {
         m->frame_outcome = v->send ? SENT : DROPPED;
     }
-    if (m->spec && v && v->cycle < m->first && m->frame_outcome != SENT)
-        oe_error("message %d: its verdict waited in the FIFO, yet a frame was sent",
-                 (int)(m - oe.messages));
+    /* A drop or a wrong tag in the FIFO while the message waits at the head resolves it without
+       a frame; like a send verdict, it reaches the launch 3 cycles after it is accepted. */
+    if (m->spec && v && v->cycle + 3 <= launch && (!v->send || v->tag != m->tag))
+        oe_error("message %d: frame offered at %llu although its verdict (%s) came at %llu",
+                 (int)(m - oe.messages), (unsigned long long)launch,
+                 v->tag != m->tag ? "wrong tag" : "drop", (unsigned long long)v->cycle);
     commits = m->frame_outcome == SENT;
     if (commits == bad_fcs)
         oe_error("message %d: frame %s, expected %s (verdict %s at %lld, T %llu)",
