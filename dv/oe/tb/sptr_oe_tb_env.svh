@@ -189,6 +189,8 @@ int          lat_plain_n;
 longint      lat_spec_min, lat_spec_max;
 int          lat_spec_n;
 bit          b2b_check;
+int          last_frame_session;  // session of the last message frame, for its T + 3
+longint      last_frame_t;
 int          b2b_gaps;
 int          b2b_samples;
 int          ack_frames[16];    // pure ACK frames per session
@@ -575,6 +577,8 @@ task automatic frame_done(int cls, bit bad);
     return;
   end
   m.framed      = 1;
+  last_frame_session = m.session;
+  last_frame_t  = mtx_offer_cur;
   m.frame_start = mtx_first_offer;
   m.frame_take  = mtx_first_take;
   m.frame_t     = mtx_offer_cur;
@@ -696,6 +700,9 @@ function automatic bit b2b_free_at(longint c);
     m = frame_pending[i];
     if (m.has_rec) continue;
     if (m.spec || !m.complete) return 0;
+
+    // the next message of a session waits for the commit of the one before, at its T + 3
+    if (m.session == last_frame_session && c < last_frame_t + 3) return 0;
     return m.e_acc + OE_PLAIN_LAT <= c;
   end
   return 0;
@@ -880,6 +887,8 @@ task automatic flush_tb_state();
   mtx_holding = 0;
   mtx_wire_free = 0;
   mtx_last_end = -1;
+  last_frame_session = -1;
+  last_frame_t = -1;
   rxd_n = 0;
   rxd_idx = 0;
   rxd_last_cyc = -1;

@@ -385,13 +385,24 @@ endfunction
 // longer than the ACK delay.
 task automatic wait_quiet();
   int quiet;
+  longint start;
   wait_records();
   quiet = 0;
+  start = cyc;
   while (rst_n && quiet < ack_delay + 64) begin
     @(posedge clk);
     if (mtx_in_frame || m_mac_tvalid || rxd_n != 0 || m_rx_tvalid || !sessions_settled())
       quiet = 0;
     else quiet++;
+    if (cyc - start > 200_000) begin
+      tb_fail("traffic not settled 200,000 cycles after the last record");
+      for (int s = 0; s < SESSIONS; s++)
+        if (sess_known[s] == 1)
+          $display("session %0d: model snd_una %h snd_nxt %h, venue sent %0d acknowledged %0d", s,
+                   sptr_oe_m_snd_una(s), sptr_oe_m_snd_nxt(s), sptr_oe_v_tx_length(s),
+                   sptr_oe_v_tx_acked(s));
+      return;
+    end
   end
 endtask
 

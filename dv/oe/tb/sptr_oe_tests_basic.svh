@@ -39,6 +39,9 @@ task automatic t_open_all();
   reg_check(OE_REG_IP_CFG, 32'hFF, OE_RST_TTL, "TTL after reset");
   reg_check(OE_REG_CONTROL, 32'h3, 0, "CONTROL after reset");
   reg_check(sreg(0, OE_SR_INFLIGHT), 32'hFFFF, 16'hFFFF, "INFLIGHT after reset");
+  for (int o = 0; o < 7; o++)
+    reg_check(sreg(SESSIONS - 1, 4 * o), 32'hFFFF_FFFF, 0,
+              $sformatf("session configuration word %0d after reset", o));
   for (int s = 0; s < SESSIONS; s++)
     reg_check(sreg(s, OE_SR_STATE), 32'hF, OE_ST_CLOSED, $sformatf("session %0d after reset", s));
   reg_check(OE_REG_EVENT, 32'h8000_0000, 0, "EVENT after reset");
@@ -113,13 +116,13 @@ task automatic t_lengths();
   wait_records();
   foreach (msgs[i]) check_outcome(msgs[i], OE_OUT_SENT, "lengths");
 
-  for (int i = 0; i < 60; i++) begin
+  for (int i = 0; i < 70; i++) begin
     oe_msg m;
     int length, s;
     s = $urandom % SESSIONS;
     length = 1 + $urandom % 512;
     m = new_msg(s, $urandom % 2, length);
-    case (i % 6)
+    case (i % 7)
       0: m.stated = 0;
       1: m.stated = 513 + $urandom % 511;
       2: m.stated = length + 1 + $urandom % 8;
@@ -127,12 +130,22 @@ task automatic t_lengths();
       default: ;
     endcase
     build_beats(m, 10);
-    if (i % 6 == 4 && m.beat_data.size() > 1) begin
+    if (i % 7 == 4 && m.beat_data.size() > 1) begin
       m.beat_keep[0] = 8'h7F;
       m.bad_keep = 1;
     end
-    if (i % 6 == 5) begin
+    if (i % 7 == 5) begin
       m.beat_keep[m.beat_keep.size()-1] = 8'h02 | m.beat_keep[m.beat_keep.size()-1] << 2;
+      m.bad_keep = 1;
+    end
+
+    // a last beat with no byte
+    if (i % 7 == 6) begin
+      m.beat_last[m.beat_last.size()-1] = 0;
+      m.beat_data.push_back($urandom);
+      m.beat_keep.push_back(0);
+      m.beat_last.push_back(1);
+      m.beat_gap.push_back(0);
       m.bad_keep = 1;
     end
     if (!m.length_bad()) m.stated = 0;
@@ -306,6 +319,8 @@ task automatic t_reset_mid();
     $display("first read after reset: address accepted %0d cycles after the first cycle",
              c - first);
     if (c == first) cover_hit("c_register_first_cycle");
+    else tb_fail($sformatf("first read after reset: arready low in the first cycle, read taken %0d cycles later",
+                           c - first));
     reg_wr(OE_REG_SPEC_DELAY, 40);
     reg_check(OE_REG_SPEC_DELAY, 32'hFF, 40, "SPEC_DELAY written after reset");
     for (int s = 0; s < SESSIONS; s++)
