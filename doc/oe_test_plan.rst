@@ -80,7 +80,8 @@ builds.
      - scenario and what it adds
      - review
    * - open_all
-     - Reset values of the main registers, then all 16 sessions opened (SYN, SYN-ACK, ACK),
+     - Reset values of the main registers and of a session's configuration, then all 16
+       sessions opened (SYN, SYN-ACK, ACK),
        each with its OPENED event, ESTABLISHED, ``SND_NXT``, ``SND_UNA``, ``RCV_NXT`` and
        ``WINDOW`` as the handshake gives them, an empty event FIFO and ``irq`` low after, and a
        plain and a speculative message on every session.
@@ -93,7 +94,8 @@ builds.
    * - lengths
      - Lengths 1, 2, 7 to 9, 15 to 17, 63 to 65, 255 to 257 and 504 to 512, plain and
        speculative, all SENT; then stated lengths of 0, above 512, longer and shorter than the
-       data, and ``tkeep`` broken on a middle or last beat, each refused with LENGTH and
+       data, ``tkeep`` broken on a middle or last beat and a last beat without a byte, each
+       refused with LENGTH and
        followed by a good message.
      -
    * - window
@@ -114,7 +116,8 @@ builds.
      -
    * - reset_mid
      - Three resets in traffic (mid-message, mid-frame, records owed), a register read in the
-       first cycle after each, a write and read-back, all sessions CLOSED, then reopened.
+       first cycle after each that must be taken in that cycle, a write and read-back, all
+       sessions CLOSED, then reopened.
      -
    * - deadline_sweep
      - One speculative message at a time, its verdict placed from ``T − 6`` to ``T + 2``;
@@ -193,8 +196,9 @@ receive throughput               at least 10,000 frames back to back at one     
                                  ``m_rx``, no venue retransmission
 ================================ ============================================== =================
 
-The back-to-back check knows only message frames. A control frame's due cycle cannot be seen
-from the ports, so a gap before a control frame is not caught.
+The back-to-back check knows only message frames, and takes a message of the same session as
+the message frame before it as free from that frame's ``T + 3``. A control frame's due cycle
+cannot be seen from the ports, so a gap before a control frame is not caught.
 
 Cover points
 ------------
