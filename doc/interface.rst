@@ -869,7 +869,7 @@ first beat is o − 7 and the report's a − 3.
        write handshake and before every report whose first beat is accepted after busy is seen
        clear. In Gate-X the access also applies after every order with o 2 or more cycles
        before the handshake and before every order whose first beat is accepted after busy is
-       seen clear. Once the sweep has ended, busy clears at most 46 cycles after the
+       seen clear. Once the sweep has ended, busy clears at most 42 cycles after the
        handshake. In Gate-X these rules replace the ordering rule and the busy bound of the
        Exposure access section.
    * - two reports of one handle

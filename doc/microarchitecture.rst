@@ -515,10 +515,9 @@ read stage. In every cycle:
    (``ANNOUNCE_ARRIVE_OFS``). Nothing else is ever booked within one cycle of that arrival or
    in its issue slot, so an order always has its slot.
 2. One candidate books the arrival 30 cycles later (``BOOK_ARRIVE_OFS``) if the calendar has
-   no arrival within one cycle of it, including the order just booked. The candidates, first
-   to last: an exposure access that has waited ``XACC_AGE`` = 8 cycles or more since
-   ``csr_xacc_req`` rose, the report at the head of the queue, and a younger access, which
-   books only when no report is waiting. An access books only once every sweep has ended.
+   no arrival within one cycle of it, including the order just booked. The report at the head
+   of the queue goes first, and an exposure access books only when no report is waiting. An
+   access books only once every sweep has ended.
 3. A report also needs the issue slots of this cycle and the next: no order issues in either
    (both were announced one or two cycles ago) and no report B issues in this one.
 
@@ -543,13 +542,16 @@ books at 4. In any 8 cycles the load is then one order (1 slot, 1 arrival), two 
 least spacing of 2. An access stays in flight for 33 cycles after booking, so accesses take
 far fewer arrivals than this.
 
-We searched the booking rule exhaustively (a small state model kept outside the repository)
-over every traffic the specification allows: orders 8 or more cycles apart, reports 4 or more
-apart, and an access requested at any time but booked at most once in 35 cycles. The longest
-wait of a report was 4 cycles and the longest wait of an access 7 cycles, so no access ever
-ages in legal traffic. The aged branch stays as a guard against a change of rates, and legal
-traffic cannot cover it. The searched model is the rule of this section, not the RTL. Traces
-for directed tests, by cycle:
+The wait bounds are proved on the RTL by ``make formal`` (task ``sptr_scheduler prove``,
+described in Formal proofs, section sptr_scheduler) for every traffic the specification
+allows: orders announced 8 or more
+cycles apart, records from ``sptr_oot`` 4 or more apart, and an access requested at any time,
+held until done and booked once per request. A report waits at most ``XQ_WAIT_MAX`` = 4
+cycles from its record to its booking, and an access at most ``XACC_BOOK_MAX`` = 7 cycles from
+the first cycle it waits (request high, sweep ended, none in flight) to its booking. Both
+bounds are tight, since the proof fails at 3 and 6. An access therefore never needs to go
+ahead of a report, and the scheduler has no priority rule for old accesses. Traces for
+directed tests, by cycle:
 
 * report wait 4: an access is requested at 0 and books at 0, a report is ready at 1 and an
   order is announced at 2, so the report books at 5;
@@ -557,7 +559,7 @@ for directed tests, by cycle:
   order is announced at 2 and the next report, ready at 5, books at 5, so the access books at 7.
 
 The scheduler's checker asserts the wait bound ``XQ_WAIT_MAX``, that the queue never
-overflows, that an access books within ``XACC_AGE`` + 3 cycles, that no two arrivals are closer
+overflows, that an access books within ``XACC_BOOK_MAX`` cycles, that no two arrivals are closer
 than ``EXPO_GAP`` and that every order job issues in its own slot. The report queue, in
 ``sptr_scheduler`` between ``sptr_oot`` and the booking logic, has ``XQ_DEPTH`` = 4 entries of
 flops, twice the depth seen, because ``s_exe_tready`` can never hold a report back. A record

@@ -55,8 +55,6 @@ module sptr_scheduler (
   localparam XQ_AW = 2;
   localparam LEVEL_W = XQ_AW + 1;
   localparam [LEVEL_W-1:0] XQ_FULL = XQ_DEPTH;
-  localparam AGE_W = 4;
-  localparam [AGE_W-1:0] AGE_LIMIT = XACC_AGE;
   localparam TIMER_W = 5;
   localparam [TIMER_W-1:0] TIMER_START = BOOK_ARRIVE_OFS;
 
@@ -200,25 +198,22 @@ module sptr_scheduler (
 
   assign arrival_free = ~rx_job_announce & ~announce_last & ~announce_prev & ~booked_last;
 
-  // ACCESS AGE
+  // WAITING ACCESS
   reg                xacc_booked;
-  reg  [  AGE_W-1:0] xacc_age;
   reg  [TIMER_W-1:0] xacc_timer;
   wire               xacc_waiting;
-  wire               xacc_aged;
 
   assign xacc_waiting = core_ready & csr_xacc_req & ~xacc_booked;
-  assign xacc_aged    = xacc_waiting & (xacc_age == AGE_LIMIT);
 
   // CANDIDATES
-  // An aged access first, then the report at the head, then a younger access when no report
-  // waits. An order never books here: its announcement alone keeps its slot free. Legal
-  // traffic never ages an access, so the aged branch is a guard against a change of rates.
+  // The report at the head books first, and an access only when no report waits. An order
+  // never books here, because its announcement alone keeps its slot free. At the specified
+  // rates an access still books within XACC_BOOK_MAX cycles.
   wire book_xacc;
   wire book_rpt;
 
-  assign book_xacc = arrival_free & (xacc_aged | (xacc_waiting & ~head_valid));
-  assign book_rpt  = arrival_free & head_valid & ~xacc_aged;
+  assign book_xacc = arrival_free & xacc_waiting & ~head_valid;
+  assign book_rpt  = arrival_free & head_valid;
 
   reg rpt_b_valid;
 
@@ -231,7 +226,6 @@ module sptr_scheduler (
       booked_last   <= 1'b0;
       rpt_b_valid   <= 1'b0;
       xacc_booked   <= 1'b0;
-      xacc_age      <= {AGE_W{1'b0}};
       xacc_timer    <= {TIMER_W{1'b0}};
     end else begin
       announce_last <= rx_job_announce;
@@ -243,7 +237,6 @@ module sptr_scheduler (
       end else if (expo_xacc_done) begin
         xacc_booked <= 1'b0;
       end
-      xacc_age <= xacc_waiting ? xacc_age + {{(AGE_W - 1) {1'b0}}, ~xacc_aged} : {AGE_W{1'b0}};
       if (book_xacc) begin
         xacc_timer <= TIMER_START;
       end else if (xacc_timer != {TIMER_W{1'b0}}) begin

@@ -151,7 +151,7 @@ module sptr_scheduler_checker (
   assert property (job_b |-> issued_handle.size() != 0 && sched_rpt_handle == issued_handle[0]);
 
   // EXPOSURE ACCESS
-  // A waiting access books within XACC_AGE + 3 cycles, once per request, and never before
+  // A waiting access books within XACC_BOOK_MAX cycles, once per request, and never before
   // every sweep has ended.
   int unsigned access_wait;
   logic access_in_flight;
@@ -171,7 +171,7 @@ module sptr_scheduler_checker (
   end
 
   a_access_wait :
-  assert property (xacc_waiting |-> access_wait <= XACC_AGE + 3)
+  assert property (xacc_waiting |-> access_wait <= XACC_BOOK_MAX)
   else $error("an access waited %0d cycles to book", access_wait);
   a_access_once :
   assert property (book_xacc |-> !access_in_flight && csr_xacc_req);

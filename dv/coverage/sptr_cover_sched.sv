@@ -12,7 +12,6 @@ module sptr_cover_sched (
 
   `include "sptr_stage.vh"
 
-  localparam ACCESS_WAIT_MAX = 7;  // longest access wait in legal traffic, below XACC_AGE
   localparam QUEUE = 8;
 
   logic [31:0] cycle;
@@ -67,6 +66,6 @@ module sptr_cover_sched (
   cover property (disable iff (!rst_n) report_issue && report_wait == XQ_WAIT_MAX);
   c_access_wait_max_x :
   cover property (disable iff (!rst_n)
-      sched_xacc_go && access_timed && access_wait == ACCESS_WAIT_MAX);
+      sched_xacc_go && access_timed && access_wait == XACC_BOOK_MAX);
 
 endmodule

@@ -59,7 +59,7 @@ localparam BOOK_ARRIVE_OFS = 30;  // a report or access booked in cycle x arrive
 localparam ANNOUNCE_ARRIVE_OFS = 31;  // an order announced in cycle x arrives at x + 31
 localparam XQ_DEPTH = 4;
 localparam XQ_WAIT_MAX = 4;  // cycles a report can wait at the queue head
-localparam XACC_AGE = 8;  // an access waiting this long goes ahead of reports
+localparam XACC_BOOK_MAX = 7;  // cycles an access can wait to book
 
 // GATE-X WRITE BUFFERS
 localparam OOT_WBUF_DEPTH = 2;
