@@ -109,13 +109,14 @@ coverage:
 # FORMAL
 # SymbiYosys proofs at small sizes; each run is one task with its own folder, and a failed,
 # undecided or timed-out proof fails the target.
-FORMAL_RUNS := sptr_expo.prove sptr_expo.newest sptr_expo.cover sptr_expo.xprove sptr_expo.xnewest sptr_expo.xrsv sptr_csr_tbl.prove sptr_csr_tbl.cover \
+FORMAL_RUNS := sptr_expo.prove sptr_expo.newest sptr_expo.cover sptr_expo.xprove sptr_expo.xnewest sptr_expo.xrsv sptr_expo.xcover \
+               sptr_csr_tbl.prove sptr_csr_tbl.cover \
                sptr_tx.prove sptr_tx.cover sptr_rxtx.rx sptr_rxtx.due sptr_rxtx.frame \
-               sptr_rxtx.cover sptr_oot.prove
+               sptr_rxtx.cover sptr_oot.prove sptr_scheduler.prove sptr_scheduler.cover
 
 # Covers that run outside CI: the open-order cover needs five orders in one trace and takes
-# over 20 minutes of CPU, and the Gate-X exposure cover has not finished in 15 minutes.
-FORMAL_SLOW_RUNS := sptr_oot.cover sptr_expo.xcover
+# over 20 minutes of CPU.
+FORMAL_SLOW_RUNS := sptr_oot.cover
 
 formal:
 	$(MAKE) -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUNS)) || true

@@ -41,6 +41,11 @@ xcover: read_slang -D GATEX -D COVERX -I rtl/include rtl/sptr_ram_sp.v rtl/sptr_
 xrsv: read_slang -D GATEX -D NEWEST -D RSV -I rtl/include rtl/sptr_ram_sp.v rtl/sptr_expo_wbuf.v rtl/sptr_expo_sel.v rtl/sptr_expo_rsv.v rtl/sptr_expo_report.v rtl/sptr_expo.v formal/sptr_expo_formal.sv --top sptr_expo_formal
 xnewest: read_slang -D GATEX -D NEWEST -I rtl/include rtl/sptr_ram_sp.v rtl/sptr_expo_wbuf.v rtl/sptr_expo_sel.v rtl/sptr_expo_rsv.v rtl/sptr_expo_report.v rtl/sptr_expo.v formal/sptr_expo_formal.sv --top sptr_expo_formal
 prep -top sptr_expo_formal
+# The Gate-X cover starts from all-zero registers and RAM contents, which only narrows the
+# traces, and lets the constants of the harness reach the stored words.
+xcover: memory_map
+xcover: setundef -zero -init
+xcover: opt -fast
 # The Gate-X proofs free what they do not depend on, which only adds behaviours: the control
 # proof the parity flags and limit results that steer the commits, the newest-value proofs
 # the words of other tables and the arithmetic of the values written.

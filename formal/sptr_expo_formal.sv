@@ -43,10 +43,17 @@ module sptr_expo_formal (
 `else
   localparam GATE_X = 0;
 `endif
+`ifdef COVERX
+  localparam INSTR_AW = 1;
+  localparam ACCT_AW = 1;
+  localparam ISSUER_AW = 1;
+  localparam HANDLE_AW = 1;
+`else
   localparam INSTR_AW = 2;
   localparam ACCT_AW = 2;
   localparam ISSUER_AW = 2;
   localparam HANDLE_AW = 2;
+`endif
   localparam JOB_GAP = 8;  // order jobs come from 8-beat orders
   localparam XACC_BOUND = 6;  // request to done in the Gate build, with the sweep ended
 
@@ -75,6 +82,39 @@ module sptr_expo_formal (
   logic [13:0] expo_rpt_free_handle;
   logic        accr_valid;
 
+  // UNIT DATA
+  // The Gate-X covers tie the amounts, limits and injections to constants at the unit's ports.
+  // That only removes behaviours, so a cover that is reached is reachable with free data too,
+  // and synthesis folds the constants into the 64-bit arithmetic before the solver sees it.
+  logic [63:0] unit_notional;
+  logic [63:0] unit_buy_limit;
+  logic [63:0] unit_sell_limit;
+  logic [63:0] unit_iss_limit;
+  logic [63:0] unit_xacc_a;
+  logic [63:0] unit_xacc_b;
+  logic        unit_xacc_inject;
+  logic        unit_hdl_perr;
+
+`ifdef COVERX
+  assign unit_notional    = 64'd100;
+  assign unit_buy_limit   = 64'd1000;
+  assign unit_sell_limit  = 64'd1000;
+  assign unit_iss_limit   = 64'd1000;
+  assign unit_xacc_a      = 64'd7;
+  assign unit_xacc_b      = 64'd0;
+  assign unit_xacc_inject = 1'b0;
+  assign unit_hdl_perr    = 1'b0;
+`else
+  assign unit_notional    = accr_notional;
+  assign unit_buy_limit   = acc_buy_limit;
+  assign unit_sell_limit  = acc_sell_limit;
+  assign unit_iss_limit   = iss_limit;
+  assign unit_xacc_a      = csr_xacc_a;
+  assign unit_xacc_b      = csr_xacc_b;
+  assign unit_xacc_inject = csr_xacc_inject;
+  assign unit_hdl_perr    = oot_hdl_perr;
+`endif
+
   sptr_expo #(
       .INSTR_AW (INSTR_AW),
       .ACCT_AW  (ACCT_AW),
@@ -90,11 +130,11 @@ module sptr_expo_formal (
       .rx_job_instr        (rx_job_instr),
       .rx_job_side         (rx_job_side),
       .ins_issuer          (ins_issuer),
-      .acc_buy_limit       (acc_buy_limit),
-      .acc_sell_limit      (acc_sell_limit),
-      .iss_limit           (iss_limit),
+      .acc_buy_limit       (unit_buy_limit),
+      .acc_sell_limit      (unit_sell_limit),
+      .iss_limit           (unit_iss_limit),
       .accr_valid          (accr_valid),
-      .accr_notional       (accr_notional),
+      .accr_notional       (unit_notional),
       .chk_other_ok        (chk_other_ok),
       .expo_acct_ok        (expo_acct_ok),
       .expo_iss_ok         (expo_iss_ok),
@@ -114,16 +154,16 @@ module sptr_expo_formal (
       .oot_hdl_head        (oot_hdl_head),
       .sched_xacc_go       (sched_xacc_go),
       .oot_hdl_valid       (oot_hdl_valid),
-      .oot_hdl_perr        (oot_hdl_perr),
+      .oot_hdl_perr        (unit_hdl_perr),
       .expo_ord_take       (expo_ord_take),
       .expo_ord_commit     (expo_ord_commit),
       .expo_rpt_cnt_valid  (expo_rpt_cnt_valid),
       .expo_rpt_cnt_code   (expo_rpt_cnt_code),
       .expo_rpt_free       (expo_rpt_free),
       .expo_rpt_free_handle(expo_rpt_free_handle),
-      .csr_xacc_a          (csr_xacc_a),
-      .csr_xacc_b          (csr_xacc_b),
-      .csr_xacc_inject     (csr_xacc_inject),
+      .csr_xacc_a          (unit_xacc_a),
+      .csr_xacc_b          (unit_xacc_b),
+      .csr_xacc_inject     (unit_xacc_inject),
       .expo_xacc_done      (expo_xacc_done),
       .expo_xacc_ra        (expo_xacc_ra),
       .expo_xacc_rb        (expo_xacc_rb),
@@ -269,16 +309,6 @@ module sptr_expo_formal (
       end
     end
   end
-
-`ifdef COVERX
-  // The Gate-X covers fix the amounts and limits. That only removes behaviours, so a cover that
-  // is reached is reachable with free data too, and the solver is spared the 64-bit words.
-  always_comb begin
-    assume (accr_notional == 64'd100 && acc_buy_limit == 64'd1000 &&
-            acc_sell_limit == 64'd1000 && iss_limit == 64'd1000 && csr_xacc_a == 64'd7 &&
-            csr_xacc_b == 64'd0);
-  end
-`endif
 
   // An order takes a handle that was free, so no report of that handle can be selecting its
   // reservation in the order's commit cycle (the open-order rules of the specification).
@@ -435,6 +465,9 @@ module sptr_expo_formal (
 
   always_comb begin
     if (rst_n) begin
+      // The cover task leaves out the properties, which the prove tasks hold, so that the
+      // shadows and levels they read are not built.
+`ifndef COVERX
       // no two arrivals closer than EXPO_GAP
       ap_arrival_gap : `CONTROL (!(arrival && (|arrival_recent)));
 
@@ -571,6 +604,7 @@ module sptr_expo_formal (
           (u_dut.g_gate_x.u_report.post_write && u_dut.g_gate_x.u_report.post_key == watch_handle) ||
           (u_dut.g_gate_x.u_report.last_word == rsv_shadow &&
            u_dut.g_gate_x.u_report.last_flip == rsv_shadow_bad));
+`endif
 `endif
 `endif
 

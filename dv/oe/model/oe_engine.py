@@ -2,7 +2,10 @@ import ctypes
 import struct
 
 SENT, DROPPED, LATE, PAIRING, STATE, LENGTH, SPACE, WINDOW, PARITY, CLOSED_OUT = range(10)
-S_CLOSED, S_SYN_SENT, S_ESTABLISHED = 0, 1, 2
+(S_CLOSED, S_SYN_SENT, S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2, S_CLOSING, S_TIME_WAIT,
+ S_CLOSE_WAIT, S_LAST_ACK) = range(9)
+SYNCHRONIZED = (S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2, S_CLOSING, S_TIME_WAIT, S_CLOSE_WAIT,
+                S_LAST_ACK)
 FIN, SYN, RST, PSH, ACK = 0x01, 0x02, 0x04, 0x08, 0x10
 
 LOCAL_MAC = 0x02AABBCCDD01
@@ -93,6 +96,9 @@ class Session:
         self.sent = []          # (end sequence, words) of committed messages awaiting ACK
         self.local_port = 40000 + index
         self.last_end = -10
+        self.close_req = False
+        self.fin_sent = False
+        self.rst_due = False
         self.remote_port = 9000 + index
 
 
@@ -128,6 +134,7 @@ class Engine:
         self.records = 0
         self.mismatch = 0
         self.outcomes = {}
+        self.later = []
         self.fired = 0
         self.control = 0
         self.pending_app = None
@@ -170,6 +177,26 @@ class Engine:
             s.snd_una = s.iss
             s.snd_nxt = (s.iss + 1) & 0xFFFFFFFF
             s.syn_due = True
+
+    # A command takes effect from the cycle after its write
+    def close(self, index):
+        self.write(0x400 + 64 * index + 0x20, 2)
+        self.later.append((self.cycle + 1, lambda: self.take_close(self.sessions[index])))
+
+    def abort(self, index):
+        self.write(0x400 + 64 * index + 0x20, 3)
+        self.later.append((self.cycle + 1, lambda: self.take_abort(self.sessions[index])))
+
+    def take_close(self, s):
+        if s.state in (S_ESTABLISHED, S_CLOSE_WAIT):
+            s.close_req = True
+
+    def take_abort(self, s):
+        if s.state != S_CLOSED:
+            s.state = S_CLOSED
+            s.close_req = True
+            s.rst_due = True
+            s.ack_due = None
 
     # PLAN
 
@@ -215,6 +242,9 @@ class Engine:
         current = self.current
         while self.cycle < until:
             c = self.cycle
+            for due, action in [item for item in self.later if item[0] <= c]:
+                action()
+            self.later = [item for item in self.later if item[0] > c]
             while verdicts and verdicts[0][0] <= c:
                 data = verdicts.pop(0)[1]
                 self.lib.sptr_oe_vrd(data, c)
@@ -252,7 +282,7 @@ class Engine:
         if spec:
             m["spec_index"] = self.spec_seen
             self.spec_seen += 1
-        if s.state not in (S_ESTABLISHED,):
+        if s.state not in (S_ESTABLISHED, S_CLOSE_WAIT) or s.close_req:
             m["outcome"] = STATE
         elif stated == 0 or stated > 512:
             m["outcome"] = LENGTH
@@ -384,7 +414,7 @@ class Engine:
                 if known and (v[1] != m["tag"] or not v[2]) and self.fault != "launch_despite_drop":
                     self.resolve(m, PAIRING if v[1] != m["tag"] else DROPPED)
                     return
-                if s.state != S_ESTABLISHED:
+                if s.state not in (S_ESTABLISHED, S_CLOSE_WAIT) and self.fault != "launch_after_abort":
                     self.resolve(m, CLOSED_OUT)
                     return
                 in_flight = (s.snd_nxt - s.snd_una) & 0xFFFFFFFF
@@ -433,11 +463,26 @@ class Engine:
                 self.send_frame(data, decide)
                 return
         for s in self.sessions:
+            if s.rst_due:
+                s.rst_due = False
+                self.send_frame(self.header(s, s.snd_nxt, RST | ACK))
+                return
+            queued = any(q["session"] == s.index and q["outcome"] is None for q in self.queue)
+            if (s.close_req and not s.fin_sent and s.state in (S_ESTABLISHED, S_CLOSE_WAIT)
+                    and (self.fault == "fin_before_queued" or not queued)):
+                if queued:
+                    self.fired += 1
+                s.fin_sent = True
+                s.state = S_FIN_WAIT_1 if s.state == S_ESTABLISHED else S_LAST_ACK
+                self.send_frame(self.header(s, s.snd_nxt, FIN | ACK))
+                s.snd_nxt = (s.snd_nxt + 1) & 0xFFFFFFFF
+                s.ack_due = None
+                return
             if s.syn_due:
                 s.syn_due = False
                 self.send_frame(self.header(s, s.iss, SYN, mss=1460))
                 return
-            if s.ack_due is not None and c >= s.ack_due and s.state == S_ESTABLISHED:
+            if s.ack_due is not None and c >= s.ack_due and s.state in SYNCHRONIZED:
                 s.ack_due = None
                 self.send_frame(self.header(s, s.snd_nxt, ACK))
                 return
@@ -478,6 +523,8 @@ class Engine:
                 s.peer_mss = f["mss"] if f["mss"] is not None else 536
                 s.ack_due = c + 1
             return
+        if s.state not in SYNCHRONIZED:
+            return
         length = len(f["payload"])
         if length == 0:
             if f["seq"] != s.rcv_nxt:
@@ -498,6 +545,11 @@ class Engine:
                 self.release(s.sent.pop(0)[1])
         elif f["ack"] == s.snd_una:
             s.snd_wnd = f["window"]
+        if s.fin_sent and f["ack"] == s.snd_nxt:
+            s.state = {S_FIN_WAIT_1: S_FIN_WAIT_2, S_CLOSING: S_TIME_WAIT,
+                       S_LAST_ACK: S_CLOSED}.get(s.state, s.state)
+        if length and s.state not in (S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2):
+            length = 0
         if length:
             skip = (s.rcv_nxt - f["seq"]) & 0xFFFFFFFF
             new = bytearray(f["payload"][skip:])
@@ -509,3 +561,8 @@ class Engine:
             s.rcv_nxt = (f["seq"] + length) & 0xFFFFFFFF
             if s.ack_due is None:
                 s.ack_due = c + self.ack_delay
+        if f["flags"] & FIN and (f["seq"] + length) & 0xFFFFFFFF == s.rcv_nxt:
+            s.rcv_nxt = (s.rcv_nxt + 1) & 0xFFFFFFFF
+            s.state = {S_ESTABLISHED: S_CLOSE_WAIT, S_FIN_WAIT_1: S_CLOSING,
+                       S_FIN_WAIT_2: S_TIME_WAIT}.get(s.state, s.state)
+            s.ack_due = c + 1

@@ -96,6 +96,7 @@ def load(library):
         "sptr_oe_m_count": (u32, [i32]),
         "sptr_oe_m_snd_nxt": (u32, [i32]),
         "sptr_oe_m_rcv_nxt": (u32, [i32]),
+        "sptr_oe_m_state": (i32, [i32]),
         "sptr_oe_set_net_hook": (None, [ctypes.c_void_p, ctypes.c_void_p]),
         "sptr_oe_set_rx_buffer": (None, [i32]),
     }
@@ -455,7 +456,7 @@ HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint
 FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
           "bad_checksum", "ignore_window", "false_room_drop", "padding", "id_skip",
           "id_aborted_not_counted", "early_same_session", "tx_disable_ignored",
-          "launch_despite_drop"]
+          "launch_despite_drop", "fin_before_queued", "launch_after_abort"]
 
 CONFIGS = [
     ("default sizes", {}),
@@ -473,7 +474,7 @@ def errors_of(lib):
 
 
 def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=False, loss=0.0,
-                 mac_errors=False, segment=None, tx_pause=False, **config):
+                 mac_errors=False, segment=None, tx_pause=False, close=False, **config):
     rng = random.Random(seed)
     engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, **config)
     hook = None
@@ -493,6 +494,8 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
     end = engine.add_messages(messages, 300)
     for session in range(len(engine.sessions)):
         lib.sptr_oe_v_send(session, report_bytes, 0)
+        if close:
+            lib.sptr_oe_v_set_close_on_fin(session, 1)
         if rng.random() < 0.5:
             lib.sptr_oe_v_set_segment_max(session, rng.choice([64, 300] if loss else [1, 64, 300]))
         if shrink == "allowed":
@@ -509,6 +512,14 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
         engine.run(middle + 12000)
         for session in range(len(engine.sessions)):
             lib.sptr_oe_v_set_rcv_window(session, 4000, engine.cycle)
+    if close:
+        engine.run((300 + end) // 2)
+        engine.close(0)
+        engine.close(1)
+        while engine.cycle < end and not any(q["session"] == 2 and q["outcome"] is None and "last" in q
+                                             for q in engine.queue):
+            engine.run(engine.cycle + 1)
+        engine.abort(2)
     if tx_pause:
         for step in range(1, 4):
             engine.run(300 + (end - 300) * step // 4)
@@ -523,7 +534,8 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
     engine.run(end + 2000)
     limit = engine.cycle + (400000 if loss or mac_errors or config.get("rx_busy") else 100000)
     while engine.cycle < limit and not (engine.idle() and all(
-            lib.sptr_oe_v_tx_acked(s) == report_bytes for s in range(len(engine.sessions)))):
+            lib.sptr_oe_v_tx_acked(s) == report_bytes or engine.sessions[s].state == oe_engine.S_CLOSED
+            for s in range(len(engine.sessions)))):
         engine.run(engine.cycle + 1000)
     engine.run(engine.cycle + 1000)
     lib.sptr_oe_final(engine.cycle)
@@ -593,6 +605,19 @@ def check_scenarios(lib, chk, seeds):
         chk.check("scenario m_rx held, segments dropped for room", acked == 6000 * len(engine.sessions),
                   f"seed {seed}: {acked} report bytes acknowledged")
 
+        engine = run_scenario(lib, 390 + seed, messages=200, close=True)
+        count, shown = errors_of(lib)
+        states = [lib.sptr_oe_m_state(s) for s in range(4)]
+        chk.check("scenario close and abort", count == 0, f"seed {seed}: {shown}")
+        chk.check("scenario close and abort", states == [oe_engine.S_TIME_WAIT] * 2 + [oe_engine.S_CLOSED,
+                                                          oe_engine.S_ESTABLISHED], f"seed {seed}: model states {states}")
+        chk.check("scenario close and abort", [e.state for e in engine.sessions] == states,
+                  f"seed {seed}: engine states {[e.state for e in engine.sessions]}")
+        chk.check("scenario close and abort", engine.outcomes.get(oe_engine.STATE, 0) > 20,
+                  f"seed {seed}: {engine.outcomes.get(oe_engine.STATE, 0)} STATE outcomes")
+        chk.check("scenario close and abort", engine.outcomes.get(oe_engine.CLOSED_OUT, 0) > 0,
+                  f"seed {seed}: no CLOSED outcome")
+
     missing = [code for code in (oe_engine.SENT, oe_engine.DROPPED, oe_engine.LATE, oe_engine.PAIRING,
                                  oe_engine.STATE, oe_engine.LENGTH, oe_engine.SPACE, oe_engine.WINDOW)
                if not reached.get(code)]
@@ -607,12 +632,15 @@ def check_faults(lib, chk, seeds):
             config = dict(id_counts_aborted=False)
         if fault == "tx_disable_ignored":
             config = dict(tx_pause=True)
+        if fault in ("fin_before_queued", "launch_after_abort"):
+            config = dict(close=True)
         fired_runs = 0
         seed = 0
         while fired_runs < seeds and seed < 10 * seeds:
             engine = run_scenario(lib, 400 + seed, fault=fault, messages=150, **config)
             seed += 1
-            if (fault == "late_commit" and not engine.fired) or (fault == "false_room_drop" and not engine.room_drops):
+            if ((fault in ("late_commit", "fin_before_queued") and not engine.fired)
+                or (fault == "false_room_drop" and not engine.room_drops)):
                 continue
             fired_runs += 1
             count, _ = errors_of(lib)

@@ -26,6 +26,7 @@ typedef struct {
     uint64_t cycle;
     int state;
     int closing;            /* close or abort requested */
+    int by_fin;             /* out of ESTABLISHED and CLOSE_WAIT through our own FIN */
     uint32_t snd_una;
     uint32_t snd_wnd;
     uint32_t rcv_nxt;
@@ -347,6 +348,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
         s->now.snd_una = s->iss;
         s->now.snd_wnd = 0;
         s->now.closing = 0;
+        s->now.by_fin = 0;
         s->snd_nxt = s->iss + 1;
         s->fin_sent = 0;
         s->stream_length = 0;
@@ -358,6 +360,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
         record(s, cycle);
     } else if (code == 3 && s->now.state != S_CLOSED) {
         s->now.closing = 1;
+        s->now.by_fin = 0;
         s->now.state = S_CLOSED;
         record(s, cycle);
     }
@@ -831,6 +834,8 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     if (hdr->seq != s->snd_nxt)
         oe_error("message %d: sequence number %u, snd_nxt %u", (int)(m - oe.messages), hdr->seq,
                  s->snd_nxt);
+    if (s->fin_sent)
+        oe_error("message %d: frame after the session's FIN", (int)(m - oe.messages));
     if (hdr->flags != (SPTR_OE_ACK | SPTR_OE_PSH))
         oe_error("message %d: flags 0x%02x", (int)(m - oe.messages), hdr->flags);
     if (!bad_fcs)
@@ -897,17 +902,19 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
             oe_error("session %d: RST at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
         if (s->now.state != S_CLOSED) {
             s->now.state = S_CLOSED;
+            s->now.by_fin = 0;
             record(s, cycle);
         }
     } else if (flags == (SPTR_OE_FIN | SPTR_OE_ACK)) {
-        if (!s->now.closing && s->now.state != S_CLOSE_WAIT)
-            oe_error("session %d: FIN without a close", index);
+        if (!s->now.closing)
+            oe_error("session %d: FIN without a close command", index);
         if (hdr->seq != s->snd_nxt && !(s->fin_sent && hdr->seq == s->snd_nxt - 1))
             oe_error("session %d: FIN at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
         if (!s->fin_sent) {
             s->fin_sent = 1;
             s->snd_nxt++;
             s->now.state = s->now.state == S_CLOSE_WAIT ? S_LAST_ACK : S_FIN_WAIT_1;
+            s->now.by_fin = 1;
             record(s, cycle);
         }
     } else if (flags == SPTR_OE_ACK) {
@@ -1070,6 +1077,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
     if (hdr->flags & SPTR_OE_RST) {
         if (hdr->seq == now->rcv_nxt) {
             now->state = S_CLOSED;
+            now->by_fin = 0;
             record(s, cycle);
         }
         return;
@@ -1362,7 +1370,9 @@ static int allowed_without_frame(message_t *m, uint64_t cycle, int outcome)
         const snapshot_t *snap = &s->history[k];
         int open = snap->state == S_ESTABLISHED || snap->state == S_CLOSE_WAIT;
 
-        if (outcome == CLOSED_OUT && !open)
+        /* Every message taken before a close launches or resolves ahead of its FIN, so our own
+           FIN never explains CLOSED */
+        if (outcome == CLOSED_OUT && !open && !snap->by_fin)
             return 1;
         if (outcome == WINDOW && open && window_fails(s, snap, m->actual))
             return 1;
@@ -1496,7 +1506,7 @@ int sptr_oe_m_owed(void)
 
 int sptr_oe_final(uint64_t cycle)
 {
-    int i;
+    int i, reset;
 
     (void)cycle;
     while (oe.arrival_head < oe.arrival_count)
@@ -1520,8 +1530,16 @@ int sptr_oe_final(uint64_t cycle)
             oe_error("final: session %d venue received %d bytes, SENT messages hold %d%s", i,
                      length, s->stream_length,
                      length == s->stream_length ? " with other contents" : "");
+        /* After a reset of the session the venue's stream needs to be delivered only as far as
+           the engine acknowledged it */
         length = venue_tx_stream(i, &bytes);
-        if (sptr_oe_v_tx_acked(i) != length)
+        reset = s->now.state == S_CLOSED && sptr_oe_v_state(i) == V_CLOSED;
+        if (reset && s->delivered_length < length) {
+            if (s->delivered_length < sptr_oe_v_tx_acked(i))
+                oe_error("final: session %d m_rx carried %d bytes, the engine acknowledged %d", i,
+                         s->delivered_length, sptr_oe_v_tx_acked(i));
+            length = s->delivered_length;
+        } else if (sptr_oe_v_tx_acked(i) != length)
             oe_error("final: session %d venue has %d of %d bytes unacknowledged", i,
                      length - sptr_oe_v_tx_acked(i), length);
         if (s->delivered_length > length ||

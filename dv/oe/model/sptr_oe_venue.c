@@ -22,6 +22,7 @@ typedef struct {
     int error_next;         /* the next frame carries the MAC error flag */
     int close_on_fin;
     int state;
+    int synchronized;       /* reached ESTABLISHED at least once */
 
     /* RECEIVE */
     uint32_t irs;
@@ -245,7 +246,7 @@ int sptr_oe_v_tx_acked(int session)
     venue_t *v = venue_at(session);
     int acked;
 
-    if (!v || v->state == V_LISTEN || v->state == V_CLOSED || v->state == V_SYN_RECEIVED)
+    if (!v || !v->synchronized)
         return 0;
     acked = (int)(v->snd_una - v->iss - 1);
     return acked > v->tx_length ? v->tx_length : acked;
@@ -537,6 +538,7 @@ void venue_take(int session, const sptr_oe_hdr_t *hdr, const uint8_t *payload, i
             return;
         }
         v->state = V_ESTABLISHED;
+        v->synchronized = 1;
         v->snd_una = hdr->ack;
         v->snd_wnd = hdr->window;
         v->wl1 = hdr->seq;
