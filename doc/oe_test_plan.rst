@@ -53,7 +53,11 @@ adds:
   verdict's acceptance cycle against ``T − 2``: the bad-FCS flag and the record must agree
 * STATE for every message on a session known to be closed, LENGTH for every stated or actual
   length or ``tkeep`` that breaks the rules on a session known to be open
-* every frame's headers and checksums, checked by the model's decoder
+* every frame's headers and checksums, checked by the model's decoder and again by the
+  testbench (addresses, fixed fields, TTL, window, both checksums, no padding)
+* every message frame at its session's ``snd_nxt`` as the committed frames before it give
+  it, so an aborted frame's sequence number is reused, and a SENT record at its frame's
+  sequence number
 * at the end, each venue's received stream equal to the concatenation of its session's SENT
   messages, in order, once
 * ``m_rx`` byte for byte against the venue's bytes at their sequence numbers, in order, once,

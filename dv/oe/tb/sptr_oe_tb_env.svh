@@ -26,6 +26,7 @@ class oe_msg;
   longint    frame_take;          // first frame beat taken
   longint    frame_t;             // last frame beat first offered
   bit        frame_bad;
+  int unsigned frame_seq;
   int        exp_outcome;         // from the frame and its verdict, -1 when unknown
 
   bit        has_rec;
@@ -161,6 +162,8 @@ int unsigned sess_rip[16];
 bit [47:0]   sess_rmac[16];
 int          sess_known[16];    // 1 open and enabled, 2 closed, 0 changing
 int unsigned sent_seq_next[16];
+int unsigned frame_seq_next[16];  // snd_nxt as the committed message frames give it
+int          sess_rcv_wnd[16];
 int          venue_mss[16];
 int          venue_window[16];
 int          sess_inflight[16];
@@ -464,6 +467,8 @@ task automatic check_record(oe_msg m, bit [63:0] r);
       tb_fail($sformatf("message %0d SENT at sequence %h, expected %h", m.id, r[63:32],
                         sent_seq_next[m.session]));
     sent_seq_next[m.session] = r[63:32] + m.payload.size();
+    if (m.framed && r[63:32] !== m.frame_seq)
+      tb_fail($sformatf("message %0d: SENT at %h, its frame at %h", m.id, r[63:32], m.frame_seq));
     sent_list[m.session].push_back(m);
   end
   if (m.exp_outcome >= 0 && m.exp_outcome != out)
@@ -539,6 +544,45 @@ task automatic prune_frame_pending();
   end
 endtask
 
+// Ones' complement sum of big-endian 16-bit words of the frame's bytes
+function automatic bit [31:0] frame_sum(int start, int length, bit [31:0] sum);
+  for (int i = 0; i < length; i += 2)
+    sum += {mtx_bytes[start+i], (i + 1 < length) ? mtx_bytes[start+i+1] : 8'h00};
+  while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
+  return sum;
+endfunction
+
+// Header fields and checksums of a session frame, from the configuration written
+task automatic check_headers(int s, int total);
+  bit [47:0] dst_mac, src_mac;
+  bit [31:0] src_ip, dst_ip, pseudo;
+  string what;
+  what = $sformatf("m_mac: frame of session %0d ending at cycle %0d", s, cyc);
+  for (int i = 0; i < 6; i++) begin
+    dst_mac = {dst_mac[39:0], mtx_bytes[i]};
+    src_mac = {src_mac[39:0], mtx_bytes[6+i]};
+  end
+  src_ip = {mtx_bytes[26], mtx_bytes[27], mtx_bytes[28], mtx_bytes[29]};
+  dst_ip = {mtx_bytes[30], mtx_bytes[31], mtx_bytes[32], mtx_bytes[33]};
+  if (mtx_bytes.size() != 14 + total)
+    tb_fail($sformatf("%s: %0d bytes, IP total length %0d", what, mtx_bytes.size(), total));
+  if (dst_mac != sess_rmac[s] || src_mac != local_mac || src_ip != local_ip ||
+      dst_ip != sess_rip[s])
+    tb_fail($sformatf("%s: addresses %h %h %h %h", what, dst_mac, src_mac, src_ip, dst_ip));
+  if ({mtx_bytes[12], mtx_bytes[13]} != OE_ETYPE_IPV4 || mtx_bytes[14] != OE_IP_VER_IHL ||
+      {mtx_bytes[20], mtx_bytes[21]} != OE_IP_FLAGS_DF || mtx_bytes[22] != OE_RST_TTL ||
+      mtx_bytes[23] != OE_IP_PROTO_TCP || mtx_bytes[15] != 0)
+    tb_fail($sformatf("%s: fixed Ethernet or IP field wrong", what));
+  if (frame_sum(14, 20, 0) != 16'hFFFF) tb_fail($sformatf("%s: IP header checksum", what));
+  pseudo = src_ip[31:16] + src_ip[15:0] + dst_ip[31:16] + dst_ip[15:0] + OE_IP_PROTO_TCP +
+           (total - 20);
+  if (total >= 40 && frame_sum(34, total - 20, pseudo) != 16'hFFFF)
+    tb_fail($sformatf("%s: TCP checksum", what));
+  if ({mtx_bytes[48], mtx_bytes[49]} != sess_rcv_wnd[s])
+    tb_fail($sformatf("%s: window %0d, RCV_WND %0d", what, {mtx_bytes[48], mtx_bytes[49]},
+                      sess_rcv_wnd[s]));
+endtask
+
 task automatic frame_done(int cls, bit bad);
   int total, doff, plen, poff, s, lport, rport;
   bit [7:0] flags;
@@ -558,6 +602,8 @@ task automatic frame_done(int cls, bit bad);
   poff  = 14 + 20 + 4 * doff;
   plen  = total - 20 - 4 * doff;
   s     = session_of_ports(lport, rport);
+  if (s < 0) tb_fail($sformatf("m_mac: frame with ports %0d %0d of no session", lport, rport));
+  else check_headers(s, total);
   if (plen == 0 && flags == (1 << OE_TCP_ACK) && s >= 0) begin
     ack_frames[s]++;
     if (app_cur != null && app_cur.spec && app_acc_beat > 0) cover_hit("c_ack_during_speculative_intake");
@@ -576,6 +622,21 @@ task automatic frame_done(int cls, bit bad);
                         s, cyc));
     return;
   end
+  if (flags != ((1 << OE_TCP_ACK) | (1 << OE_TCP_PSH)))
+    tb_fail($sformatf("m_mac: message %0d sent with flags %h", m.id, flags));
+
+  // an aborted frame leaves snd_nxt alone, so the next frame of the session reuses it
+  begin
+    int unsigned seq;
+    seq = {mtx_bytes[38], mtx_bytes[39], mtx_bytes[40], mtx_bytes[41]};
+    if (seq != frame_seq_next[s])
+      tb_fail($sformatf("m_mac: message %0d frame at sequence %h, expected %h", m.id, seq,
+                        frame_seq_next[s]));
+    if (!bad) frame_seq_next[s] = seq + plen;
+    m.frame_seq = seq;
+  end
+  if (m.has_rec && m.outcome == OE_OUT_SENT && m.rec_seq != m.frame_seq)
+    tb_fail($sformatf("message %0d: SENT at %h, its frame at %h", m.id, m.rec_seq, m.frame_seq));
   m.framed      = 1;
   last_frame_session = m.session;
   last_frame_t  = mtx_offer_cur;

@@ -203,6 +203,7 @@ endtask
 
 task automatic config_session(int s, int unsigned iss, int rcv_wnd, int inflight);
   sess_iss[s] = iss;
+  sess_rcv_wnd[s] = rcv_wnd;
   reg_wr(sreg(s, OE_SR_REMOTE_MAC_HI), sess_rmac[s][47:32]);
   reg_wr(sreg(s, OE_SR_REMOTE_MAC_LO), sess_rmac[s][31:0]);
   reg_wr(sreg(s, OE_SR_REMOTE_IP), sess_rip[s]);
@@ -271,6 +272,7 @@ task automatic open_sessions(int count, int rcv_wnd = 65535);
     if (sptr_oe_m_state(s) != OE_ST_ESTABLISHED)
       tb_fail($sformatf("session %0d: model state %0d", s, sptr_oe_m_state(s)));
     sent_seq_next[s] = sess_iss[s] + 1;
+    frame_seq_next[s] = sess_iss[s] + 1;
     sess_known[s] = 1;
   end
 endtask
