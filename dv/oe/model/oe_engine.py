@@ -134,6 +134,8 @@ class Engine:
         self.records = 0
         self.mismatch = 0
         self.outcomes = {}
+        self.drops = {"mac": 0, "room": 0, "segment": 0}
+        self.session_outcomes = {}
         self.later = []
         self.fired = 0
         self.control = 0
@@ -370,6 +372,8 @@ class Engine:
             self.mismatch += 1
         self.records += 1
         self.outcomes[outcome] = self.outcomes.get(outcome, 0) + 1
+        key = (m["session"], outcome)
+        self.session_outcomes[key] = self.session_outcomes.get(key, 0) + 1
 
     def resolve(self, m, outcome):
         self.queue.pop(0)
@@ -504,7 +508,9 @@ class Engine:
         self.rx_bytes += data.to_bytes(8, "little")[:width]
         if last.value:
             self.rx = []
-            if not error.value:
+            if error.value:
+                self.drops["mac"] += 1
+            else:
                 self.segment(parse(self.rx_bytes), (len(self.rx_bytes) + 15) // 16 + 1)
 
     def segment(self, f, words):
@@ -522,21 +528,27 @@ class Engine:
                 s.snd_wnd = f["window"]
                 s.peer_mss = f["mss"] if f["mss"] is not None else 536
                 s.ack_due = c + 1
+            else:
+                self.drops["segment"] += 1
             return
         if s.state not in SYNCHRONIZED:
             return
         length = len(f["payload"])
-        if length == 0:
-            if f["seq"] != s.rcv_nxt:
-                return
-        elif not (le(f["seq"], s.rcv_nxt) and lt(s.rcv_nxt, (f["seq"] + length) & 0xFFFFFFFF)):
-            s.ack_due = c + 1
-            return
-        if not f["flags"] & ACK or lt(s.snd_nxt, f["ack"]):
-            return
         if length and (self.rbuf_used + words > self.rbuf_words
                        or (self.fault == "false_room_drop" and self.rng.random() < 0.05)):
             self.room_drops += 1
+            self.drops["room"] += 1
+            return
+        if length == 0:
+            if f["seq"] != s.rcv_nxt:
+                self.drops["segment"] += 1
+                return
+        elif not (le(f["seq"], s.rcv_nxt) and lt(s.rcv_nxt, (f["seq"] + length) & 0xFFFFFFFF)):
+            s.ack_due = c + 1
+            self.drops["segment"] += 1
+            return
+        if not f["flags"] & ACK or lt(s.snd_nxt, f["ack"]):
+            self.drops["segment"] += 1
             return
         if lt(s.snd_una, f["ack"]):
             s.snd_una = f["ack"]

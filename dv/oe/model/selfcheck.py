@@ -60,7 +60,7 @@ def load(library):
     lib = ctypes.CDLL(library)
     u8p, u64p = ctypes.c_char_p, ctypes.POINTER(ctypes.c_uint64)
     u16, u32, u64, i32 = ctypes.c_uint16, ctypes.c_uint32, ctypes.c_uint64, ctypes.c_int
-    p_i32 = ctypes.POINTER(i32)
+    p_i32, p_u32 = ctypes.POINTER(i32), ctypes.POINTER(u32)
     signatures = {
         "sptr_oe_p_sum": (u32, [u8p, i32, u32]),
         "sptr_oe_p_fold": (u16, [u32]),
@@ -97,6 +97,9 @@ def load(library):
         "sptr_oe_m_snd_nxt": (u32, [i32]),
         "sptr_oe_m_rcv_nxt": (u32, [i32]),
         "sptr_oe_m_state": (i32, [i32]),
+        "sptr_oe_m_session_count": (u32, [i32, i32]),
+        "sptr_oe_m_retransmits": (u32, [i32]),
+        "sptr_oe_m_drops": (None, [i32, p_u32, p_u32]),
         "sptr_oe_set_net_hook": (None, [ctypes.c_void_p, ctypes.c_void_p]),
         "sptr_oe_set_rx_buffer": (None, [i32]),
     }
@@ -532,7 +535,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
             for session in range(len(engine.sessions)):
                 lib.sptr_oe_v_rx_error_next(session)
     engine.run(end + 2000)
-    limit = engine.cycle + (400000 if loss or mac_errors or config.get("rx_busy") else 100000)
+    limit = engine.cycle + (800000 if loss or mac_errors or config.get("rx_busy") else 100000)
     while engine.cycle < limit and not (engine.idle() and all(
             lib.sptr_oe_v_tx_acked(s) == report_bytes or engine.sessions[s].state == oe_engine.S_CLOSED
             for s in range(len(engine.sessions)))):
@@ -542,6 +545,21 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
     if hook:
         lib.sptr_oe_set_net_hook(None, None)
     return engine
+
+
+def check_counters(lib, chk, engine, group):
+    """The model's counter predictions against the Python engine's own counts."""
+    least, most = ctypes.c_uint32(), ctypes.c_uint32()
+    for cause, key in ((0, "mac"), (6, "room"), (8, "segment")):
+        lib.sptr_oe_m_drops(cause, ctypes.byref(least), ctypes.byref(most))
+        chk.check(group, least.value <= engine.drops[key] <= most.value,
+                  f"drops {key}: engine {engine.drops[key]}, model {least.value} to {most.value}")
+    for session in range(len(engine.sessions)):
+        for outcome in range(10):
+            got = lib.sptr_oe_m_session_count(session, outcome)
+            chk.check(group, got == engine.session_outcomes.get((session, outcome), 0),
+                      f"session {session} outcome {outcome}: model {got}")
+        chk.check(group, lib.sptr_oe_m_retransmits(session) == 0, "retransmissions counted")
 
 
 def check_scenarios(lib, chk, seeds):
@@ -561,6 +579,7 @@ def check_scenarios(lib, chk, seeds):
             sessions = len(engine.sessions)
             received = sum(lib.sptr_oe_v_rx_length(s) for s in range(sessions))
             chk.check(f"scenario {name}", received > 0, f"seed {seed}: venue received nothing")
+            check_counters(lib, chk, engine, f"counters {name}")
 
     for seed in range(seeds):
         engine = run_scenario(lib, 200 + seed, shrink=True, venue_window=2000)
@@ -593,6 +612,9 @@ def check_scenarios(lib, chk, seeds):
         retransmits = sum(lib.sptr_oe_v_count(s, 5) for s in range(len(engine.sessions)))
         acked = sum(lib.sptr_oe_v_tx_acked(s) for s in range(len(engine.sessions)))
         chk.check("scenario MAC errors, minimum venue frames", count == 0, f"seed {seed}: {shown}")
+        check_counters(lib, chk, engine, "counters with MAC errors")
+        chk.check("counters with MAC errors", engine.drops["mac"] > 0 and engine.drops["segment"] > 0,
+                  f"seed {seed}: drops {engine.drops}")
         chk.check("scenario MAC errors, minimum venue frames", retransmits > 0, "no retransmission")
         chk.check("scenario MAC errors, minimum venue frames", acked == 2500 * len(engine.sessions),
                   f"seed {seed}: {acked} report bytes acknowledged")
@@ -601,6 +623,7 @@ def check_scenarios(lib, chk, seeds):
         count, shown = errors_of(lib)
         acked = sum(lib.sptr_oe_v_tx_acked(s) for s in range(len(engine.sessions)))
         chk.check("scenario m_rx held, segments dropped for room", count == 0, f"seed {seed}: {shown}")
+        check_counters(lib, chk, engine, "counters with room drops")
         chk.check("scenario m_rx held, segments dropped for room", engine.room_drops > 0, "no drop for room")
         chk.check("scenario m_rx held, segments dropped for room", acked == 6000 * len(engine.sessions),
                   f"seed {seed}: {acked} report bytes acknowledged")

@@ -8,6 +8,10 @@
 /* Outcomes and states, as in the specification's tables */
 enum { SENT, DROPPED, LATE, PAIRING, STATE, LENGTH, SPACE, WINDOW, PARITY, CLOSED_OUT, OUTCOMES };
 enum {
+    DROP_MAC_ERROR, DROP_ADDRESS, DROP_IP_HEADER, DROP_IP_CHECKSUM, DROP_TCP_HEADER,
+    DROP_TCP_CHECKSUM, DROP_NO_ROOM, DROP_HOST_FULL, DROP_SEGMENT, DROP_CAUSES
+};
+enum {
     S_CLOSED, S_SYN_SENT, S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2, S_CLOSING, S_TIME_WAIT,
     S_CLOSE_WAIT, S_LAST_ACK
 };
@@ -202,6 +206,11 @@ static struct {
     int rx_error;
 
     uint32_t counts[OUTCOMES];
+    uint32_t session_counts[OE_MAX_SESSIONS][OUTCOMES];
+    uint32_t retransmits[OE_MAX_SESSIONS];
+    uint32_t drops_least[DROP_CAUSES];
+    int room_doubt;         /* the segment being taken may have found no room */
+    uint32_t drops_most[DROP_CAUSES];
     int error_count;
     char errors[ERRORS_KEPT][200];
     int verbose;
@@ -855,6 +864,7 @@ static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pa
             if (seg->length != length || memcmp(s->stream + seg->offset, payload, (size_t)length))
                 oe_error("session %d: retransmission at %u differs from the segment first sent",
                          index, hdr->seq);
+            oe.retransmits[index]++;
             return SPTR_OE_TX_RETRANSMIT;
         }
     }
@@ -1047,6 +1057,14 @@ static void note_acked(int index, uint32_t ack, uint64_t cycle)
     }
 }
 
+/* A frame whose room is in doubt may have been dropped for room before session control saw it */
+static void count_drop(int cause, int certain)
+{
+    if (certain && !oe.room_doubt)
+        oe.drops_least[cause]++;
+    oe.drops_most[cause]++;
+}
+
 /* Session control's decision on a checked segment, as the specification gives it */
 static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
                        uint64_t cycle, int words)
@@ -1068,37 +1086,52 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         } else if ((hdr->flags & SPTR_OE_RST) && (hdr->flags & SPTR_OE_ACK) && hdr->ack == s->iss + 1) {
             now->state = S_CLOSED;
             record(s, cycle);
+        } else {
+            count_drop(DROP_SEGMENT, 1);
         }
         return;
     }
     if (now->state == S_CLOSED || now->state == S_SYN_SENT)
         return;
 
+    /* Whether an RST or SYN answered by a challenge ACK, a segment without ACK or one whose
+       ACK is beyond snd_nxt counts as DROP_SEGMENT is open, so those count in the range only */
     if (hdr->flags & SPTR_OE_RST) {
         if (hdr->seq == now->rcv_nxt) {
             now->state = S_CLOSED;
             now->by_fin = 0;
             record(s, cycle);
+        } else {
+            count_drop(DROP_SEGMENT, 0);
         }
         return;
     }
-    if (hdr->flags & SPTR_OE_SYN)
+    if (hdr->flags & SPTR_OE_SYN) {
+        count_drop(DROP_SEGMENT, 0);
         return;
+    }
 
     /* Acceptability */
     if (length + fin == 0) {
-        if (hdr->seq != now->rcv_nxt)
+        if (hdr->seq != now->rcv_nxt) {
+            count_drop(DROP_SEGMENT, 1);
             return;
+        }
     } else if (!(SEQ_LE(hdr->seq, now->rcv_nxt) &&
                  SEQ_LT(now->rcv_nxt, hdr->seq + (uint32_t)(length + fin)))) {
+        count_drop(DROP_SEGMENT, 1);
         return;
     }
-    if (!(hdr->flags & SPTR_OE_ACK))
+    if (!(hdr->flags & SPTR_OE_ACK)) {
+        count_drop(DROP_SEGMENT, 0);
         return;
+    }
 
     /* ACK */
-    if (SEQ_LT(s->snd_nxt, hdr->ack))
+    if (SEQ_LT(s->snd_nxt, hdr->ack)) {
+        count_drop(DROP_SEGMENT, 0);
         return;
+    }
     if (SEQ_LT(now->snd_una, hdr->ack)) {
         now->snd_una = hdr->ack;
         now->snd_wnd = hdr->window;
@@ -1201,7 +1234,13 @@ static void drain_arrivals(void)
             a->doubtful = 1;
             return;
         }
+
+        /* A segment that delivers nothing leaves no trace either way, so only its count is open */
+        oe.room_doubt = a->length > 0 && !room_certain(a);
+        if (oe.room_doubt)
+            oe.drops_most[DROP_NO_ROOM]++;
         segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle, a->words);
+        oe.room_doubt = 0;
         pop_arrival();
     }
 }
@@ -1214,6 +1253,8 @@ static void settle(int kept)
     if (kept) {
         a->doubtful = 0;
         segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle, a->words);
+    } else {
+        count_drop(DROP_NO_ROOM, 1);
     }
     pop_arrival();
     drain_arrivals();
@@ -1265,19 +1306,39 @@ static uint32_t rcv_nxt_reach(int index)
     return reach;
 }
 
+/* The receive checks in the specification's order; host frames are not followed */
 static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle)
 {
     sptr_oe_hdr_t hdr;
-    int offset, payload, i;
+    int offset, payload, i, result;
 
-    if (error || !oe.rx_enabled)
+    if (!oe.rx_enabled)
         return;
-    if (sptr_oe_p_decode(frame, length, &hdr, &offset, &payload) != SPTR_OE_P_OK)
+    if (error) {
+        count_drop(DROP_MAC_ERROR, 1);
         return;
-    if (hdr.dst_mac != oe.local_mac && hdr.dst_mac != 0xFFFFFFFFFFFFull)
+    }
+    result = sptr_oe_p_decode(frame, length, &hdr, &offset, &payload);
+    if (result == SPTR_OE_P_ETHERTYPE)
         return;
-    if (hdr.dst_ip != oe.local_ip)
+    if (hdr.dst_mac != oe.local_mac && hdr.dst_mac != 0xFFFFFFFFFFFFull) {
+        count_drop(DROP_ADDRESS, 1);
         return;
+    }
+    if (result == SPTR_OE_P_IP_HEADER || hdr.dst_ip != oe.local_ip) {
+        count_drop(DROP_IP_HEADER, 1);
+        return;
+    }
+    if (result == SPTR_OE_P_IP_CHECKSUM) {
+        count_drop(DROP_IP_CHECKSUM, 1);
+        return;
+    }
+    if (result == SPTR_OE_P_PROTOCOL)
+        return;
+    if (result == SPTR_OE_P_TCP_HEADER || result == SPTR_OE_P_TCP_CHECKSUM) {
+        count_drop(result == SPTR_OE_P_TCP_HEADER ? DROP_TCP_HEADER : DROP_TCP_CHECKSUM, 1);
+        return;
+    }
     for (i = 0; i < oe.sessions; i++) {
         session_t *s = &oe.session[i];
         arrival_t *a;
@@ -1428,8 +1489,10 @@ int sptr_oe_sts(uint64_t record_word, uint64_t cycle, uint64_t *expected)
         m->intake = BIT(want);
     if (m->spec)
         oe.resolved_spec++;
-    if (want >= 0 && want < OUTCOMES)
+    if (want >= 0 && want < OUTCOMES) {
         oe.counts[want]++;
+        oe.session_counts[m->session][want]++;
+    }
     return ok;
 }
 
@@ -1559,4 +1622,29 @@ uint64_t sptr_oe_mac_other_beat(int index)
     int keep, last;
 
     return sptr_oe_p_beat(oe.other_frame, oe.other_length, index, &keep, &last);
+}
+
+uint32_t sptr_oe_m_session_count(int session, int outcome)
+{
+    if (session < 0 || session >= OE_MAX_SESSIONS || outcome < 0 || outcome >= OUTCOMES)
+        return 0;
+    return oe.session_counts[session][outcome];
+}
+
+uint32_t sptr_oe_m_retransmits(int session)
+{
+    return session >= 0 && session < OE_MAX_SESSIONS ? oe.retransmits[session] : 0;
+}
+
+void sptr_oe_m_drops(int cause, uint32_t *least, uint32_t *most)
+{
+    int waiting = 0, i;
+
+    *least = *most = 0;
+    if (cause < 0 || cause >= DROP_CAUSES)
+        return;
+    for (i = oe.arrival_head; i < oe.arrival_count; i++)
+        waiting += oe.arrivals[i].doubtful;
+    *least = oe.drops_least[cause];
+    *most = oe.drops_most[cause] + (cause == DROP_NO_ROOM ? (uint32_t)waiting : 0);
 }

@@ -181,6 +181,11 @@ int sptr_oe_m_messages(void);                     /* messages taken */
 int sptr_oe_m_pending(void);                      /* messages without a status record */
 uint32_t sptr_oe_m_count(int outcome);            /* status records checked per outcome */
 int sptr_oe_m_owed(void);                         /* verdicts owed by resolved messages */
+uint32_t sptr_oe_m_session_count(int session, int outcome);
+uint32_t sptr_oe_m_retransmits(int session);      /* frames that repeated a committed segment */
+/* Frames dropped on receive per cause of the register map, at least and at most, where the
+   specification leaves a count open or a frame's room is still in doubt */
+void sptr_oe_m_drops(int cause, uint32_t *least, uint32_t *most);
 int sptr_oe_errors(void);
 const char *sptr_oe_error(int index);             /* first 64 are kept */
 void sptr_oe_set_verbose(int on);                 /* print each error as it is found */

@@ -67,6 +67,10 @@ import "DPI-C" function int sptr_oe_m_messages();
 import "DPI-C" function int sptr_oe_m_pending();
 import "DPI-C" function int unsigned sptr_oe_m_count(input int outcome);
 import "DPI-C" function int sptr_oe_m_owed();
+import "DPI-C" function int unsigned sptr_oe_m_session_count(input int session, input int outcome);
+import "DPI-C" function int unsigned sptr_oe_m_retransmits(input int session);
+import "DPI-C" function void sptr_oe_m_drops(input int cause, output int unsigned least,
+                                             output int unsigned most);
 import "DPI-C" function int sptr_oe_errors();
 import "DPI-C" function string sptr_oe_error(input int index);
 import "DPI-C" function void sptr_oe_set_verbose(input int on);
