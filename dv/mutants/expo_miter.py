@@ -2,7 +2,8 @@
 # Equivalence of the exposure mutants m31, m32 and m36 with the design, by a SymbiYosys miter.
 # Run from the top of the repository after the mutant run: dv/mutants/expo_miter.py m31 m32 m36
 # The units are built as in the Gate build (GATE_X = 0, the Gate-X inputs tied off as sptr_core
-# ties them), or with --gatex as in Gate-X (GATE_X = 1, HANDLE_AW = 2, the Gate-X inputs free).
+# ties them), or with --gatex as in Gate-X (GATE_X = 1, HANDLE_AW = 2, the Gate-X inputs free,
+# within the scheduler's legal bookings where the hold rule is assumed).
 import argparse
 import concurrent.futures
 import os
@@ -17,8 +18,9 @@ INCLUDES = ["sptr_msg.vh", "sptr_tbl.vh", "sptr_stage.vh", "sptr_reason.vh"]
 MODULES = re.compile(r"\b(sptr_expo|sptr_expo_sel|sptr_expo_wbuf|sptr_expo_rsv|sptr_expo_report|"
                      r"sptr_ram_sp)\b")
 
-# The hold rule is the register block's own guarantee. It is needed only where the mutant
-# changes the new word of an access, whose write is decided a cycle after the select.
+# The hold rule is the register block's own guarantee, and in Gate-X it brings the scheduler's
+# legal bookings with it. It is needed only where the mutant changes the new word of an
+# access, whose write is decided a cycle after the select.
 MUTANTS = {
     "m31": ["HOLD_RULE", "FREE_ACCT_NEW"],
     "m32": ["HOLD_RULE", "FREE_ISS_NEW"],

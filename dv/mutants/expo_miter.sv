@@ -37,6 +37,8 @@ module sptr_expo_miter (
 `endif
 );
 
+  `include "sptr_stage.vh"
+
   localparam INSTR_AW = 3;
   localparam ACCT_AW = 2;
   localparam ISSUER_AW = 2;
@@ -264,6 +266,42 @@ module sptr_expo_miter (
       assume (csr_xacc_req && csr_xacc_op == op_q);
     end
   end
+`endif
+
+  // LEGAL BOOKINGS
+  // In Gate-X an access enters on sched_xacc_go. The scheduler books an access only while
+  // csr_xacc_req is high and none of its own is in flight, and the go follows the booking
+  // by BOOK_ARRIVE_OFS cycles, all inside the request, because done comes 3 cycles after the
+  // go. The register block drops the request in the cycle after done. The scheduler also
+  // keeps every arrival at the exposure stage EXPO_GAP cycles from any other, which the
+  // scheduler proof asserts (ap_one_arrival, ap_arrivals_apart). These rules are assumed
+  // with the hold rule, and the lemma ap_open ties the harness flag to the unit's busy bit.
+`ifdef GATEX
+`ifdef HOLD_RULE
+  logic access_open;
+  logic arrival_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_open <= 1'b0;
+    end else if (sched_xacc_go) begin
+      access_open <= 1'b1;
+    end else if (gold_xacc_done) begin
+      access_open <= 1'b0;
+    end
+    arrival_q <= u_gold.arrival30;
+  end
+
+  always_comb begin
+    if (!first && rst_n) begin
+      assume (!sched_xacc_go || (csr_xacc_req && !access_open));
+      assume (!done_q || !csr_xacc_req);
+      assume (32'(u_gold.job_stage[J_EXPO_RD+1]) + 32'(u_gold.xacc_stage30) +
+              32'(u_gold.rpt_j30) <= 1);
+      assume (!(u_gold.arrival30 && arrival_q && rst_q));
+    end
+  end
+`endif
 `endif
 
   // MATCHED STATE
@@ -509,9 +547,8 @@ module sptr_expo_miter (
 
   // ACCESS LEMMAS
   // An access is in flight from acceptance to done with its request held, so a state that
-  // breaks this cannot be reached. Needed only with the hold rule. In Gate-X the access
-  // enters on sched_xacc_go, which the port tables do not tie to the request, so the lemmas
-  // are not claimed there.
+  // breaks this cannot be reached. Needed only with the hold rule, and in Gate-X only with
+  // the legal bookings above.
 `ifdef HOLD_RULE
   logic [3:0] access_stages;
 
@@ -521,11 +558,12 @@ module sptr_expo_miter (
 
   always_comb begin
     if (!first && rst_n) begin
-`ifndef GATEX
       ap_one_stage : assert ((access_stages & (access_stages - 4'd1)) == 4'd0);
       ap_busy : assert (u_gold.xacc_busy ==
                         (u_gold.xacc_stage30 || u_gold.xacc_stage31 || u_gold.xacc_stage32));
       ap_held : assert (!u_gold.xacc_busy || (req_q && !done_q));
+`ifdef GATEX
+      ap_open : assert (access_open == u_gold.xacc_busy);
 `endif
 
       // the rule leaves room for access writes and for accesses that write nothing
