@@ -80,7 +80,9 @@ def load(library):
         "sptr_oe_v_set_segment_min": (None, [i32, i32]),
         "sptr_oe_v_rx_error_next": (None, [i32]),
         "sptr_oe_v_send": (None, [i32, i32, u64]),
+        "sptr_oe_v_close": (None, [i32, u64]),
         "sptr_oe_v_count": (u32, [i32, i32]),
+        "sptr_oe_v_state": (i32, [i32]),
         "sptr_oe_v_rx_length": (i32, [i32]),
         "sptr_oe_v_tx_acked": (i32, [i32]),
         "sptr_oe_vrd": (None, [u32, u64]),
@@ -523,6 +525,9 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
                                              for q in engine.queue):
             engine.run(engine.cycle + 1)
         engine.abort(2)
+        lib.sptr_oe_v_close(3, engine.cycle)
+        engine.run(engine.cycle + (end - engine.cycle) // 2)
+        engine.close(3)
     if tx_pause:
         for step in range(1, 4):
             engine.run(300 + (end - 300) * step // 4)
@@ -632,8 +637,14 @@ def check_scenarios(lib, chk, seeds):
         count, shown = errors_of(lib)
         states = [lib.sptr_oe_m_state(s) for s in range(4)]
         chk.check("scenario close and abort", count == 0, f"seed {seed}: {shown}")
-        chk.check("scenario close and abort", states == [oe_engine.S_TIME_WAIT] * 2 + [oe_engine.S_CLOSED,
-                                                          oe_engine.S_ESTABLISHED], f"seed {seed}: model states {states}")
+        chk.check("scenario close and abort", states[:3] == [oe_engine.S_TIME_WAIT] * 2 + [oe_engine.S_CLOSED],
+                  f"seed {seed}: model states {states}")
+        # Session 3 is closed by both ends: whichever FIN left first waits in TIME_WAIT (state 7 of
+        # the venue, 6 of the engine) while the other end is closed
+        venue3 = lib.sptr_oe_v_state(3)
+        chk.check("scenario close and abort", engine.session_outcomes.get((3, oe_engine.SENT), 0) > 0 and
+                  (states[3], venue3) in ((oe_engine.S_CLOSED, 7), (oe_engine.S_TIME_WAIT, 0)),
+                  f"seed {seed}: session 3 engine state {states[3]}, venue state {venue3}")
         chk.check("scenario close and abort", [e.state for e in engine.sessions] == states,
                   f"seed {seed}: engine states {[e.state for e in engine.sessions]}")
         chk.check("scenario close and abort", engine.outcomes.get(oe_engine.STATE, 0) > 20,
