@@ -191,10 +191,12 @@ column names the test or run that shows the fix.
        waited 8 cycles looked unreachable.
      - low
      - The example is corrected and the wait bounds of reports and accesses are stated and
-       asserted. A search of the booking rule over every legal traffic found no access that
-       ages, so the aged branch stays as a guard that no test takes.
-     - Gate-X tests ``x_starve``, ``x_arrivals`` and ``x_rate`` reach the longest waits; the
-       scheduler checker asserts the wait bounds.
+       asserted. An access books only when no report waits, and the branch for an access that
+       has waited 8 cycles is removed: a proof of the scheduler under the specified traffic
+       shows that a report waits at most 4 cycles and an access at most 7.
+     - Formal proof ``sptr_scheduler.prove`` in ``make formal``; Gate-X tests ``x_starve``,
+       ``x_arrivals`` and ``x_rate`` reach the longest waits; the scheduler checker asserts the
+       wait bounds.
    * - X6
      - Gate-X: the reservation forward was stated for a previous arrival two cycles earlier
        only, but an access commits three cycles after its arrival, so a report three cycles

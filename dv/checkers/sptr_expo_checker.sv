@@ -102,8 +102,8 @@ module sptr_expo_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int CTX_DEPTH = 4;
-  localparam int XACC_WAIT_MAX = GATE_X != 0 ? 46 : 8;  // request to done, busy bound
-  localparam int XACC_BOUND = GATE_X != 0 ? 46 : 6;  // pending request to done
+  localparam int XACC_WAIT_MAX = GATE_X != 0 ? 42 : 8;  // request to done, busy bound
+  localparam int XACC_BOUND = GATE_X != 0 ? 42 : 6;  // pending request to done
   localparam int ACCT_DEPTH = 1 << ACCT_AW;
   localparam int ISS_DEPTH = 1 << ISSUER_AW;
 

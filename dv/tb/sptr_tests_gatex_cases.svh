@@ -2,7 +2,7 @@
 
 localparam int XC_PRICE = 100_000_000;
 localparam int XC_OOT_BUSY_MAX = 12;  // OOT_CMD busy after the write handshake, after the sweep
-localparam int XC_XACC_BUSY_MAX = 46;  // XACC busy after the write handshake in Gate-X
+localparam int XC_XACC_BUSY_MAX = 42;  // XACC busy after the write handshake in Gate-X
 localparam int XC_FREE_ACCT = 20;  // no order or report uses it
 
 // HELPERS
