@@ -170,6 +170,9 @@ last beat of the message's frame is first offered on ``m_mac`` (``m_mac_tvalid``
 * a verdict of either kind whose tag differs from the message's aborts it, outcome PAIRING,
   and raises the PAIRING event.
 
+A drop verdict or a verdict with the wrong tag accepted at cycle ``v`` while its message waits
+at the head stops any frame of that message from starting at ``v + 3`` or later.
+
 A verdict accepted at ``T − 1`` or later is too late: the frame is aborted with outcome LATE,
 and the verdict is taken against the message and discarded when it comes.
 
@@ -440,7 +443,7 @@ Timers
 A segment whose last beat arrives at ``t`` takes effect on the session's ``snd_una``, window,
 peer MSS and state, as the launch and intake checks see them, from a cycle in ``t + 1`` to
 ``t + 8``. A command takes effect likewise from a cycle in ``c + 1`` to ``c + 8``, where ``c`` is
-the cycle in which the register port accepts its write data.
+the cycle by which the register port has accepted both the address and the data of its write.
 
 Timers count ticks of ``PRESCALE + 1`` cycles. Each session's timers are examined once every
 2\ :sup:`SESS_AW` cycles, so an expiry is seen up to that many cycles late.
@@ -517,7 +520,9 @@ address      name             type description
 0x184        CNT_HOST_TX      RO   frames sent from ``s_host``
 0x188        CNT_PAIRING      RO   verdict tag mismatches
 0x200        CNT_SESSION      RO   per session at 0x200 + 16 × session: messages sent (+0),
-                                   segments retransmitted (+4), segments received (+8)
+                                   segments retransmitted (+4), segments received (+8), the
+                                   last counting every frame that passed every receive check
+                                   as a segment of the session
 0x400        SESSION          --   per session block at 0x400 + 64 × session, below
 ============ ================ ==== ===============================================================
 
