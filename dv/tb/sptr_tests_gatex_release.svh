@@ -114,6 +114,11 @@ task automatic xr_spacing_monitor();
   bit same_acct, same_issuer;
   order_cyc = -100;
   report_cyc = -100;
+`ifdef GATE_NETLIST
+  // A netlist keeps no unit ports, so the spacing cannot be counted there.
+  $error("the exposure spacing monitor needs the exposure unit's ports, which a netlist lacks");
+  n_err++;
+`else
   while (traffic_on && rst_n) begin
     @(posedge clk);
     if (`SPTR_DUT.u_core.u_expo.rx_job_valid === 1'b1) begin
@@ -141,6 +146,7 @@ task automatic xr_spacing_monitor();
       end
     end
   end
+`endif
 endtask
 
 task automatic t_x_release();
