@@ -174,6 +174,12 @@ oe_msg       sent_list[16][$];
 // receive data seen on s_mac, by session and sequence number
 bit [7:0]    rx_seen[longint];
 bit          rx_base_known[16];
+int          arr_session[$];    // segments with payload in arrival order
+int unsigned arr_seq[$];
+int          arr_length[$];
+longint      arr_first;         // arrival index of arr_*[0]
+longint      arr_delivered;     // arrival index of the last packet delivered
+bit          rx_packet_open;
 int unsigned rx_next[16];
 longint      rx_delivered[16];
 int          rx_packets[16];
@@ -508,6 +514,13 @@ task automatic mon_sts();
       cover_hit($sformatf("cp_sent_length_%0d", m.payload.size()));
   end
   check_record(m, m_sts_tdata);
+  if ($test$plusargs("trace"))
+    $display("trace: message %0d session %0d spec %0d length %0d first %0d last %0d verdict %0d%s frame %0d T %0d record %0d %s",
+             m.id, m.session, m.spec, m.stated, m.f_acc, m.e_acc,
+             (m.spec && m.spec_index < vrd_acc_cyc.size()) ? vrd_acc_cyc[m.spec_index] : -1,
+             (m.spec && m.spec_index < vrd_acc_cyc.size()) ?
+                 $sformatf(" (%0s)", vrd_acc_data[m.spec_index][OE_VRD_SEND_BIT] ? "send" : "drop") : "",
+             m.frame_start, m.frame_t, cyc, outcome_name(m.outcome));
   ok = sptr_oe_sts(m_sts_tdata, cyc, expected);
   if (ok == 0)
     tb_fail($sformatf("m_sts: message %0d record %h (%s), model %h (%s) at cycle %0d", m.id,
@@ -805,6 +818,9 @@ task automatic rx_frame_done();
   end
   if (plen <= 0 || poff + plen > rxd_bytes.size()) return;
   rxd_data_frames++;
+  arr_session.push_back(s);
+  arr_seq.push_back(seq);
+  arr_length.push_back(plen);
   for (int b = 0; b < plen; b++) begin
     longint key;
     int unsigned at, diff;
@@ -863,6 +879,34 @@ endtask
 
 // RECEIVED PAYLOAD
 
+// Packets leave in the order their segments arrived: the segment that holds a packet's first
+// byte must have arrived after the segment of the packet before, whatever was dropped between.
+task automatic rx_packet_order(int s);
+  longint found;
+  found = -1;
+  for (int i = 0; i < arr_session.size(); i++) begin
+    int unsigned offset;
+    if (arr_first + i <= arr_delivered || arr_session[i] != s) continue;
+    offset = rx_next[s] - arr_seq[i];
+    if (offset < arr_length[i]) begin
+      found = arr_first + i;
+      break;
+    end
+  end
+  if (found < 0) begin
+    tb_fail($sformatf("m_rx: packet of session %0d at sequence %h at cycle %0d has no segment that arrived after the previous packet's",
+                      s, rx_next[s], cyc));
+    return;
+  end
+  arr_delivered = found;
+  while (arr_session.size() > 0 && arr_first <= arr_delivered) begin
+    void'(arr_session.pop_front());
+    void'(arr_seq.pop_front());
+    void'(arr_length.pop_front());
+    arr_first++;
+  end
+endtask
+
 task automatic mon_rx();
   int s;
   if (m_rx_tvalid && !keep_ok(m_rx_tkeep, m_rx_tlast))
@@ -876,6 +920,8 @@ task automatic mon_rx();
     tb_fail($sformatf("m_rx: payload for session %0d before its SYN-ACK at cycle %0d", s, cyc));
     return;
   end
+  if (!rx_packet_open) rx_packet_order(s);
+  rx_packet_open = !m_rx_tlast;
   for (int i = 0; i < 8; i++) begin
     longint key;
     if (!m_rx_tkeep[i]) continue;
@@ -954,6 +1000,12 @@ task automatic flush_tb_state();
   rxd_idx = 0;
   rxd_last_cyc = -1;
   rxd_run = 0;
+  arr_session.delete();
+  arr_seq.delete();
+  arr_length.delete();
+  arr_first = 0;
+  arr_delivered = -1;
+  rx_packet_open = 0;
   wmon_aw = 0;
   wmon_w = 0;
   for (int p = 0; p < 8; p++) begin
