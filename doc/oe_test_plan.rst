@@ -62,6 +62,8 @@ adds:
   messages, in order, once
 * ``m_rx`` byte for byte against the venue's bytes at their sequence numbers, in order, once,
   and at the end every byte the venue sent delivered
+* ``m_rx`` packets in the arrival order of their segments across sessions: the segment that
+  holds a packet's first byte arrived after the segment of the packet before
 * AXI4-Stream rules on every port (``tvalid`` held until ``tready``, data stable), ``tkeep``
   rules on ``m_mac`` and ``m_rx``, ``m_mac_tvalid`` never low inside a frame
 * in reset, no port ready or valid
