@@ -482,8 +482,9 @@ as an underrun.
 Registers
 ---------
 
-The register port answers from the first cycle after reset: ``awready`` and ``arready`` are
-high in it. A read of an unmapped address
+The reset passes through a two-stage synchronizer, so the engine leaves reset two cycles after
+``rst_n`` rises. The register port takes an access offered in the first cycle after reset no
+later than in the third cycle after reset. A read of an unmapped address
 returns zero with OKAY, and a write to it or to a read-only register is ignored with OKAY.
 MAC addresses are split with bytes 0 and 1 (first on the wire) in bits 15:0 of ``_HI``, byte
 0 in bits 15:8, and bytes 2 to 5 in ``_LO``, byte 2 in bits 31:24. IP addresses have their
