@@ -1,0 +1,734 @@
+// Order-entry TCP engine with speculative transmit: messages to venue sessions over one MAC.
+module sptr_oe #(
+    parameter SESS_AW = 4,
+    parameter SBUF_AW = 8,
+    parameter DESC_AW = 6,
+    parameter RBUF_AW = 10,
+    // The host FIFOs are not built yet, so their size and the host ports are unused.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter HOST_AW = 8,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter LQ_AW   = 4,
+    parameter VRD_AW  = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        s_app_tvalid,
+    output wire        s_app_tready,
+    input  wire [63:0] s_app_tdata,
+    input  wire [ 7:0] s_app_tkeep,
+    input  wire        s_app_tlast,
+    input  wire [31:0] s_app_tuser,
+
+    input  wire        s_vrd_tvalid,
+    output wire        s_vrd_tready,
+    input  wire [23:0] s_vrd_tdata,
+
+    output wire        m_sts_tvalid,
+    input  wire        m_sts_tready,
+    output wire [63:0] m_sts_tdata,
+
+    output wire        m_mac_tvalid,
+    input  wire        m_mac_tready,
+    output wire [63:0] m_mac_tdata,
+    output wire [ 7:0] m_mac_tkeep,
+    output wire        m_mac_tlast,
+    output wire        m_mac_tuser,
+
+    input wire        s_mac_tvalid,
+    input wire [63:0] s_mac_tdata,
+    input wire [ 7:0] s_mac_tkeep,
+    input wire        s_mac_tlast,
+    input wire        s_mac_tuser,
+
+    output wire        m_rx_tvalid,
+    input  wire        m_rx_tready,
+    output wire [63:0] m_rx_tdata,
+    output wire [ 7:0] m_rx_tkeep,
+    output wire        m_rx_tlast,
+    output wire [ 3:0] m_rx_tdest,
+    output wire        m_rx_tuser,
+
+    output wire        m_host_tvalid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        m_host_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [63:0] m_host_tdata,
+    output wire [ 7:0] m_host_tkeep,
+    output wire        m_host_tlast,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        s_host_tvalid,
+    output wire        s_host_tready,
+    input  wire [63:0] s_host_tdata,
+    input  wire [ 7:0] s_host_tkeep,
+    input  wire        s_host_tlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  wire [11:0] s_axil_awaddr,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire        irq
+);
+
+  `include "sptr_oe_defs.vh"
+
+  localparam NS = 1 << SESS_AW;
+
+  // RESET
+  wire rst_n_sync;
+
+  sptr_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_sync)
+  );
+
+  // REGISTERS
+  wire                       csr_tx_en;
+  wire                       csr_rx_en;
+  wire [               47:0] csr_local_mac;
+  wire [               31:0] csr_local_ip;
+  wire [                7:0] csr_ttl;
+  wire [                5:0] csr_dscp;
+  wire [                7:0] csr_spec_delay;
+  wire [               15:0] csr_ack_delay;
+  wire [               15:0] csr_rto_init;
+  wire [               15:0] csr_mac_rate;
+  wire [               15:0] csr_local_mss;
+  wire [             NS-1:0] csr_send_en;
+  wire [          NS*48-1:0] csr_remote_mac;
+  wire [          NS*32-1:0] csr_remote_ip;
+  wire [          NS*16-1:0] csr_local_port;
+  wire [          NS*16-1:0] csr_remote_port;
+  wire [          NS*32-1:0] csr_iss;
+  wire [          NS*16-1:0] csr_rcv_wnd;
+  wire [          NS*16-1:0] csr_inflight;
+  wire                       cmd_valid;
+  wire [                3:0] cmd_sess;
+  wire [                1:0] cmd_code;
+  wire                       cmd_ready;
+
+  // SESSION VIEW
+  wire [           NS*4-1:0] ctl_state;
+  wire [             NS-1:0] ctl_data_ok;
+  wire [             NS-1:0] ctl_send_ok;
+  wire [             NS-1:0] ctl_not_closed;
+  wire [          NS*32-1:0] ctl_snd_una;
+  wire [          NS*16-1:0] ctl_snd_wnd;
+  wire [          NS*16-1:0] ctl_peer_mss;
+  wire [          NS*32-1:0] ctl_rcv_nxt;
+  wire [             NS-1:0] ctl_req_ack;
+  wire [             NS-1:0] ctl_req_syn;
+  wire [             NS-1:0] ctl_req_fin;
+  wire [             NS-1:0] ctl_req_rst;
+  wire [             NS-1:0] ctl_req_probe;
+  wire [             NS-1:0] ctl_rtx_req;
+  wire                       ctl_ev_valid;
+  wire [                3:0] ctl_ev_sess;
+  wire [                3:0] ctl_ev_code;
+  wire                       ctl_cnt_drop_seg;
+
+  // RECLAIMER
+  wire                       rcl_free;
+  wire [                3:0] rcl_free_sess;
+  wire [                5:0] rcl_free_words;
+  wire                       rcl_fate_rd;
+  wire [SESS_AW+DESC_AW-1:0] rcl_fate_addr;
+  wire [               42:0] fate_rd_data;
+
+  // LAUNCH QUEUE AND VERDICTS
+  wire                       lq_valid;
+  wire [                3:0] lq_sess;
+  wire                       lq_spec;
+  wire [               15:0] lq_tag;
+  wire [                9:0] lq_len;
+  wire [                3:0] lq_outcome;
+  wire [        DESC_AW-1:0] lq_desc;
+  wire [        SBUF_AW-1:0] lq_start;
+  wire [               15:0] lq_sum;
+  wire                       lq_complete;
+  wire [                6:0] lq_remain;
+  wire                       lq_due;
+  wire [                7:0] lq_countdown;
+  wire                       lq_pop;
+  wire                       txin_first;
+  wire                       vrd_valid;
+  wire                       vrd_send;
+  wire [               15:0] vrd_tag;
+  wire                       vrd_in_valid;
+  wire                       vrd_in_send;
+  wire [               15:0] vrd_in_tag;
+  wire                       vrd_take;
+
+  // SEND BUFFER
+  wire                       sbuf_wr_phase;
+  wire                       sbuf_txin_grant;
+  wire                       txin_sbuf_we;
+  wire [SESS_AW+SBUF_AW-1:0] txin_sbuf_addr;
+  wire [              127:0] txin_sbuf_wdata;
+  wire                       frm_sbuf_re;
+  wire [SESS_AW+SBUF_AW-1:0] frm_sbuf_addr;
+  wire                       sbuf_rd_valid;
+  wire [              127:0] sbuf_rd_data;
+  wire [               15:0] sbuf_rd_perr;
+
+  // SCHEDULER AND FRAMER
+  wire                       sched_go;
+  wire [                1:0] sched_cls;
+  wire [                3:0] sched_sess;
+  wire [                2:0] sched_kind;
+  wire                       sched_spec;
+  wire [               15:0] sched_tag;
+  wire [                9:0] sched_len;
+  wire [        DESC_AW-1:0] sched_desc;
+  wire [        SBUF_AW-1:0] sched_start;
+  wire [               15:0] sched_sum;
+  wire                       sched_res;
+  wire [                3:0] sched_res_outcome;
+  wire                       frm_ready;
+  wire                       frm_msg_open;
+  wire                       frm_fate_valid;
+  wire                       frm_fate_commit;
+  wire                       frm_sts_room;
+  wire [          NS*32-1:0] frm_snd_nxt;
+  wire                       frm_sent;
+  wire [                3:0] frm_sent_sess;
+  wire [                1:0] frm_sent_cls;
+  wire [                2:0] frm_sent_kind;
+  wire [               31:0] frm_sent_ack;
+  wire [ (DESC_AW+1)*NS-1:0] frm_res_count;
+  wire                       frm_perr_valid;
+  wire [SESS_AW+SBUF_AW-1:0] frm_perr_addr;
+  wire                       frm_ev_valid;
+  wire [                3:0] frm_ev_sess;
+  wire [                3:0] frm_ev_code;
+  wire                       frm_cnt_valid;
+  wire [                3:0] frm_cnt_outcome;
+  wire [                3:0] frm_cnt_sess;
+  wire                       frm_cnt_pairing;
+
+  // RECEIVE
+  wire                       seg_valid;
+  wire [                3:0] seg_sess;
+  wire [                7:0] seg_flags;
+  wire [               31:0] seg_seq;
+  wire [               31:0] seg_ack;
+  wire [               15:0] seg_wnd;
+  wire [               10:0] seg_len;
+  wire [               15:0] seg_mss;
+  wire                       seg_kept;
+  wire [        RBUF_AW+3:0] seg_data;
+  wire [        RBUF_AW-1:0] seg_end;
+  wire                       rx_cnt_drop;
+  wire [                3:0] rx_cnt_drop_cause;
+  wire                       rx_cnt_seg;
+  wire [                3:0] rx_cnt_seg_sess;
+  wire                       rbuf_wr_phase;
+  wire                       rbuf_wr_en;
+  wire [        RBUF_AW-1:0] rbuf_wr_addr;
+  wire [              127:0] rbuf_wr_data;
+  wire                       rbuf_rd_en;
+  wire [        RBUF_AW-1:0] rbuf_rd_addr;
+  wire [              127:0] rbuf_rd_data;
+  wire [               15:0] rbuf_rd_par_err;
+  wire [        RBUF_AW-1:0] rbuf_head;
+  wire                       dlv_valid;
+  wire [                3:0] dlv_sess;
+  wire [        RBUF_AW+3:0] dlv_from;
+  wire [               10:0] dlv_len;
+  wire [        RBUF_AW-1:0] dlv_end;
+  wire                       rxdel_par_valid;
+  wire [        RBUF_AW-1:0] rxdel_par_addr;
+
+  // PARITY RECORD
+  // The send buffer's report wins over the receive buffer's in the same cycle.
+  wire                       perr_valid;
+  wire [                3:0] perr_ram;
+  wire [               23:0] perr_addr;
+
+  assign perr_valid = frm_perr_valid | rxdel_par_valid;
+  assign perr_ram = frm_perr_valid ? 4'd1 : 4'd2;
+  assign perr_addr  = frm_perr_valid ? {{(24 - SESS_AW - SBUF_AW) {1'b0}}, frm_perr_addr} :
+                                       {{(24 - RBUF_AW) {1'b0}}, rxdel_par_addr};
+
+  // HOST PATH
+  // The host FIFOs are not built yet: nothing is offered on m_host and s_host takes nothing.
+  assign m_host_tvalid = 1'b0;
+  assign m_host_tdata = 64'd0;
+  assign m_host_tkeep = 8'd0;
+  assign m_host_tlast = 1'b0;
+  assign s_host_tready = 1'b0;
+
+  // UNITS
+  sptr_oe_csr #(
+      .SESS_AW(SESS_AW)
+  ) u_csr (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .irq              (irq),
+      .csr_tx_en        (csr_tx_en),
+      .csr_rx_en        (csr_rx_en),
+      .csr_local_mac    (csr_local_mac),
+      .csr_local_ip     (csr_local_ip),
+      .csr_ttl          (csr_ttl),
+      .csr_dscp         (csr_dscp),
+      .csr_spec_delay   (csr_spec_delay),
+      .csr_ack_delay    (csr_ack_delay),
+      // Timers of retransmission and close come with those features.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .csr_prescale     (),
+      .csr_rto_min      (),
+      .csr_rto_max      (),
+      .csr_retry_max    (),
+      .csr_time_wait    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .csr_rto_init     (csr_rto_init),
+      .csr_mac_rate     (csr_mac_rate),
+      .csr_local_mss    (csr_local_mss),
+      .csr_send_en      (csr_send_en),
+      .csr_remote_mac   (csr_remote_mac),
+      .csr_remote_ip    (csr_remote_ip),
+      .csr_local_port   (csr_local_port),
+      .csr_remote_port  (csr_remote_port),
+      .csr_iss          (csr_iss),
+      .csr_rcv_wnd      (csr_rcv_wnd),
+      .csr_inflight     (csr_inflight),
+      .cmd_valid        (cmd_valid),
+      .cmd_sess         (cmd_sess),
+      .cmd_code         (cmd_code),
+      .cmd_ready        (cmd_ready),
+      .ctl_state        (ctl_state),
+      .ctl_snd_una      (ctl_snd_una),
+      .frm_snd_nxt      (frm_snd_nxt),
+      .ctl_rcv_nxt      (ctl_rcv_nxt),
+      .ctl_snd_wnd      (ctl_snd_wnd),
+      .ctl_peer_mss     (ctl_peer_mss),
+      .ctl_ev_valid     (ctl_ev_valid),
+      .ctl_ev_sess      (ctl_ev_sess),
+      .ctl_ev_code      (ctl_ev_code),
+      .frm_ev_valid     (frm_ev_valid),
+      .frm_ev_sess      (frm_ev_sess),
+      .frm_ev_code      (frm_ev_code),
+      .perr_valid       (perr_valid),
+      .perr_ram         (perr_ram),
+      .perr_addr        (perr_addr),
+      .frm_cnt_valid    (frm_cnt_valid),
+      .frm_cnt_outcome  (frm_cnt_outcome),
+      .frm_cnt_sess     (frm_cnt_sess),
+      .frm_cnt_rtx      (1'b0),
+      .frm_cnt_rtx_sess (4'd0),
+      .frm_cnt_host     (1'b0),
+      .frm_cnt_pairing  (frm_cnt_pairing),
+      .rx_cnt_drop      (rx_cnt_drop),
+      .rx_cnt_drop_cause(rx_cnt_drop_cause),
+      .rx_cnt_seg       (rx_cnt_seg),
+      .rx_cnt_seg_sess  (rx_cnt_seg_sess),
+      .rx_cnt_host      (1'b0),
+      .ctl_cnt_drop_seg (ctl_cnt_drop_seg)
+  );
+
+  sptr_oe_txin #(
+      .SESS_AW(SESS_AW),
+      .SBUF_AW(SBUF_AW),
+      .DESC_AW(DESC_AW),
+      .LQ_AW  (LQ_AW),
+      .VRD_AW (VRD_AW)
+  ) u_txin (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .s_app_tvalid   (s_app_tvalid),
+      .s_app_tready   (s_app_tready),
+      .s_app_tdata    (s_app_tdata),
+      .s_app_tkeep    (s_app_tkeep),
+      .s_app_tlast    (s_app_tlast),
+      .s_app_tuser    (s_app_tuser),
+      .s_vrd_tvalid   (s_vrd_tvalid),
+      .s_vrd_tready   (s_vrd_tready),
+      .s_vrd_tdata    (s_vrd_tdata),
+      .csr_spec_delay (csr_spec_delay),
+      .ctl_data_ok    (ctl_data_ok),
+      .rcl_free       (rcl_free),
+      .rcl_free_sess  (rcl_free_sess),
+      .rcl_free_words (rcl_free_words),
+      .lq_valid       (lq_valid),
+      .lq_sess        (lq_sess),
+      .lq_spec        (lq_spec),
+      .lq_tag         (lq_tag),
+      .lq_len         (lq_len),
+      .lq_outcome     (lq_outcome),
+      .lq_desc        (lq_desc),
+      .lq_start       (lq_start),
+      .lq_sum         (lq_sum),
+      .lq_complete    (lq_complete),
+      .lq_remain      (lq_remain),
+      .lq_due         (lq_due),
+      .lq_countdown   (lq_countdown),
+      .lq_pop         (lq_pop),
+      .txin_first     (txin_first),
+      .vrd_valid      (vrd_valid),
+      .vrd_send       (vrd_send),
+      .vrd_tag        (vrd_tag),
+      .vrd_in_valid   (vrd_in_valid),
+      .vrd_in_send    (vrd_in_send),
+      .vrd_in_tag     (vrd_in_tag),
+      .vrd_take       (vrd_take),
+      .sbuf_txin_grant(sbuf_txin_grant),
+      .txin_sbuf_we   (txin_sbuf_we),
+      .txin_sbuf_addr (txin_sbuf_addr),
+      .txin_sbuf_wdata(txin_sbuf_wdata)
+  );
+
+  sptr_oe_sbuf #(
+      .SESS_AW(SESS_AW),
+      .SBUF_AW(SBUF_AW)
+  ) u_sbuf (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .sbuf_wr_phase  (sbuf_wr_phase),
+      .sbuf_txin_grant(sbuf_txin_grant),
+      .txin_sbuf_we   (txin_sbuf_we),
+      .txin_sbuf_addr (txin_sbuf_addr),
+      .txin_sbuf_wdata(txin_sbuf_wdata),
+      .frm_sbuf_re    (frm_sbuf_re),
+      .frm_sbuf_addr  (frm_sbuf_addr),
+      .sbuf_rd_valid  (sbuf_rd_valid),
+      .sbuf_rd_data   (sbuf_rd_data),
+      .sbuf_rd_perr   (sbuf_rd_perr)
+  );
+
+  sptr_oe_txsched #(
+      .SESS_AW(SESS_AW),
+      .SBUF_AW(SBUF_AW),
+      .DESC_AW(DESC_AW)
+  ) u_txsched (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .lq_valid         (lq_valid),
+      .lq_sess          (lq_sess),
+      .lq_spec          (lq_spec),
+      .lq_tag           (lq_tag),
+      .lq_len           (lq_len),
+      .lq_outcome       (lq_outcome),
+      .lq_desc          (lq_desc),
+      .lq_start         (lq_start),
+      .lq_sum           (lq_sum),
+      .lq_complete      (lq_complete),
+      .lq_remain        (lq_remain),
+      .lq_due           (lq_due),
+      .lq_countdown     (lq_countdown),
+      .lq_pop           (lq_pop),
+      .txin_first       (txin_first),
+      .vrd_valid        (vrd_valid),
+      .vrd_send         (vrd_send),
+      .vrd_tag          (vrd_tag),
+      .vrd_in_valid     (vrd_in_valid),
+      .vrd_in_send      (vrd_in_send),
+      .vrd_in_tag       (vrd_in_tag),
+      .ctl_send_ok      (ctl_send_ok),
+      .ctl_snd_una      (ctl_snd_una),
+      .ctl_snd_wnd      (ctl_snd_wnd),
+      .ctl_peer_mss     (ctl_peer_mss),
+      .csr_inflight     (csr_inflight),
+      .csr_mac_rate     (csr_mac_rate),
+      .csr_tx_en        (csr_tx_en),
+      .ctl_req_ack      (ctl_req_ack),
+      .ctl_req_syn      (ctl_req_syn),
+      .ctl_req_fin      (ctl_req_fin),
+      .ctl_req_rst      (ctl_req_rst),
+      .ctl_req_probe    (ctl_req_probe),
+      .ctl_rtx_req      (ctl_rtx_req),
+      // Retransmissions and host frames come with those features.
+      .rtx_len          (10'd0),
+      .host_valid       (1'b0),
+      .host_bytes       (11'd0),
+      .frm_ready        (frm_ready),
+      .frm_msg_open     (frm_msg_open),
+      .frm_fate_valid   (frm_fate_valid),
+      .frm_fate_commit  (frm_fate_commit),
+      .frm_sts_room     (frm_sts_room),
+      .frm_snd_nxt      (frm_snd_nxt),
+      .sched_go         (sched_go),
+      .sched_cls        (sched_cls),
+      .sched_sess       (sched_sess),
+      .sched_kind       (sched_kind),
+      .sched_spec       (sched_spec),
+      .sched_tag        (sched_tag),
+      .sched_len        (sched_len),
+      .sched_desc       (sched_desc),
+      .sched_start      (sched_start),
+      .sched_sum        (sched_sum),
+      .sched_res        (sched_res),
+      .sched_res_outcome(sched_res_outcome),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .sched_ctl_sent   (),
+      .sched_cyc        ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  sptr_oe_txfrm #(
+      .SESS_AW(SESS_AW),
+      .SBUF_AW(SBUF_AW),
+      .DESC_AW(DESC_AW)
+  ) u_txfrm (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .sched_go         (sched_go),
+      .sched_cls        (sched_cls),
+      .sched_sess       (sched_sess),
+      .sched_kind       (sched_kind),
+      .sched_spec       (sched_spec),
+      .sched_tag        (sched_tag),
+      .sched_len        (sched_len),
+      .sched_desc       (sched_desc),
+      .sched_start      (sched_start),
+      .sched_sum        (sched_sum),
+      .sched_res        (sched_res),
+      .sched_res_outcome(sched_res_outcome),
+      .frm_ready        (frm_ready),
+      .frm_msg_open     (frm_msg_open),
+      .frm_fate_valid   (frm_fate_valid),
+      .frm_fate_commit  (frm_fate_commit),
+      .frm_sts_room     (frm_sts_room),
+      .frm_snd_nxt      (frm_snd_nxt),
+      .vrd_valid        (vrd_valid),
+      .vrd_send         (vrd_send),
+      .vrd_tag          (vrd_tag),
+      .vrd_take         (vrd_take),
+      .csr_tx_en        (csr_tx_en),
+      .csr_local_mac    (csr_local_mac),
+      .csr_local_ip     (csr_local_ip),
+      .csr_ttl          (csr_ttl),
+      .csr_dscp         (csr_dscp),
+      .csr_local_mss    (csr_local_mss),
+      .csr_remote_mac   (csr_remote_mac),
+      .csr_remote_ip    (csr_remote_ip),
+      .csr_local_port   (csr_local_port),
+      .csr_remote_port  (csr_remote_port),
+      .csr_iss          (csr_iss),
+      .csr_rcv_wnd      (csr_rcv_wnd),
+      .ctl_rcv_nxt      (ctl_rcv_nxt),
+      .ctl_snd_una      (ctl_snd_una),
+      .sbuf_wr_phase    (sbuf_wr_phase),
+      .frm_sbuf_re      (frm_sbuf_re),
+      .frm_sbuf_addr    (frm_sbuf_addr),
+      .sbuf_rd_valid    (sbuf_rd_valid),
+      .sbuf_rd_data     (sbuf_rd_data),
+      .sbuf_rd_perr     (sbuf_rd_perr),
+      .frm_perr_valid   (frm_perr_valid),
+      .frm_perr_addr    (frm_perr_addr),
+      .m_mac_tvalid     (m_mac_tvalid),
+      .m_mac_tready     (m_mac_tready),
+      .m_mac_tdata      (m_mac_tdata),
+      .m_mac_tkeep      (m_mac_tkeep),
+      .m_mac_tlast      (m_mac_tlast),
+      .m_mac_tuser      (m_mac_tuser),
+      .m_sts_tvalid     (m_sts_tvalid),
+      .m_sts_tready     (m_sts_tready),
+      .m_sts_tdata      (m_sts_tdata),
+      .frm_sent         (frm_sent),
+      .frm_sent_sess    (frm_sent_sess),
+      .frm_sent_cls     (frm_sent_cls),
+      .frm_sent_kind    (frm_sent_kind),
+      .frm_sent_ack     (frm_sent_ack),
+      .frm_res_count    (frm_res_count),
+      .rcl_fate_rd      (rcl_fate_rd),
+      .rcl_fate_addr    (rcl_fate_addr),
+      .fate_rd_data     (fate_rd_data),
+      .frm_ev_valid     (frm_ev_valid),
+      .frm_ev_sess      (frm_ev_sess),
+      .frm_ev_code      (frm_ev_code),
+      .frm_cnt_valid    (frm_cnt_valid),
+      .frm_cnt_outcome  (frm_cnt_outcome),
+      .frm_cnt_sess     (frm_cnt_sess),
+      .frm_cnt_pairing  (frm_cnt_pairing)
+  );
+
+  sptr_oe_rx #(
+      .SESS_AW(SESS_AW),
+      .RBUF_AW(RBUF_AW)
+  ) u_rx (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .s_mac_tvalid     (s_mac_tvalid),
+      .s_mac_tdata      (s_mac_tdata),
+      .s_mac_tkeep      (s_mac_tkeep),
+      .s_mac_tlast      (s_mac_tlast),
+      .s_mac_tuser      (s_mac_tuser),
+      .csr_rx_en        (csr_rx_en),
+      .csr_local_mac    (csr_local_mac),
+      .csr_local_ip     (csr_local_ip),
+      .csr_remote_ip    (csr_remote_ip),
+      .csr_local_port   (csr_local_port),
+      .csr_remote_port  (csr_remote_port),
+      .ctl_not_closed   (ctl_not_closed),
+      .seg_valid        (seg_valid),
+      .seg_sess         (seg_sess),
+      .seg_flags        (seg_flags),
+      .seg_seq          (seg_seq),
+      .seg_ack          (seg_ack),
+      .seg_wnd          (seg_wnd),
+      .seg_len          (seg_len),
+      .seg_mss          (seg_mss),
+      .seg_kept         (seg_kept),
+      .seg_data         (seg_data),
+      .seg_end          (seg_end),
+      .rx_cnt_drop      (rx_cnt_drop),
+      .rx_cnt_drop_cause(rx_cnt_drop_cause),
+      .rx_cnt_seg       (rx_cnt_seg),
+      .rx_cnt_seg_sess  (rx_cnt_seg_sess),
+      // The host FIFO comes with the host path.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rx_host_valid    (),
+      .rx_host_data     (),
+      .rx_host_keep     (),
+      .rx_host_last     (),
+      .rx_host_end      (),
+      .rx_host_commit   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .rbuf_wr_phase    (rbuf_wr_phase),
+      .rbuf_head        (rbuf_head),
+      .rbuf_wr_en       (rbuf_wr_en),
+      .rbuf_wr_addr     (rbuf_wr_addr),
+      .rbuf_wr_data     (rbuf_wr_data)
+  );
+
+  sptr_oe_rbuf #(
+      .RBUF_AW(RBUF_AW)
+  ) u_rbuf (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .rbuf_wr_phase  (rbuf_wr_phase),
+      .rbuf_wr_en     (rbuf_wr_en),
+      .rbuf_wr_addr   (rbuf_wr_addr),
+      .rbuf_wr_data   (rbuf_wr_data),
+      .rbuf_rd_en     (rbuf_rd_en),
+      .rbuf_rd_addr   (rbuf_rd_addr),
+      .rbuf_rd_data   (rbuf_rd_data),
+      .rbuf_rd_par_err(rbuf_rd_par_err)
+  );
+
+  sptr_oe_rxdel #(
+      .RBUF_AW(RBUF_AW)
+  ) u_rxdel (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .dlv_valid      (dlv_valid),
+      .dlv_sess       (dlv_sess),
+      .dlv_from       (dlv_from),
+      .dlv_len        (dlv_len),
+      .dlv_end        (dlv_end),
+      .rbuf_wr_phase  (rbuf_wr_phase),
+      .rbuf_rd_en     (rbuf_rd_en),
+      .rbuf_rd_addr   (rbuf_rd_addr),
+      .rbuf_rd_data   (rbuf_rd_data),
+      .rbuf_rd_par_err(rbuf_rd_par_err),
+      .rbuf_head      (rbuf_head),
+      .m_rx_tvalid    (m_rx_tvalid),
+      .m_rx_tready    (m_rx_tready),
+      .m_rx_tdata     (m_rx_tdata),
+      .m_rx_tkeep     (m_rx_tkeep),
+      .m_rx_tlast     (m_rx_tlast),
+      .m_rx_tdest     (m_rx_tdest),
+      .m_rx_tuser     (m_rx_tuser),
+      .rxdel_par_valid(rxdel_par_valid),
+      .rxdel_par_addr (rxdel_par_addr)
+  );
+
+  sptr_oe_ctl #(
+      .SESS_AW(SESS_AW),
+      .DESC_AW(DESC_AW),
+      .RBUF_AW(RBUF_AW)
+  ) u_ctl (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .csr_ack_delay   (csr_ack_delay),
+      .csr_rto_init    (csr_rto_init),
+      .csr_send_en     (csr_send_en),
+      .csr_iss         (csr_iss),
+      .cmd_valid       (cmd_valid),
+      .cmd_sess        (cmd_sess),
+      .cmd_code        (cmd_code),
+      .cmd_ready       (cmd_ready),
+      .seg_valid       (seg_valid),
+      .seg_sess        (seg_sess),
+      .seg_flags       (seg_flags),
+      .seg_seq         (seg_seq),
+      .seg_ack         (seg_ack),
+      .seg_wnd         (seg_wnd),
+      .seg_len         (seg_len),
+      .seg_mss         (seg_mss),
+      .seg_kept        (seg_kept),
+      .seg_data        (seg_data),
+      .seg_end         (seg_end),
+      .frm_sent        (frm_sent),
+      .frm_sent_sess   (frm_sent_sess),
+      .frm_sent_cls    (frm_sent_cls),
+      .frm_sent_kind   (frm_sent_kind),
+      .frm_sent_ack    (frm_sent_ack),
+      .frm_snd_nxt     (frm_snd_nxt),
+      .frm_res_count   (frm_res_count),
+      .rcl_fate_rd     (rcl_fate_rd),
+      .rcl_fate_addr   (rcl_fate_addr),
+      .fate_rd_data    (fate_rd_data),
+      .ctl_state       (ctl_state),
+      .ctl_data_ok     (ctl_data_ok),
+      .ctl_send_ok     (ctl_send_ok),
+      .ctl_not_closed  (ctl_not_closed),
+      .ctl_snd_una     (ctl_snd_una),
+      .ctl_snd_wnd     (ctl_snd_wnd),
+      .ctl_peer_mss    (ctl_peer_mss),
+      .ctl_rcv_nxt     (ctl_rcv_nxt),
+      .ctl_req_ack     (ctl_req_ack),
+      .ctl_req_syn     (ctl_req_syn),
+      .ctl_req_fin     (ctl_req_fin),
+      .ctl_req_rst     (ctl_req_rst),
+      .ctl_req_probe   (ctl_req_probe),
+      .ctl_rtx_req     (ctl_rtx_req),
+      .rcl_free        (rcl_free),
+      .rcl_free_sess   (rcl_free_sess),
+      .rcl_free_words  (rcl_free_words),
+      .dlv_valid       (dlv_valid),
+      .dlv_sess        (dlv_sess),
+      .dlv_from        (dlv_from),
+      .dlv_len         (dlv_len),
+      .dlv_end         (dlv_end),
+      .ctl_ev_valid    (ctl_ev_valid),
+      .ctl_ev_sess     (ctl_ev_sess),
+      .ctl_ev_code     (ctl_ev_code),
+      .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
+  );
+
+endmodule
