@@ -1037,6 +1037,9 @@ always @(posedge clk) begin
         if (mtx_in_frame) cover_hit("c_reset_mid_frame");
         if (sts_idx < acc_idx) cover_hit("c_reset_records_owed");
       end
+      // A message cut by reset is closed in the model before its reset, because the model
+      // would otherwise carry the half-taken message into the first message after reset.
+      if (app_acc_beat > 0) sptr_oe_app_beat(0, 0, 1, 0, cyc);
       flush_tb_state();
       sptr_oe_reset(SESS_AW, SBUF_AW, DESC_AW, tb_seed + n_resets);
       sptr_oe_set_rx_buffer(RBUF_AW);

@@ -487,10 +487,10 @@ task automatic finish_test();
   final_report();
   if (n_err == 0)
     $display("TEST PASSED %s: %0d messages, %0d records, %0d frames out, %0d frames in, 0 errors",
-             test_name, msgs.size(), n_records, mtx_frames, rxd_frames);
+             test_name, msg_ids, n_records, mtx_frames, rxd_frames);
   else
     $display("TEST FAILED %s: %0d messages, %0d records, %0d frames out, %0d frames in, %0d errors",
-             test_name, msgs.size(), n_records, mtx_frames, rxd_frames, n_err);
+             test_name, msg_ids, n_records, mtx_frames, rxd_frames, n_err);
   $finish;
 endtask
 
