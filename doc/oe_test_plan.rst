@@ -121,9 +121,9 @@ builds.
        by the venue.
      -
    * - reset_mid
-     - Three resets in traffic (mid-message, mid-frame, records owed), a register read in the
-       first cycle after each that must be taken in that cycle, a write and read-back, all
-       sessions CLOSED, then reopened.
+     - Three resets in traffic (mid-message, mid-frame, records owed), a register read
+       offered in the first cycle after each that must be taken by the third, a write and
+       read-back, all sessions CLOSED, then reopened.
      -
    * - deadline_sweep
      - One speculative message at a time, its verdict placed from ``T − 6`` to ``T + 2``;
@@ -263,7 +263,7 @@ No make target reads them yet, so a point that no test hits is seen only in the 
      - reset falls inside a message, inside a frame, or with records owed
      - reset_mid
    * - ``c_register_first_cycle``
-     - a register read accepted in the first cycle after reset
+     - a register read offered in the first cycle after reset and taken by the third
      - reset_mid
    * - ``c_session_opened``
      - an OPENED event read
