@@ -120,6 +120,12 @@ builds.
      - Venue frames ending with the MAC error flag, dropped by the engine and retransmitted
        by the venue.
      -
+   * - counters
+     - Mixed traffic with SENT, DROPPED, LATE, PAIRING, STATE and LENGTH outcomes and venue
+       reports, then every outcome counter, the pairing counter, each session's messages
+       sent and segments received, and the MAC-error and no-room drop counters read against
+       what the ports showed. The other drop counters are printed.
+     -
    * - reset_mid
      - Three resets in traffic (mid-message, mid-frame, records owed), a register read
        offered in the first cycle after each that must be taken by the third, a write and
@@ -281,5 +287,6 @@ Not covered
 * Loss, duplication, reordering and corruption of frames in the network are not used. The
   only receive error is the MAC error flag.
 * Register accesses are checked only where the tests need them. There is no sweep of the
-  register map, its unmapped addresses or its byte strobes.
+  register map, its unmapped addresses or its byte strobes. The retransmission, host and
+  most drop counters are not compared with anything.
 * ``s_host`` and ``m_host`` are idle except that ``m_host`` frames are counted.

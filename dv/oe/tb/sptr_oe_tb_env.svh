@@ -183,6 +183,7 @@ bit          rx_packet_open;
 int unsigned rx_next[16];
 longint      rx_delivered[16];
 int          rx_packets[16];
+int          rx_session_frames[16];  // venue frames without the MAC error flag
 
 // statistics
 int          n_records;
@@ -810,6 +811,7 @@ task automatic rx_frame_done();
   plen  = total - 20 - 4 * doff;
   s     = session_of_ports(lport, rport);
   if (s < 0) return;
+  rx_session_frames[s]++;
   if (flags[OE_TCP_SYN]) begin
     rx_base_known[s] = 1;
     rx_next[s] = seq + 1;

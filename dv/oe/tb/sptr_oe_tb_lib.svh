@@ -69,6 +69,7 @@ task automatic tb_init();
   foreach (mtx_class_count[i]) mtx_class_count[i] = 0;
   for (int s = 0; s < 16; s++) begin
     rx_packets[s] = 0;
+    rx_session_frames[s] = 0;
     sess_lport[s] = 40000 + s;
     sess_rport[s] = 9100 + s;
     sess_rip[s]   = 32'h0A00_0100 + s + 1;

@@ -331,6 +331,48 @@ task automatic t_reset_mid();
   for (int i = 0; i < 200; i++) send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, 1, VM_FIXED, 40);
 endtask
 
+// COUNTERS
+
+// Outcome, pairing, per-session and drop counters against the records and frames seen, after
+// mixed traffic with every outcome the first step of the engine produces.
+task automatic t_counters();
+  int unsigned d;
+  int sent[16];
+  open_sessions(SESSIONS - 1);
+  for (int i = 0; i < 400; i++) begin
+    oe_msg m;
+    int s;
+    s = $urandom % SESSIONS;
+    m = new_msg(s, $urandom % 2, rand_length());
+    if (i % 17 == 0) m.stated = 0;
+    build_beats(m, 5);
+    send(m);
+    if (m.spec) give_verdict(m, $urandom % 3 != 0, (i % 3 == 0) ? VM_AFTER : VM_FIXED, 20,
+                             $urandom % 10 == 0);
+    if ($urandom % 4 == 0) venue_reports(1, 1460);
+    while (msgs.size() - sts_idx > 20) @(posedge clk);
+  end
+  wait_quiet();
+  for (int o = 0; o < OE_OUT_COUNT; o++)
+    reg_check(OE_REG_CNT_OUTCOME + 4 * o, 32'hFFFF_FFFF, outcome_count[o],
+              $sformatf("CNT_OUTCOME %s", outcome_name(o)));
+  reg_check(OE_REG_CNT_PAIRING, 32'hFFFF_FFFF, outcome_count[OE_OUT_PAIRING], "CNT_PAIRING");
+  for (int o = 0; o < OE_DROP_COUNT; o++) begin
+    reg_rd(OE_REG_CNT_DROP + 4 * o, d);
+    $display("counters: drop cause %0d counted %0d", o, d);
+  end
+  reg_check(OE_REG_CNT_DROP + 4 * OE_DROP_MAC_ERROR, 32'hFFFF_FFFF, 0, "CNT_DROP MAC_ERROR");
+  reg_check(OE_REG_CNT_DROP + 4 * OE_DROP_NO_ROOM, 32'hFFFF_FFFF, 0, "CNT_DROP NO_ROOM");
+  for (int s = 0; s < SESSIONS; s++) sent[s] = 0;
+  foreach (msgs[i]) if (msgs[i].has_rec && msgs[i].outcome == OE_OUT_SENT) sent[msgs[i].session]++;
+  for (int s = 0; s < SESSIONS; s++) begin
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_SENT, 32'hFFFF_FFFF, sent[s],
+              $sformatf("session %0d messages sent", s));
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_RCVD, 32'hFFFF_FFFF, rx_session_frames[s],
+              $sformatf("session %0d segments received", s));
+  end
+endtask
+
 task automatic run_basic(input string name, output bit found);
   found = 1;
   case (name)
@@ -341,6 +383,7 @@ task automatic run_basic(input string name, output bit found);
     "reports": t_reports();
     "backpressure": t_backpressure();
     "rx_mac_error": t_rx_mac_error();
+    "counters": t_counters();
     "reset_mid": t_reset_mid();
     default: found = 0;
   endcase
