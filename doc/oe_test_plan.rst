@@ -233,35 +233,37 @@ No make target reads them yet, so a point that no test hits is seen only in the 
      - deadline_sweep
    * - ``c_verdict_before_message``
      - a verdict accepted before its message's first beat
-     - e1_sts_held, plain_spec_random
+     - e1_sts_held and most tests with speculative traffic
    * - ``c_verdict_owed``
      - a speculative message resolved before its verdict was accepted
-     - e1_late_after, e2_dead_run, deadline_sweep
+     - e1_late_after, e1_refused_spec, e2_dead_run, e2_drop_random, deadline_sweep,
+       plain_spec_random
    * - ``c_spec_resolved_without_frame``
      - a DROPPED or PAIRING message without a frame
-     - e1_tag_mismatch, e2_dead_run
+     - e1_tag_mismatch, e2_dead_run, e1_sts_held, verdict48 and others
    * - ``c_app_tready_low``, ``c_vrd_tready_low``
      - ``s_app`` or ``s_vrd`` offered while not ready
-     - e1_sts_held, b2b
+     - ``s_app``: e1_sts_held, b2b, rx_throughput and others; ``s_vrd``: e1_sts_held,
+       e2_dead_run, plain_spec_random, lengths, window
    * - ``c_sts_held_16``, ``c_rx_held_16``
      - ``m_sts`` or ``m_rx`` valid for 16 cycles without ``tready``
-     - e1_sts_held, backpressure
+     - ``m_sts``: e1_sts_held, backpressure; ``m_rx``: backpressure
    * - ``c_mac_paced_inside_frame``
      - the MAC holds a beat inside a frame for its byte credit
      - all
    * - ``c_frame_back_to_back``
      - a first beat offered in the cycle after the previous last beat was taken
-     - b2b, rx_throughput
+     - all
    * - ``c_ack_during_speculative_intake``, ``c_ack_while_speculative_head_waits``
      - a pure ACK frame ends while a speculative message is still arriving, or while a
        complete one waits for its launch cycle
-     - e4_stall, spec_launch
+     - e4_stall, spec_launch (both), reports, backpressure, plain_spec_random (both)
    * - ``c_sent_across_sequence_wrap``, ``c_rx_across_sequence_wrap``
      - a SENT segment or received bytes cross 2\ :sup:`32` (sessions 1 and 2 start near it)
      - every test with traffic on those sessions
    * - ``cp_sent_length_1``, ``_8``, ``_9``, ``_512``
      - a SENT message of that length
-     - lengths
+     - lengths and the random tests
    * - ``c_mac_error_frame``
      - a venue frame with the MAC error flag
      - rx_mac_error
