@@ -103,6 +103,20 @@ oe_vrd       vrd_q[$];
 longint      vrd_acc_cyc[$];    // accepted verdicts since reset, in order
 bit [23:0]   vrd_acc_data[$];
 
+// values of the driven ports for the next cycle, assigned by the per-cycle process
+bit          nx_app_valid;
+bit [63:0]   nx_app_data;
+bit [7:0]    nx_app_keep;
+bit          nx_app_last;
+bit [31:0]   nx_app_user;
+bit          nx_vrd_valid;
+bit [23:0]   nx_vrd_data;
+bit          nx_mac_valid;
+bit [63:0]   nx_mac_data;
+bit [7:0]    nx_mac_keep;
+bit          nx_mac_last;
+bit          nx_mac_user;
+
 // app driver
 oe_msg       app_cur;
 int          app_beat;
@@ -358,6 +372,11 @@ endtask
 
 // Beats for the next cycle; a beat stays on the port until it is taken.
 task automatic drive_app();
+  nx_app_valid = s_app_tvalid;
+  nx_app_data  = s_app_tdata;
+  nx_app_keep  = s_app_tkeep;
+  nx_app_last  = s_app_tlast;
+  nx_app_user  = s_app_tuser;
   if (s_app_tvalid && !s_app_tready) return;
   if (app_cur != null && s_app_tvalid && s_app_tready) begin
     app_beat++;
@@ -371,14 +390,14 @@ task automatic drive_app();
   end
   if (app_cur == null || app_gap > 0) begin
     if (app_gap > 0) app_gap--;
-    s_app_tvalid <= 1'b0;
+    nx_app_valid = 1'b0;
     return;
   end
-  s_app_tvalid <= 1'b1;
-  s_app_tdata  <= app_cur.beat_data[app_beat];
-  s_app_tkeep  <= app_cur.beat_keep[app_beat];
-  s_app_tlast  <= app_cur.beat_last[app_beat];
-  s_app_tuser  <= app_tuser(app_cur);
+  nx_app_valid = 1'b1;
+  nx_app_data  = app_cur.beat_data[app_beat];
+  nx_app_keep  = app_cur.beat_keep[app_beat];
+  nx_app_last  = app_cur.beat_last[app_beat];
+  nx_app_user  = app_tuser(app_cur);
 endtask
 
 // VERDICT PORT
@@ -414,16 +433,16 @@ task automatic vrd_schedule(oe_vrd v);
 endtask
 
 task automatic drive_vrd();
+  nx_vrd_valid = s_vrd_tvalid;
+  nx_vrd_data  = s_vrd_tdata;
   if (s_vrd_tvalid && !s_vrd_tready) return;
-  if (vrd_q.size() == 0) begin
-    s_vrd_tvalid <= 1'b0;
-    return;
-  end
+  nx_vrd_valid = 1'b0;
+  if (vrd_q.size() == 0) return;
   vrd_schedule(vrd_q[0]);
   if (vrd_q[0].ready >= 0 && vrd_q[0].ready <= cyc + 1) begin
-    s_vrd_tvalid <= 1'b1;
-    s_vrd_tdata  <= vrd_q[0].data;
-  end else s_vrd_tvalid <= 1'b0;
+    nx_vrd_valid = 1'b1;
+    nx_vrd_data  = vrd_q[0].data;
+  end
 endtask
 
 // STATUS PORT
@@ -853,18 +872,18 @@ task automatic drive_mac_rx();
       if (rxd_run > rxd_run_max) rxd_run_max = rxd_run;
     end
   end
-  if (rxd_idx >= rxd_n) begin
-    s_mac_tvalid <= 1'b0;
-    s_mac_tlast  <= 1'b0;
-    s_mac_tuser  <= 1'b0;
-    return;
-  end
+  nx_mac_valid = 1'b0;
+  nx_mac_last  = 1'b0;
+  nx_mac_user  = 1'b0;
+  nx_mac_data  = s_mac_tdata;
+  nx_mac_keep  = s_mac_tkeep;
+  if (rxd_idx >= rxd_n) return;
   d = sptr_oe_mac_rx_beat(rxd_idx, next, keep, last, error);
-  s_mac_tvalid <= 1'b1;
-  s_mac_tdata  <= d;
-  s_mac_tkeep  <= keep[7:0];
-  s_mac_tlast  <= last != 0;
-  s_mac_tuser  <= (last != 0) && (error != 0);
+  nx_mac_valid = 1'b1;
+  nx_mac_data  = d;
+  nx_mac_keep  = keep[7:0];
+  nx_mac_last  = last != 0;
+  nx_mac_user  = (last != 0) && (error != 0);
   last_progress = cyc;
   for (int i = 0; i < 8; i++) if (keep[i]) rxd_bytes.push_back(d[8*i+:8]);
   rxd_idx++;
@@ -1117,6 +1136,18 @@ always @(posedge clk) begin
     drive_app();
     drive_vrd();
     drive_mac_rx();
+    s_app_tvalid  <= nx_app_valid;
+    s_app_tdata   <= nx_app_data;
+    s_app_tkeep   <= nx_app_keep;
+    s_app_tlast   <= nx_app_last;
+    s_app_tuser   <= nx_app_user;
+    s_vrd_tvalid  <= nx_vrd_valid;
+    s_vrd_tdata   <= nx_vrd_data;
+    s_mac_tvalid  <= nx_mac_valid;
+    s_mac_tdata   <= nx_mac_data;
+    s_mac_tkeep   <= nx_mac_keep;
+    s_mac_tlast   <= nx_mac_last;
+    s_mac_tuser   <= nx_mac_user;
     m_sts_tready  <= bp_ready(sts_mode, sts_pct);
     m_rx_tready   <= bp_ready(rx_mode, rx_pct);
     m_mac_tready  <= mac_ready_next();
