@@ -839,6 +839,9 @@ task automatic rx_frame_done();
   end
   if (plen <= 0 || poff + plen > rxd_bytes.size()) return;
   rxd_data_frames++;
+  if ($test$plusargs("trace"))
+    $display("trace: arrival session %0d seq %h length %0d frame %0d bytes at %0d", s, seq, plen,
+             rxd_bytes.size(), rxd_last_cyc);
   arr_session.push_back(s);
   arr_seq.push_back(seq);
   arr_length.push_back(plen);
@@ -941,7 +944,13 @@ task automatic mon_rx();
     tb_fail($sformatf("m_rx: payload for session %0d before its SYN-ACK at cycle %0d", s, cyc));
     return;
   end
-  if (!rx_packet_open) rx_packet_order(s);
+  if (!rx_packet_open) begin
+    rx_packet_order(s);
+    if ($test$plusargs("trace"))
+      $display("trace: packet session %0d seq %h at %0d", s, rx_next[s], cyc);
+  end
+  if (m_rx_tlast && $test$plusargs("trace"))
+    $display("trace: packet end session %0d at %0d", s, cyc);
   rx_packet_open = !m_rx_tlast;
   for (int i = 0; i < 8; i++) begin
     longint key;

@@ -268,6 +268,7 @@ endtask
 
 // BACKPRESSURE ON THE STATUS AND RECEIVE PORTS
 
+// Hold-offs short enough that the receive buffer never runs out of room.
 task automatic t_backpressure();
   open_sessions(SESSIONS);
   sts_mode = BP_RANDOM;
@@ -278,12 +279,10 @@ task automatic t_backpressure();
     send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 5, ($urandom % 4) != 0,
              VM_FIXED, 10 + $urandom % 60);
     if ($urandom % 2 == 0) venue_reports(1, 1460);
-
-    // long hold-offs of each port
-    if (i % 200 == 100) begin
+    if (i % 100 == 50) begin
       sts_mode = BP_HOLD;
       rx_mode  = BP_HOLD;
-      wait_cycles(3000);
+      wait_cycles(400);
       sts_mode = BP_RANDOM;
       rx_mode  = BP_RANDOM;
     end
@@ -292,6 +291,31 @@ task automatic t_backpressure();
   wait_records();
   sts_mode = BP_READY;
   rx_mode  = BP_READY;
+endtask
+
+// m_rx held off for 3,000 cycles at a time while the venues send reports: the receive buffer
+// fills, later segments are dropped whole for room and the venues retransmit them.
+task automatic t_rx_overflow();
+  int unsigned d;
+  open_sessions(SESSIONS);
+  for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_rto(s, 2000, 16000);
+  for (int round = 0; round < 3; round++) begin
+    rx_mode = BP_HOLD;
+    for (int i = 0; i < 60; i++) begin
+      venue_reports(1, 1460);
+      send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 5, 1, VM_FIXED, 20);
+      wait_cycles(40);
+    end
+    wait_cycles(600);
+    rx_mode = BP_RANDOM;
+    rx_pct  = 30;
+    wait_cycles(3000);
+  end
+  rx_mode = BP_READY;
+  wait_quiet();
+  reg_rd(OE_REG_CNT_DROP + 4 * OE_DROP_NO_ROOM, d);
+  $display("receive overflow: %0d segments dropped for room", d);
+  if (d == 0) tb_fail("receive overflow: no segment was dropped for room");
 endtask
 
 // RESET IN TRAFFIC
@@ -383,6 +407,7 @@ task automatic run_basic(input string name, output bit found);
     "reports": t_reports();
     "backpressure": t_backpressure();
     "rx_mac_error": t_rx_mac_error();
+    "rx_overflow": t_rx_overflow();
     "counters": t_counters();
     "reset_mid": t_reset_mid();
     default: found = 0;
