@@ -113,8 +113,13 @@ builds.
        delays.
      -
    * - backpressure
-     - Random backpressure on ``m_sts`` and ``m_rx`` and 3,000-cycle hold-offs of both, with
+     - Random backpressure on ``m_sts`` and ``m_rx`` and 400-cycle hold-offs of both, with
        orders and reports.
+     -
+   * - rx_overflow
+     - ``m_rx`` held off for 3,000 cycles at a time while the venues send reports, so the
+       receive buffer fills and segments are dropped for room and retransmitted. Fails unless
+       ``DROP_NO_ROOM`` counts a drop.
      -
    * - rx_mac_error
      - Venue frames ending with the MAC error flag, dropped by the engine and retransmitted
