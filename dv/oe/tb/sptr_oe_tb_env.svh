@@ -229,6 +229,7 @@ bit          axil_busy;
 // watchdog
 longint      last_progress;
 int          wd_limit;
+int          max_errors;
 longint      max_cycles;
 
 // COVER POINTS
@@ -1136,7 +1137,7 @@ always @(posedge clk) begin
       tb_fail($sformatf("watchdog: test still running at cycle %0d", cyc));
       finish_test();
     end
-    if (n_err > 100) begin
+    if (n_err > max_errors) begin
       tb_fail($sformatf("stopping after %0d errors", n_err));
       finish_test();
     end

@@ -62,6 +62,7 @@ task automatic tb_init();
   model_errors_seen = 0;
   last_progress  = 0;
   wd_limit       = 20000;
+  if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 100;
   max_cycles     = 3_000_000;
   local_mac      = 48'h02_50_54_52_00_01;
   local_ip       = 32'h0A00_0001;
@@ -375,13 +376,22 @@ task automatic wait_records();
     @(posedge clk);
 endtask
 
+// Settled from the ports and the venue: every SENT byte received by the venue, every venue
+// byte acknowledged by the engine.
 function automatic bit sessions_settled();
   for (int s = 0; s < SESSIONS; s++) begin
     if (sess_known[s] != 1) continue;
-    if (sptr_oe_m_snd_una(s) != sptr_oe_m_snd_nxt(s)) return 0;
+    if (sptr_oe_v_rx_length(s) != sent_bytes(s)) return 0;
     if (sptr_oe_v_tx_acked(s) != sptr_oe_v_tx_length(s)) return 0;
   end
   return 1;
+endfunction
+
+function automatic int sent_bytes(int s);
+  int n;
+  n = 0;
+  for (int i = 0; i < sent_list[s].size(); i++) n += sent_list[s][i].payload.size();
+  return n;
 endfunction
 
 // Traffic stopped: records in, every byte acknowledged both ways, and both links quiet for
@@ -401,8 +411,8 @@ task automatic wait_quiet();
       tb_fail("traffic not settled 200,000 cycles after the last record");
       for (int s = 0; s < SESSIONS; s++)
         if (sess_known[s] == 1)
-          $display("session %0d: model snd_una %h snd_nxt %h, venue sent %0d acknowledged %0d", s,
-                   sptr_oe_m_snd_una(s), sptr_oe_m_snd_nxt(s), sptr_oe_v_tx_length(s),
+          $display("session %0d: SENT %0d bytes, venue received %0d, venue sent %0d, acknowledged %0d",
+                   s, sent_bytes(s), sptr_oe_v_rx_length(s), sptr_oe_v_tx_length(s),
                    sptr_oe_v_tx_acked(s));
       return;
     end
