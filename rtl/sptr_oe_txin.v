@@ -563,6 +563,7 @@ module sptr_oe_txin #(
   reg                 vf_send        [0:VRD_DEPTH-1];
   reg  [  VRD_AW-1:0] vf_wr_ptr;
   reg  [  VRD_AW-1:0] vf_rd_ptr;
+  reg  [  VRD_AW-1:0] vf_rd_next;
   reg  [    VRD_AW:0] vf_count;
   reg  [  OWED_W-1:0] owed_q;
   wire                vrd_arrive;
@@ -579,10 +580,11 @@ module sptr_oe_txin #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vf_wr_ptr <= {VRD_AW{1'b0}};
-      vf_rd_ptr <= {VRD_AW{1'b0}};
-      vf_count  <= {(VRD_AW + 1) {1'b0}};
-      owed_q    <= {OWED_W{1'b0}};
+      vf_wr_ptr  <= {VRD_AW{1'b0}};
+      vf_rd_ptr  <= {VRD_AW{1'b0}};
+      vf_rd_next <= {{(VRD_AW - 1) {1'b0}}, 1'b1};
+      vf_count   <= {(VRD_AW + 1) {1'b0}};
+      owed_q     <= {OWED_W{1'b0}};
     end else begin
       vf_count <= vf_count + {{VRD_AW{1'b0}}, vf_push} - {{VRD_AW{1'b0}}, vf_pop};
       owed_q   <= owed_q + {{(OWED_W - 1) {1'b0}}, take_unmatched} -
@@ -591,7 +593,8 @@ module sptr_oe_txin #(
         vf_wr_ptr <= vf_wr_ptr + {{(VRD_AW - 1) {1'b0}}, 1'b1};
       end
       if (vf_pop) begin
-        vf_rd_ptr <= vf_rd_ptr + {{(VRD_AW - 1) {1'b0}}, 1'b1};
+        vf_rd_ptr  <= vf_rd_next;
+        vf_rd_next <= vf_rd_next + {{(VRD_AW - 1) {1'b0}}, 1'b1};
       end
     end
   end
@@ -608,9 +611,33 @@ module sptr_oe_txin #(
   assign vrd_tag      = vf_tag[vf_rd_ptr];
   assign s_vrd_tready = ready_q && (vf_count != VRD_FULL);
 
-  // The verdict taken in this cycle that will be the FIFO head in the next one.
-  assign vrd_in_valid = vf_push && (vf_count == {(VRD_AW + 1) {1'b0}});
-  assign vrd_in_send  = s_vrd_tdata[OE_VRD_SEND_BIT];
-  assign vrd_in_tag   = s_vrd_tdata[OE_VRD_TAG_LSB+:OE_TAG_W];
+  // VERDICT BEHIND THE OPEN FRAMES
+  // Speculative frames already launched take their verdicts first, so the head's own verdict
+  // sits behind theirs. With none launched this is a verdict accepted into the empty FIFO in
+  // this cycle, with one launched the entry behind the FIFO head or a verdict accepted into
+  // that place. Behind two open frames the head cannot launch, and nothing is shown.
+  reg  [1:0] spec_ahead_q;  // launched speculative messages, verdicts not yet taken
+  wire       spec_launch;
+  wire       vf_empty;
+  wire       vf_single;
+  wire       vf_behind;
+
+  assign spec_launch = lq_pop && lq_spec;
+  assign vf_empty = vf_count == {(VRD_AW + 1) {1'b0}};
+  assign vf_single = vf_count == {{VRD_AW{1'b0}}, 1'b1};
+  assign vf_behind = !vf_empty && !vf_single;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_ahead_q <= 2'd0;
+    end else begin
+      spec_ahead_q <= spec_ahead_q + {1'b0, spec_launch} - {1'b0, vrd_take};
+    end
+  end
+
+  assign vrd_in_valid = (spec_ahead_q == 2'd0) ? (vf_push && vf_empty) :
+      (spec_ahead_q == 2'd1) ? (vf_behind || (vf_push && vf_single)) : 1'b0;
+  assign vrd_in_send = vf_behind ? vf_send[vf_rd_next] : s_vrd_tdata[OE_VRD_SEND_BIT];
+  assign vrd_in_tag = vf_behind ? vf_tag[vf_rd_next] : s_vrd_tdata[OE_VRD_TAG_LSB+:OE_TAG_W];
 
 endmodule

@@ -186,7 +186,8 @@ module sptr_oe_txsched #(
   wire                open_push;
   wire [ SESS_AW-1:0] head_sess;
   wire                same_sess_open;
-  wire                spec_open;
+  wire                spec_open_none;
+  wire                spec_open_two;
   wire                msg_open_any;
 
   assign msg_go = sched_go && sched_cls == OE_CLS_MSG;
@@ -195,7 +196,9 @@ module sptr_oe_txsched #(
   assign head_sess = lq_sess[SESS_AW-1:0];
   assign same_sess_open = (open_count != 2'd0 && open_sess[0] == head_sess && !open_pop) ||
       (open_count == 2'd2 && open_sess[1] == head_sess);
-  assign spec_open = (open_count != 2'd0 && open_spec[0]) || (open_count == 2'd2 && open_spec[1]);
+  assign spec_open_none = (open_count == 2'd0 || !open_spec[0]) &&
+      (open_count != 2'd2 || !open_spec[1]);
+  assign spec_open_two = open_count == 2'd2 && open_spec[0] && open_spec[1];
   assign msg_open_any = open_count != 2'd0 || frm_msg_open;
 
   always @(posedge clk or negedge rst_n) begin
@@ -412,7 +415,6 @@ module sptr_oe_txsched #(
   assign rtx_ready = rtx_cand_q && rtx_live[rtx_cand_sess_q];
 
   // HEAD OF THE LAUNCH QUEUE
-  reg                 vrd_hold_q;  // a verdict taken by a resolution is still at the FIFO head
   wire                busy;
   wire                vrd_known;
   wire                tag_match;
@@ -433,17 +435,21 @@ module sptr_oe_txsched #(
 
   assign busy = !ready_q || sched_go || sched_res;
 
-  // The verdict accepted in this cycle into an empty FIFO is looked at already, so that a
-  // head released by it has its first beat three cycles after the verdict. While a
-  // speculative frame is open the FIFO head is that frame's.
+  // The head's verdict is the FIFO head only while no speculative frame is open, otherwise
+  // the one behind the open frames' verdicts. A verdict accepted in this cycle counts
+  // already, so that a head released or stopped by it has its first beat from three cycles
+  // after the verdict. Behind two open speculative frames none is shown, and the framer
+  // takes no go then anyway.
   wire        view_valid;
   wire        view_send;
   wire [15:0] view_tag;
+  wire        view_fifo_head;
 
-  assign view_valid = vrd_valid || vrd_in_valid;
-  assign view_send = vrd_valid ? vrd_send : vrd_in_send;
-  assign view_tag = vrd_valid ? vrd_tag : vrd_in_tag;
-  assign vrd_known = view_valid && !spec_open && !vrd_hold_q;
+  assign view_fifo_head = spec_open_none && vrd_valid;
+  assign view_valid = view_fifo_head || (vrd_in_valid && !spec_open_two);
+  assign view_send = view_fifo_head ? vrd_send : vrd_in_send;
+  assign view_tag = view_fifo_head ? vrd_tag : vrd_in_tag;
+  assign vrd_known = view_valid;
 
   assign tag_match = view_tag == lq_tag;
   assign known_send = lq_spec && vrd_known && view_send && tag_match;
@@ -483,7 +489,7 @@ module sptr_oe_txsched #(
           head_res         = !msg_open_any;
           head_res_outcome = OE_OUT_WINDOW;
         end else begin
-          head_go = frm_ready && csr_tx_en;
+          head_go = frm_ready && csr_tx_en && !(lq_spec && spec_open_two);
         end
       end
     end
@@ -527,9 +533,9 @@ module sptr_oe_txsched #(
   wire       others_ok;
 
   assign others_ok = !busy && frm_ready && csr_tx_en && (lq_valid || !txin_first);
-  assign ctl_ok    = others_ok && ctl_ready && ctl_fits;
-  assign rtx_ok    = others_ok && rtx_ready && rtx_fits;
-  assign host_ok   = others_ok && host_valid && host_fits;
+  assign ctl_ok = others_ok && ctl_ready && ctl_fits;
+  assign rtx_ok = others_ok && rtx_ready && rtx_fits;
+  assign host_ok = others_ok && host_valid && host_fits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -608,11 +614,9 @@ module sptr_oe_txsched #(
       sched_sum         <= 16'd0;
       sched_res_outcome <= OE_OUT_SENT;
       go_wire_q         <= {WIRE_W{1'b0}};
-      vrd_hold_q        <= 1'b0;
     end else begin
       sched_go <= pick == PICK_MSG || pick == PICK_CTL || pick == PICK_RTX || pick == PICK_HOST;
       sched_res <= pick == PICK_RES;
-      vrd_hold_q <= sched_res && sched_spec;
       sched_res_outcome <= head_res_outcome;
       if (pick == PICK_RES || pick == PICK_MSG) begin
         sched_cls   <= OE_CLS_MSG;

@@ -31,5 +31,7 @@ bind sptr_oe_txin sptr_oe_txin_checker #(
     .pend_pop       (pend_pop),
     .reserve        (reserve),
     .rollback       (rollback),
-    .in_msg_q       (in_msg_q)
+    .in_msg_q       (in_msg_q),
+    .spec_ahead_q   (spec_ahead_q),
+    .spec_launch    (spec_launch)
 );

@@ -36,7 +36,9 @@ module sptr_oe_txin_checker #(
     input logic             pend_pop,
     input logic             reserve,
     input logic             rollback,
-    input logic             in_msg_q
+    input logic             in_msg_q,
+    input logic [      1:0] spec_ahead_q,
+    input logic             spec_launch
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -92,6 +94,14 @@ module sptr_oe_txin_checker #(
   assert property (vrd_discard |-> owed_q != 0 || (vrd_take && !vrd_valid));
   a_take_counts :
   assert property (vrd_take && !vrd_valid && !vrd_discard |=> owed_q == $past(owed_q) + 1);
+
+  // SPECULATIVE FRAMES AHEAD OF THE HEAD
+  // The framer holds at most two frames, and every take belongs to a launched message or to
+  // one resolved in the same cycle.
+  a_spec_ahead_no_overflow :
+  assert property (spec_launch && !vrd_take |-> spec_ahead_q < 2);
+  a_spec_ahead_no_underflow :
+  assert property (vrd_take |-> spec_ahead_q != 0 || spec_launch);
 
   // PENDING WORDS
   a_pend_no_overflow :

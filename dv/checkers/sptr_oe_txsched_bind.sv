@@ -27,5 +27,9 @@ bind sptr_oe_txsched sptr_oe_txsched_checker #(
     .sched_cyc        (sched_cyc),
     .open_count       (open_count),
     .open_push        (open_push),
-    .open_pop         (open_pop)
+    .open_pop         (open_pop),
+    .sched_spec       (sched_spec),
+    .known_send       (known_send),
+    .known_drop       (known_drop),
+    .known_pairing    (known_pairing)
 );

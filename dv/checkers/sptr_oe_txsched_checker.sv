@@ -31,7 +31,12 @@ module sptr_oe_txsched_checker #(
 
     input logic [1:0] open_count,
     input logic       open_push,
-    input logic       open_pop
+    input logic       open_pop,
+
+    input logic sched_spec,
+    input logic known_send,
+    input logic known_drop,
+    input logic known_pairing
 );
 
   `include "sptr_oe_defs.vh"
@@ -68,6 +73,15 @@ module sptr_oe_txsched_checker #(
   assert property (open_push |-> open_count < 2 || open_pop);
   a_fate_has_frame :
   assert property (frm_fate_valid |-> open_count != 0);
+
+  // SPECULATIVE HEAD
+  // A drop or a wrong tag known at the head stops the go.
+  a_no_go_on_known_drop :
+  assert property (sched_go && sched_cls == OE_CLS_MSG && sched_spec |-> !$past(
+      known_drop
+  ) && !$past(
+      known_pairing
+  ));
 
   // CONTROL FRAMES
   localparam NS = 1 << SESS_AW;
