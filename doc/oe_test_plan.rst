@@ -66,7 +66,8 @@ adds:
   holds a packet's first byte arrived after the segment of the packet before
 * AXI4-Stream rules on every port (``tvalid`` held until ``tready``, data stable), ``tkeep``
   rules on ``m_mac`` and ``m_rx``, ``m_mac_tvalid`` never low inside a frame
-* in reset, no port ready or valid
+* in reset, no port ready or valid, and ``m_mac_tvalid`` low from the first edge of a reset
+  that cuts a frame
 * a cycle watchdog (20,000 cycles without progress) and a cycle limit in every test
 
 Each test prints its target figures where it measures them, the cover points it hit, and one

@@ -1067,6 +1067,10 @@ always @(posedge clk) begin
         if (app_acc_beat > 0) cover_hit("c_reset_mid_message");
         if (mtx_in_frame) cover_hit("c_reset_mid_frame");
         if (sts_idx < acc_idx) cover_hit("c_reset_records_owed");
+
+        // a frame half sent stops at once
+        if (m_mac_tvalid !== 1'b0)
+          tb_fail($sformatf("m_mac_tvalid high at the first edge of reset, cycle %0d", cyc));
       end
       // A message cut by reset is closed in the model before its reset, because the model
       // would otherwise carry the half-taken message into the first message after reset.
