@@ -431,6 +431,9 @@ module sptr_oe_txsched #(
   reg                 head_res;
   reg  [OE_OUT_W-1:0] head_res_outcome;
   reg                 head_go;
+  reg                 head_mac_wait;
+  wire                head_blind;
+  wire                mac_soon;
   wire                head_frame_ahead;
 
   assign busy = !ready_q || sched_go || sched_res;
@@ -465,12 +468,19 @@ module sptr_oe_txsched #(
   assign head_send_ok = ctl_send_ok[head_sess];
   assign head_ready = lq_valid && lq_complete && !busy;
 
+  // A speculative head without its verdict is handed to the framer only when its first beat
+  // follows three cycles later. Waiting in the framer's second slot, it could not be stopped
+  // by a drop verdict that comes meanwhile.
+  assign head_blind = lq_spec && !known_send;
+  assign mac_soon = wire_left_q <= GO_TO_BEAT;
+
   // Resolutions without a frame wait for every open message frame, so that status records
   // and verdict takes stay in message order.
   always @(*) begin
     head_res         = 1'b0;
     head_res_outcome = OE_OUT_SENT;
     head_go          = 1'b0;
+    head_mac_wait    = 1'b0;
     if (head_ready && frm_sts_room) begin
       if (head_intake_refused) begin
         head_res         = !msg_open_any;
@@ -489,7 +499,8 @@ module sptr_oe_txsched #(
           head_res         = !msg_open_any;
           head_res_outcome = OE_OUT_WINDOW;
         end else begin
-          head_go = frm_ready && csr_tx_en && !(lq_spec && spec_open_two);
+          head_mac_wait = head_blind && !mac_soon;
+          head_go = frm_ready && csr_tx_en && !(lq_spec && spec_open_two) && !head_mac_wait;
         end
       end
     end
@@ -532,7 +543,7 @@ module sptr_oe_txsched #(
   // other classes wait that one cycle rather than pass a guard they cannot see.
   wire       others_ok;
 
-  assign others_ok = !busy && frm_ready && csr_tx_en && (lq_valid || !txin_first);
+  assign others_ok = !busy && frm_ready && csr_tx_en && (lq_valid || !txin_first) && !head_mac_wait;
   assign ctl_ok = others_ok && ctl_ready && ctl_fits;
   assign rtx_ok = others_ok && rtx_ready && rtx_fits;
   assign host_ok = others_ok && host_valid && host_fits;

@@ -31,5 +31,6 @@ bind sptr_oe_txsched sptr_oe_txsched_checker #(
     .sched_spec       (sched_spec),
     .known_send       (known_send),
     .known_drop       (known_drop),
-    .known_pairing    (known_pairing)
+    .known_pairing    (known_pairing),
+    .wire_left_q      (wire_left_q)
 );

@@ -33,10 +33,11 @@ module sptr_oe_txsched_checker #(
     input logic       open_push,
     input logic       open_pop,
 
-    input logic sched_spec,
-    input logic known_send,
-    input logic known_drop,
-    input logic known_pairing
+    input logic        sched_spec,
+    input logic        known_send,
+    input logic        known_drop,
+    input logic        known_pairing,
+    input logic [11:0] wire_left_q
 );
 
   `include "sptr_oe_defs.vh"
@@ -75,13 +76,20 @@ module sptr_oe_txsched_checker #(
   assert property (frm_fate_valid |-> open_count != 0);
 
   // SPECULATIVE HEAD
-  // A drop or a wrong tag known at the head stops the go.
+  // A drop or a wrong tag known at the head stops the go, and a head without its verdict is
+  // handed over only when its first beat follows at once.
   a_no_go_on_known_drop :
   assert property (sched_go && sched_cls == OE_CLS_MSG && sched_spec |-> !$past(
       known_drop
   ) && !$past(
       known_pairing
   ));
+  a_blind_go_mac_free :
+  assert property (sched_go && sched_cls == OE_CLS_MSG && sched_spec && !$past(
+      known_send
+  ) |-> $past(
+      wire_left_q
+  ) <= 12'd3);
 
   // CONTROL FRAMES
   localparam NS = 1 << SESS_AW;
