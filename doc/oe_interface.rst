@@ -366,6 +366,14 @@ first beat. Packets leave in the order their segments arrived. While ``m_rx_trea
 receive buffer fills, and a segment that finds no room is dropped whole (``DROP_NO_ROOM``);
 the peer retransmits it.
 
+Room is counted in 16-byte words. A segment with payload takes
+``ceil((14 + IP total length) / 16)`` words, counted from its frame's first byte, and one word
+of the buffer is always kept empty, so at most 2\ :sup:`RBUF_AW` − 1 words hold segments. Words
+are freed in the order the segments arrived: a delivered segment's words are free again no
+later than the cycle after its packet's last beat is taken on ``m_rx``, and a segment that
+session control drops is freed once every earlier segment is. A segment finds no room when its
+words do not fit beside the words held while it arrives.
+
 Session control
 ---------------
 
