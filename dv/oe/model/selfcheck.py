@@ -659,6 +659,18 @@ def check_scenarios(lib, chk, seeds):
     print("outcomes reached by the scenarios:", " ".join(f"{code}={number}" for code, number in sorted(reached.items())))
 
 
+def check_reset_mid_message(lib, chk):
+    """A reset taken in the middle of a message leaves nothing of it behind."""
+    lib.sptr_oe_reset(2, 8, 6, 1)
+    lib.sptr_oe_app_beat(0x0706050403020100, 0xFF, 0, (64 << 16) | 0x1234, 10)
+    engine = run_scenario(lib, 160, messages=60)
+    count, shown = errors_of(lib)
+    chk.check("reset in the middle of a message", count == 0 and engine.mismatch == 0,
+              f"{count} errors {shown}")
+    chk.check("reset in the middle of a message", engine.records == len(engine.plan),
+              f"{engine.records} records for {len(engine.plan)} messages")
+
+
 def check_faults(lib, chk, seeds):
     for fault in FAULTS:
         config = dict(CONFIGS[2][1]) if fault == "ignore_window" else {}
@@ -704,6 +716,7 @@ def main():
     check_encode(lib, chk, rng, args.cases)
     check_decode(lib, chk, rng, args.cases)
     check_beats(lib, chk, rng, args.cases // 4)
+    check_reset_mid_message(lib, chk)
     check_scenarios(lib, chk, args.seeds)
     check_faults(lib, chk, max(1, args.seeds - 1))
 

@@ -166,6 +166,7 @@ static struct {
     session_t session[OE_MAX_SESSIONS];
 
     message_t *messages;
+    message_t *arriving;    /* message whose last beat is still to come */
     int message_capacity;
     int message_count;
     int record_next;
@@ -536,8 +537,6 @@ static void held_at(session_t *s, uint64_t cycle, int *words_max, int *words_min
 
 /* MESSAGES */
 
-static message_t *current_message;
-
 static void intake(message_t *m)
 {
     session_t *s = &oe.session[m->session];
@@ -586,7 +585,7 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
     message_t *m;
     int i, count = 0;
 
-    if (!current_message) {
+    if (!oe.arriving) {
         GROW(oe.messages, oe.message_capacity, oe.message_count + 1);
         m = &oe.messages[oe.message_count++];
         memset(m, 0, sizeof(*m));
@@ -600,10 +599,10 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
         m->outcome = -1;
         m->frame_outcome = -1;
         m->intake = ACCEPT;
-        current_message = m;
+        oe.arriving = m;
         intake(m);
     }
-    m = current_message;
+    m = oe.arriving;
 
     keep &= 0xFF;
     while (count < 8 && (keep >> count) & 1)
@@ -623,7 +622,7 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
 
     m->last = cycle;
     m->complete = 1;
-    current_message = NULL;
+    oe.arriving = NULL;
     if ((m->intake & ACCEPT) && (m->keep_bad || m->actual != m->stated)) {
         m->intake = (m->intake & ~ACCEPT) | BIT(LENGTH);
         m->length_at_last = 1;
@@ -1574,7 +1573,7 @@ int sptr_oe_final(uint64_t cycle)
     (void)cycle;
     while (oe.arrival_head < oe.arrival_count)
         settle(0);
-    if (current_message)
+    if (oe.arriving)
         oe_error("final: a message is still arriving");
     if (oe.record_next != oe.message_count)
         oe_error("final: %d messages without a status record", oe.message_count - oe.record_next);
