@@ -192,8 +192,18 @@ int          arr_session[$];    // segments with payload in arrival order
 int unsigned arr_seq[$];
 int          arr_length[$];
 longint      arr_first;         // arrival index of arr_*[0]
+int          all_session[$];    // every segment with payload since reset, for the room check
+int unsigned all_seq[$];
+int          all_length[$];
+int          all_words[$];
+longint      all_start[$];      // cycle of its first beat
+longint      all_end[$];        // cycle its packet's last beat was taken, -1 when not delivered
+int unsigned rx_base[16];
+longint      rxd_first_cyc;
+int          rx_room_checked;
 longint      arr_delivered;     // arrival index of the last packet delivered
 bit          rx_packet_open;
+longint      rx_packet_arrival;
 int unsigned rx_next[16];
 longint      rx_delivered[16];
 int          rx_packets[16];
@@ -832,9 +842,14 @@ task automatic rx_frame_done();
   s     = session_of_ports(lport, rport);
   if (s < 0) return;
   rx_session_frames[s]++;
+  if ($test$plusargs("trace") && flags[OE_TCP_ACK])
+    $display("trace: venue ack session %0d ack %h window %0d at %0d", s,
+             {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]},
+             {rxd_bytes[48], rxd_bytes[49]}, rxd_last_cyc);
   if (flags[OE_TCP_SYN]) begin
     rx_base_known[s] = 1;
     rx_next[s] = seq + 1;
+    rx_base[s] = seq + 1;
     venue_iss[s] = seq;
     return;
   end
@@ -846,6 +861,12 @@ task automatic rx_frame_done();
   arr_session.push_back(s);
   arr_seq.push_back(seq);
   arr_length.push_back(plen);
+  all_session.push_back(s);
+  all_seq.push_back(seq);
+  all_length.push_back(plen);
+  all_words.push_back((14 + total + 15) / 16);
+  all_start.push_back(rxd_first_cyc);
+  all_end.push_back(-1);
   for (int b = 0; b < plen; b++) begin
     longint key;
     int unsigned at, diff;
@@ -869,6 +890,7 @@ task automatic drive_mac_rx();
     rxd_idx = 0;
     if (rxd_enable && ($urandom % 100) >= rxd_gap_pct) rxd_n = sptr_oe_mac_rx_poll(next);
     if (rxd_n > 0) begin
+      rxd_first_cyc = next;
       rxd_bytes.delete();
       rxd_error = 0;
       if (rxd_last_cyc == cyc) rxd_run++;
@@ -924,11 +946,51 @@ task automatic rx_packet_order(int s);
     return;
   end
   arr_delivered = found;
+  rx_packet_arrival = found;
   while (arr_session.size() > 0 && arr_first <= arr_delivered) begin
     void'(arr_session.pop_front());
     void'(arr_seq.pop_front());
     void'(arr_length.pop_front());
     arr_first++;
+  end
+endtask
+
+// A segment that session control would accept and that the engine dropped must have lacked
+// room: its words beside the words that may still have been held when its first beat came.
+// A delivered segment's words may be held until the cycle after its packet's last beat, and a
+// segment dropped by session control until every earlier one is free.
+task automatic rx_room_check();
+  int unsigned next[16];
+  longint held_until[$];
+  longint free_all;
+  int capacity;
+  capacity = (1 << RBUF_AW) - 1;
+  for (int s = 0; s < 16; s++) next[s] = rx_base[s];
+  free_all = -1;
+  for (int i = 0; i < all_session.size(); i++) begin
+    int s, held;
+    int unsigned offset;
+    bit acceptable;
+    s = all_session[i];
+    offset = next[s] - all_seq[i];
+    acceptable = offset < all_length[i];
+    if (all_end[i] >= 0) begin
+      next[s] = all_seq[i] + all_length[i];
+      held_until.push_back(all_end[i] + 1);
+      if (all_end[i] + 1 > free_all) free_all = all_end[i] + 1;
+      continue;
+    end
+    if (!acceptable) begin
+      held_until.push_back(free_all);
+      continue;
+    end
+    held = 0;
+    for (int j = 0; j < i; j++) if (held_until[j] > all_start[i]) held += all_words[j];
+    held_until.push_back(-1);
+    rx_room_checked++;
+    if (held + all_words[i] <= capacity)
+      tb_fail($sformatf("receive: session %0d segment at %h (%0d words) arriving at cycle %0d dropped with at most %0d of %0d words held",
+                        s, all_seq[i], all_words[i], all_start[i], held, capacity));
   end
 endtask
 
@@ -950,6 +1012,8 @@ task automatic mon_rx();
     if ($test$plusargs("trace"))
       $display("trace: packet session %0d seq %h at %0d", s, rx_next[s], cyc);
   end
+  if (m_rx_tlast && rx_packet_arrival >= 0 && rx_packet_arrival < all_end.size())
+    all_end[rx_packet_arrival] = cyc;
   if (m_rx_tlast && $test$plusargs("trace"))
     $display("trace: packet end session %0d at %0d", s, cyc);
   rx_packet_open = !m_rx_tlast;
@@ -1036,6 +1100,13 @@ task automatic flush_tb_state();
   arr_length.delete();
   arr_first = 0;
   arr_delivered = -1;
+  rx_packet_arrival = -1;
+  all_session.delete();
+  all_seq.delete();
+  all_length.delete();
+  all_words.delete();
+  all_start.delete();
+  all_end.delete();
   rx_packet_open = 0;
   wmon_aw = 0;
   wmon_w = 0;

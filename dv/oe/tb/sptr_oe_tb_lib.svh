@@ -58,6 +58,7 @@ task automatic tb_init();
   rxd_data_frames = 0;
   rxd_error_frames = 0;
   sts_wait       = 0;
+  rx_room_checked = 0;
   rx_wait        = 0;
   model_errors_seen = 0;
   last_progress  = 0;
@@ -511,6 +512,10 @@ task automatic end_test();
   if (sts_idx != msgs.size())
     tb_fail($sformatf("%0d messages without a status record at the end", msgs.size() - sts_idx));
   venue_compare();
+  rx_room_check();
+  if (rx_room_checked > 0)
+    $display("receive room: %0d segments dropped for room, each checked against the words held",
+             rx_room_checked);
   e = sptr_oe_final(cyc);
   model_errors_step();
   if (e != 0 && n_err == 0) tb_fail($sformatf("model: %0d errors at the end", e));
