@@ -64,6 +64,11 @@ adds:
   and at the end every byte the venue sent delivered
 * ``m_rx`` packets in the arrival order of their segments across sessions: the segment that
   holds a packet's first byte arrived after the segment of the packet before
+* every segment that session control would accept and that is never delivered must have
+  lacked room: its words beside every word that could still be held when its first beat came
+  (a delivered segment's words until the cycle after its packet's last beat, a segment dropped
+  by session control until every earlier one is free) exceed 2\ :sup:`RBUF_AW` − 1. The
+  other direction, a segment taken without room, is not checked.
 * AXI4-Stream rules on every port (``tvalid`` held until ``tready``, data stable), ``tkeep``
   rules on ``m_mac`` and ``m_rx``, ``m_mac_tvalid`` never low inside a frame
 * in reset, no port ready or valid, and ``m_mac_tvalid`` low from the first edge of a reset
