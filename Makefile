@@ -20,14 +20,20 @@ DATE_FILES := -f dv/unit/date/tb_sptr_date.f $(MODEL_C)
 ACCR_FILES := -f dv/unit/accr/tb_sptr_accr.f $(MODEL_C)
 EXPO_FILES := -f dv/unit/expo/tb_sptr_expo.f $(MODEL_C)
 OOT_FILES  := -f dv/unit/oot/tb_sptr_oot.f
+OE_CTL_FILES := -f dv/oe/unit/ctl/tb_sptr_oe_ctl.f
 GATEX_FILES := -f rtl/sptr_gate_x.f rtl/sptr_gate.v -f dv/checkers/checkers_x.f -f dv/tb/sptr_tb.f $(MODEL_C)
+OE_FILES   := -f rtl/sptr_oe.f -f dv/checkers/checkers_oe.f -f dv/oe/tb/sptr_oe_tb.f -f dv/oe/model/sptr_oe_model.f
 
-SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
-          --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
-          --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list" \
-          --suite "expo|$(EXPO_FILES)|tb_sptr_expo|sptr_expo|dv/unit/expo/tests.list" \
-          --suite "oot|$(OOT_FILES)|tb_sptr_oot|sptr_oot|dv/unit/oot/tests.list" \
-          --suite "gatex|$(GATEX_FILES)|sptr_tb|sptr_gate_x|dv/tb/tests_gatex.list"
+# The gate's suites, which coverage also runs, and the order-entry engine's.
+GATE_SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
+               --suite "date|$(DATE_FILES)|tb_sptr_date|sptr_date|dv/unit/date/tests.list" \
+               --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list" \
+               --suite "expo|$(EXPO_FILES)|tb_sptr_expo|sptr_expo|dv/unit/expo/tests.list" \
+               --suite "oot|$(OOT_FILES)|tb_sptr_oot|sptr_oot|dv/unit/oot/tests.list" \
+               --suite "gatex|$(GATEX_FILES)|sptr_tb|sptr_gate_x|dv/tb/tests_gatex.list"
+OE_SUITES := --suite "oe_ctl|$(OE_CTL_FILES)|tb_sptr_oe_ctl|sptr_oe_ctl|dv/oe/unit/ctl/tests.list" \
+             --suite "oe|$(OE_FILES)|sptr_oe_tb|sptr_oe|dv/oe/tb/tests.list"
+SUITES := $(GATE_SUITES) $(OE_SUITES)
 
 
 .PHONY: all ci formal formal-slow lint lint-verilator lint-slang elab test test-generated test-regs test-model test-sim test-sim-x coverage mutants synth synth-expo-sel synth-expo-rsv clean
@@ -38,8 +44,8 @@ all: lint elab test
 ci: lint elab test coverage formal mutants
 
 # LINT
-# Both builds are checked: the Gate (sptr_gate) and Gate-X (sptr_gate_x) tops over one core.
-BUILD_TOPS := sptr_gate sptr_gate_x
+# Both gate builds (sptr_gate and sptr_gate_x, over one core) and the order-entry engine.
+BUILD_TOPS := sptr_gate sptr_gate_x sptr_oe
 
 lint: lint-verilator lint-slang
 
@@ -97,14 +103,15 @@ test-sim-x:
 	  --label test-x
 
 # COVERAGE
-# Line and branch coverage of the RTL in Verilator over every test list, with the test plan's
-# cover points; fails below 90 % or on a cover point never hit.
+# Line and branch coverage of the gate's RTL in Verilator over the gate's test lists, with the
+# test plan's cover points; fails below 90 % or on a cover point never hit. The order-entry
+# engine is not measured yet.
 COVER_F := dv/coverage/sptr_cover.f
 
 coverage:
 	$(PYTHON) scripts/coverage.py --rtl $(RTL_F) --rtl rtl/sptr_gate_x.f --exclusions dv/coverage/exclusions.txt \
 	  --cover-f top=$(COVER_F) --cover-f gatex=dv/coverage/sptr_cover_x.f --known dv/known_failures.list --build $(BUILD)/coverage \
-	  --jobs $(JOBS) $(SUITES)
+	  --jobs $(JOBS) $(GATE_SUITES)
 
 # FORMAL
 # SymbiYosys proofs at small sizes; each run is one task with its own folder, and a failed,
@@ -153,8 +160,8 @@ MACRO_LIBS := $(foreach macro,fakeram7_2048x39 fakeram7_256x34 fakeram7_256x32 f
                 fakeram7_128x64 fakeram7_256x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
                 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46,$(ASAP7_LIB)/$(macro).lib)
 
-# Both builds at full size, macros last.
-synth: synth-sptr_gate synth-sptr_gate_x
+# Both builds and the order-entry engine at full size, macros last.
+synth: synth-sptr_gate synth-sptr_gate_x synth-sptr_oe
 
 synth-%:
 	mkdir -p $(BUILD)/syn
