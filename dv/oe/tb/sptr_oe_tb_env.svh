@@ -199,6 +199,7 @@ int          all_words[$];
 longint      all_start[$];      // cycle of its first beat
 longint      all_end[$];        // cycle its packet's last beat was taken, -1 when not delivered
 int unsigned rx_base[16];
+int unsigned venue_ack[16];    // last ACK number the venue sent
 longint      rxd_first_cyc;
 int          rx_room_checked;
 longint      arr_delivered;     // arrival index of the last packet delivered
@@ -842,6 +843,7 @@ task automatic rx_frame_done();
   s     = session_of_ports(lport, rport);
   if (s < 0) return;
   rx_session_frames[s]++;
+  if (flags[OE_TCP_ACK]) venue_ack[s] = {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]};
   if ($test$plusargs("trace") && flags[OE_TCP_ACK])
     $display("trace: venue ack session %0d ack %h window %0d at %0d", s,
              {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]},

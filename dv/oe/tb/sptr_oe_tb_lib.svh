@@ -377,12 +377,12 @@ task automatic wait_records();
     @(posedge clk);
 endtask
 
-// Settled from the ports and the venue: every SENT byte received by the venue, every venue
-// byte acknowledged by the engine.
+// Settled from the ports and the venue: every SENT byte received and acknowledged by the
+// venue, every venue byte acknowledged by the engine.
 function automatic bit sessions_settled();
   for (int s = 0; s < SESSIONS; s++) begin
     if (sess_known[s] != 1) continue;
-    if (sptr_oe_v_rx_length(s) != sent_bytes(s)) return 0;
+    if (sptr_oe_v_rx_length(s) != sent_bytes(s) || venue_ack[s] != sent_seq_next[s]) return 0;
     if (sptr_oe_v_tx_acked(s) != sptr_oe_v_tx_length(s)) return 0;
   end
   return 1;
