@@ -60,7 +60,8 @@ def parse(data):
             mss = struct.unpack_from("!H", options, at + 2)[0]
         at += options[at + 1]
     return dict(src_ip=src_ip, dst_ip=dst_ip, sport=sport, dport=dport, seq=seq, ack=ack,
-                flags=flags, window=window, mss=mss, payload=data[34 + header:14 + total])
+                flags=flags, window=window, mss=mss, payload=data[34 + header:14 + total],
+                total=total)
 
 
 def beats(data):
@@ -103,8 +104,8 @@ class Session:
 
 
 class Engine:
-    """Faults (each a deliberate engine bug the model must catch): late_commit, seq_gap,
-    ack_minus_one, rx_flip, status_seq, pairing_shift, bad_checksum, ignore_window."""
+    """Faults (each a deliberate engine bug the model must catch) are listed in selfcheck.py;
+    room_payload_only counts a segment's room by its payload instead of its frame."""
 
     def __init__(self, lib, rng, sessions=4, seed=1, fault=None, spec_delay=24, ack_delay=40,
                  rcv_wnd=4096, venue_window=65535, words=256, descriptors=64, inflight=0xFFFF,
@@ -115,7 +116,7 @@ class Engine:
         self.inflight = inflight
         self.id_counts_aborted = id_counts_aborted
         self.rbuf_words = 1 << rbuf_aw
-        self.rbuf_used = 0
+        self.rbuf_held = []     # [words, freed, frame words] per segment held, in arrival order
         self.rx_busy = rx_busy
         self.rx_hold = 0
         self.room_drops = 0
@@ -145,6 +146,9 @@ class Engine:
         sess_aw = max(1, (sessions - 1).bit_length())
         lib.sptr_oe_reset(sess_aw, words.bit_length() - 1, descriptors.bit_length() - 1, seed)
         lib.sptr_oe_set_rx_buffer(rbuf_aw)
+        # This engine frees a packet's words only at its last beat, so the model may hold it to
+        # no read-ahead and find a segment kept without room
+        lib.sptr_oe_set_window(3, 0)
         self.write(0x010, LOCAL_MAC >> 32)
         self.write(0x014, LOCAL_MAC & 0xFFFFFFFF)
         self.write(0x018, LOCAL_IP)
@@ -263,10 +267,10 @@ class Engine:
             elif self.rx_busy and self.rng.random() < self.rx_busy / 500:
                 self.rx_hold = self.rng.randrange(100, 1500)
             if self.mrx and not self.rx_hold and self.rng.random() >= self.rx_busy:
-                data, keep, last, dest, words = self.mrx.pop(0)
+                data, keep, last, dest, held = self.mrx.pop(0)
                 self.lib.sptr_oe_rx_beat(data, keep, last, dest, 0, c)
                 if last:
-                    self.rbuf_used -= words
+                    self.free_words(held)
             self.cycle += 1
         self.current = current
 
@@ -511,9 +515,16 @@ class Engine:
             if error.value:
                 self.drops["mac"] += 1
             else:
-                self.segment(parse(self.rx_bytes), (len(self.rx_bytes) + 15) // 16 + 1)
+                self.segment(parse(self.rx_bytes))
 
-    def segment(self, f, words):
+    def free_words(self, held):
+        """Words leave the receive buffer in arrival order; a segment session control dropped
+        goes with the ones before it."""
+        held[1] = True
+        while self.rbuf_held and self.rbuf_held[0][1]:
+            self.rbuf_held.pop(0)
+
+    def segment(self, f):
         for s in self.sessions:
             if f["sport"] == s.remote_port and f["dport"] == s.local_port:
                 break
@@ -534,22 +545,44 @@ class Engine:
         if s.state not in SYNCHRONIZED:
             return
         length = len(f["payload"])
-        if length and (self.rbuf_used + words > self.rbuf_words
-                       or (self.fault == "false_room_drop" and self.rng.random() < 0.05)):
+        if not length:
+            self.take(s, f, length, None)
+            return
+        # Room in 16-byte words from the frame's first byte, one word of the buffer kept empty
+        frame_words = words = -(-(14 + f["total"]) // 16)
+        if self.fault == "room_payload_only":
+            words = -(-length // 16)
+        used = sum(entry[0] for entry in self.rbuf_held)
+        if (used + words > self.rbuf_words - 1
+                or (self.fault == "false_room_drop" and self.rng.random() < 0.05)):
             self.room_drops += 1
             self.drops["room"] += 1
             return
+        # The fault shows only where the frame would not fit even with the packet at the head
+        # of delivery gone, because delivery may read that packet ahead
+        head = self.mrx[0][4] if self.mrx else None
+        frame_used = sum(entry[2] for entry in self.rbuf_held if entry is not head)
+        if frame_used + frame_words > self.rbuf_words - 1:
+            self.fired += 1
+        held = [words, False, frame_words]
+        self.rbuf_held.append(held)
+        if not self.take(s, f, length, held):
+            self.free_words(held)
+
+    def take(self, s, f, length, held):
+        """Session control's rules for a checked segment; true when it delivers a packet."""
+        c = self.cycle
         if length == 0:
             if f["seq"] != s.rcv_nxt:
                 self.drops["segment"] += 1
-                return
+                return False
         elif not (le(f["seq"], s.rcv_nxt) and lt(s.rcv_nxt, (f["seq"] + length) & 0xFFFFFFFF)):
             s.ack_due = c + 1
             self.drops["segment"] += 1
-            return
+            return False
         if not f["flags"] & ACK or lt(s.snd_nxt, f["ack"]):
             self.drops["segment"] += 1
-            return
+            return False
         if lt(s.snd_una, f["ack"]):
             s.snd_una = f["ack"]
             s.snd_wnd = f["window"]
@@ -568,8 +601,7 @@ class Engine:
             if self.fault == "rx_flip" and self.rng.random() < 0.3:
                 new[0] ^= 0x40
             for data, keep, last in beats(bytes(new)):
-                self.mrx.append((data, keep, last, s.index, words))
-            self.rbuf_used += words
+                self.mrx.append((data, keep, last, s.index, held))
             s.rcv_nxt = (f["seq"] + length) & 0xFFFFFFFF
             if s.ack_due is None:
                 s.ack_due = c + self.ack_delay
@@ -578,3 +610,4 @@ class Engine:
             s.state = {S_ESTABLISHED: S_CLOSE_WAIT, S_FIN_WAIT_1: S_CLOSING,
                        S_FIN_WAIT_2: S_TIME_WAIT}.get(s.state, s.state)
             s.ack_due = c + 1
+        return bool(length)

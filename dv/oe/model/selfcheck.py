@@ -104,6 +104,7 @@ def load(library):
         "sptr_oe_m_drops": (None, [i32, p_u32, p_u32]),
         "sptr_oe_set_net_hook": (None, [ctypes.c_void_p, ctypes.c_void_p]),
         "sptr_oe_set_rx_buffer": (None, [i32]),
+        "sptr_oe_set_window": (None, [i32, i32]),
     }
     for name, (restype, argtypes) in signatures.items():
         function = getattr(lib, name)
@@ -461,7 +462,7 @@ HOOK = ctypes.CFUNCTYPE(ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_uint
 FAULTS = ["late_commit", "seq_gap", "ack_minus_one", "rx_flip", "status_seq", "pairing_shift",
           "bad_checksum", "ignore_window", "false_room_drop", "padding", "id_skip",
           "id_aborted_not_counted", "early_same_session", "tx_disable_ignored",
-          "launch_despite_drop", "fin_before_queued", "launch_after_abort"]
+          "launch_despite_drop", "fin_before_queued", "launch_after_abort", "room_payload_only"]
 
 CONFIGS = [
     ("default sizes", {}),
@@ -680,12 +681,14 @@ def check_faults(lib, chk, seeds):
             config = dict(tx_pause=True)
         if fault in ("fin_before_queued", "launch_after_abort"):
             config = dict(close=True)
+        if fault == "room_payload_only":
+            config = dict(report_bytes=6000, rbuf_aw=7, rx_busy=0.5)
         fired_runs = 0
         seed = 0
         while fired_runs < seeds and seed < 10 * seeds:
             engine = run_scenario(lib, 400 + seed, fault=fault, messages=150, **config)
             seed += 1
-            if ((fault in ("late_commit", "fin_before_queued") and not engine.fired)
+            if ((fault in ("late_commit", "fin_before_queued", "room_payload_only") and not engine.fired)
                 or (fault == "false_room_drop" and not engine.room_drops)):
                 continue
             fired_runs += 1

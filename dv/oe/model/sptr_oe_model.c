@@ -126,10 +126,20 @@ typedef struct {
 typedef struct {
     int session;
     int length;
-    int words;              /* receive buffer words its frame holds */
-    uint64_t done;          /* cycle of its last m_rx beat */
+    int64_t held;           /* its segment's words in the receive buffer */
     uint8_t data[OE_FRAME_MAX];
 } packet_t;
+
+/* Receive buffer words of a segment that passed the room check, in arrival order */
+typedef struct {
+    int words;
+    int certain;            /* kept for certain, not only perhaps */
+    int delivered;          /* has a packet on m_rx */
+    int beats;              /* of its packet */
+    uint64_t arrived;       /* cycle of its last beat */
+    uint64_t start;         /* cycle its packet's first beat was taken */
+    uint64_t done;          /* cycle its packet's last beat was taken */
+} held_t;
 
 /* A checked frame of a session, taken in arrival order once its fate is known */
 typedef struct {
@@ -161,7 +171,7 @@ static struct {
     int control;
     uint64_t control_cycle;
     int control_before;     /* CONTROL before its last write */
-    int windows[3];
+    int windows[4];
 
     session_t session[OE_MAX_SESSIONS];
 
@@ -191,6 +201,13 @@ static struct {
     int packet_count;
     int rx_offset;
     int rx_beat;
+
+    held_t *held;
+    int held_capacity;
+    int held_first;         /* first entry not surely freed */
+    int held_count;
+    int64_t held_base;      /* entries dropped from the front */
+    int64_t taking;         /* entry of the segment session control takes, plus one */
 
     uint8_t tx_frame[OE_FRAME_MAX + 16];
     int tx_length;
@@ -309,6 +326,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     free(oe.messages);
     free(oe.verdicts);
     free(oe.packets);
+    free(oe.held);
     free(oe.arrivals);
     memset(&oe, 0, sizeof(oe));
 
@@ -326,6 +344,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_CTL] = 8;
     oe.windows[SPTR_OE_WIN_RECLAIM] = oe.sessions + 8;
     oe.windows[SPTR_OE_WIN_COMMAND] = 8;
+    oe.windows[SPTR_OE_WIN_READ_AHEAD] = -1;
     oe.rbuf_words = 1 << 10;
     oe.id_rules = 1 << 1;
     for (i = 0; i < oe.sessions; i++) {
@@ -342,7 +361,7 @@ void sptr_oe_set_rx_buffer(int rbuf_aw)
 
 void sptr_oe_set_window(int which, int cycles)
 {
-    if (which >= 0 && which < 3)
+    if (which >= 0 && which < 4)
         oe.windows[which] = cycles;
 }
 
@@ -1020,37 +1039,48 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
 
 /* FRAMES TO THE ENGINE */
 
-static void expect_packet(int index, const uint8_t *bytes, int length, int words)
+static held_t *held_entry(int64_t number)
+{
+    if (number < oe.held_base || number >= oe.held_base + oe.held_count)
+        return NULL;
+    return &oe.held[number - oe.held_base];
+}
+
+static void expect_packet(int index, const uint8_t *bytes, int length)
 {
     packet_t *p;
+    held_t *h = held_entry(oe.taking - 1);
 
-    /* Delivered packets are dropped from the front now and then, keeping a few for the room
-       estimate */
+    /* Delivered packets are dropped from the front now and then */
     if (oe.packet_head > 4096) {
-        int keep = 64;
-        int from = oe.packet_head - keep;
-
-        memmove(oe.packets, oe.packets + from, (size_t)(oe.packet_count - from) * sizeof(*oe.packets));
-        oe.packet_count -= from;
-        oe.packet_head -= from;
+        memmove(oe.packets, oe.packets + oe.packet_head,
+                (size_t)(oe.packet_count - oe.packet_head) * sizeof(*oe.packets));
+        oe.packet_count -= oe.packet_head;
+        oe.packet_head = 0;
     }
     GROW(oe.packets, oe.packet_capacity, oe.packet_count + 1);
     p = &oe.packets[oe.packet_count++];
     p->session = index;
     p->length = length;
-    p->words = words;
-    p->done = NEVER;
+    p->held = oe.taking - 1;
+    if (h) {
+        h->delivered = 1;
+        h->beats = (length + 7) / 8;
+    }
     memcpy(p->data, bytes, (size_t)length);
 }
 
+/* Every message still holding space is looked at, because an ACK can come after hundreds of
+   other messages when the peer's segments are dropped for room */
 static void note_acked(int index, uint32_t ack, uint64_t cycle)
 {
+    session_t *s = &oe.session[index];
     int i;
 
-    for (i = oe.record_next > 256 ? oe.record_next - 256 : 0; i < oe.message_count; i++) {
-        message_t *m = &oe.messages[i];
+    for (i = s->held_first; i < s->held_count; i++) {
+        message_t *m = &oe.messages[s->held[i]];
 
-        if (m->session == index && m->has_frame && !m->aborted && m->acked_cycle == NEVER &&
+        if (m->has_frame && !m->aborted && m->acked_cycle == NEVER &&
             SEQ_LE(m->seq + (uint32_t)m->actual, ack))
             m->acked_cycle = cycle;
     }
@@ -1066,7 +1096,7 @@ static void count_drop(int cause, int certain)
 
 /* Session control's decision on a checked segment, as the specification gives it */
 static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
-                       uint64_t cycle, int words)
+                       uint64_t cycle)
 {
     session_t *s = &oe.session[index];
     snapshot_t *now = &s->now;
@@ -1154,7 +1184,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         (now->state == S_ESTABLISHED || now->state == S_FIN_WAIT_1 || now->state == S_FIN_WAIT_2)) {
         int skip = (int)(now->rcv_nxt - hdr->seq);
 
-        expect_packet(index, payload + skip, length - skip, words);
+        expect_packet(index, payload + skip, length - skip);
         now->rcv_nxt = hdr->seq + (uint32_t)length;
         changed = 1;
     }
@@ -1189,20 +1219,105 @@ static int delivers(const arrival_t *a)
     return SEQ_LE(hdr->ack, s->snd_nxt);
 }
 
-/* The room check is in doubt while packets that may still hold the buffer could leave too
-   little; those delivered a few cycles before the frame began are taken as gone. */
+/* ROOM IN THE RECEIVE BUFFER */
+
+/* A packet's words are free the cycle after its last beat is taken, and a segment without a
+   packet is freed with the segments before it once session control has had it. */
+static int surely_freed(const held_t *h, uint64_t cycle)
+{
+    if (h->delivered)
+        return h->done != NEVER && h->done + 1 <= cycle;
+    return h->arrived + RCV_NXT_LATENCY <= cycle;
+}
+
+/* Words held at the cycle if the engine frees as late as it may */
+static int words_most(uint64_t cycle)
+{
+    int words = 0, freed = 1, i;
+
+    for (i = oe.held_first; i < oe.held_count; i++) {
+        freed = freed && surely_freed(&oe.held[i], cycle);
+        if (!freed)
+            words += oe.held[i].words;
+    }
+    return words;
+}
+
+/* Words held at the cycle if the engine frees as early as it may. The specification sets no
+   earliest cycle for freeing a delivered segment's words, so delivery may read packets ahead of
+   m_rx, up to the read-ahead window in beats when one is set. The packet at the head of
+   delivery may always be free, which also covers a beat taken in this cycle and not yet
+   reported. */
+static int words_least(uint64_t cycle)
+{
+    int budget = oe.windows[SPTR_OE_WIN_READ_AHEAD];
+    int words = 0, freeable = 1, head = 1, i;
+
+    for (i = oe.held_first; i < oe.held_count; i++) {
+        const held_t *h = &oe.held[i];
+
+        if (freeable && h->delivered && (h->done == NEVER || h->done > cycle)) {
+            if (head || (h->start != NEVER && h->start <= cycle))
+                head = 0;
+            else if (budget >= h->beats)
+                budget -= h->beats;
+            else if (budget >= 0)
+                freeable = 0;
+        } else if (freeable && !h->delivered) {
+            freeable = h->arrived + 1 <= cycle;
+        }
+        if (!freeable && h->certain)
+            words += h->words;
+    }
+    return words;
+}
+
+/* Frames are judged in arrival order, so entries freed by one frame's first beat are free for
+   every later frame */
+static void release_words(uint64_t cycle)
+{
+    while (oe.held_first < oe.held_count && surely_freed(&oe.held[oe.held_first], cycle))
+        oe.held_first++;
+    if (oe.held_first > 4096) {
+        memmove(oe.held, oe.held + oe.held_first,
+                (size_t)(oe.held_count - oe.held_first) * sizeof(*oe.held));
+        oe.held_count -= oe.held_first;
+        oe.held_base += oe.held_first;
+        oe.held_first = 0;
+    }
+}
+
+/* The frame fits even if every word not surely freed is held */
 static int room_certain(const arrival_t *a)
 {
-    int words = a->words, i;
+    return words_most(a->first) + a->words <= oe.rbuf_words - 1;
+}
 
-    for (i = oe.packet_count - 1; i >= 0; i--) {
-        const packet_t *p = &oe.packets[i];
+/* The frame does not fit even if every word that may be freed is free */
+static int no_room_certain(const arrival_t *a)
+{
+    return words_least(a->cycle) + a->words > oe.rbuf_words - 1;
+}
 
-        if (i < oe.packet_head && p->done + 4 < a->first)
-            break;
-        words += p->words;
+/* Session control takes a segment that passed the room check, or may have */
+static void take(const arrival_t *a, int certain)
+{
+    held_t *h;
+
+    if (a->length > 0) {
+        GROW(oe.held, oe.held_capacity, oe.held_count + 1);
+        h = &oe.held[oe.held_count++];
+        h->words = a->words;
+        h->certain = certain;
+        h->delivered = 0;
+        h->beats = 0;
+        h->arrived = a->cycle;
+        h->start = NEVER;
+        h->done = NEVER;
+        oe.taking = oe.held_base + oe.held_count;
     }
-    return words <= oe.rbuf_words;
+    segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle);
+    oe.taking = 0;
 }
 
 static int pending_for(int session)
@@ -1226,32 +1341,42 @@ static void drain_arrivals(void)
 {
     while (oe.arrival_head < oe.arrival_count) {
         arrival_t *a = &oe.arrivals[oe.arrival_head];
+        int fits = 1;
 
         if (a->doubtful)
             return;
-        if (delivers(a) && !room_certain(a)) {
+        if (a->length > 0) {
+            release_words(a->first);
+            if (no_room_certain(a)) {
+                count_drop(DROP_NO_ROOM, 1);
+                pop_arrival();
+                continue;
+            }
+            fits = room_certain(a);
+        }
+        if (!fits && delivers(a)) {
             a->doubtful = 1;
             return;
         }
 
         /* A segment that delivers nothing leaves no trace either way, so only its count is open */
-        oe.room_doubt = a->length > 0 && !room_certain(a);
+        oe.room_doubt = !fits;
         if (oe.room_doubt)
             oe.drops_most[DROP_NO_ROOM]++;
-        segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle, a->words);
+        take(a, fits);
         oe.room_doubt = 0;
         pop_arrival();
     }
 }
 
 /* The doubtful frame at the head was kept or dropped */
-static void settle(int kept)
+static void settle(int kept, int certain)
 {
     arrival_t *a = &oe.arrivals[oe.arrival_head];
 
     if (kept) {
         a->doubtful = 0;
-        segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle, a->words);
+        take(a, certain);
     } else {
         count_drop(DROP_NO_ROOM, 1);
     }
@@ -1259,8 +1384,21 @@ static void settle(int kept)
     drain_arrivals();
 }
 
+/* A later waiting frame of the same session, arrived before the cycle, may have brought the
+   same bytes (the peer retransmits a segment dropped for room) */
+static int later_copy(const arrival_t *a, uint64_t before)
+{
+    int i;
+
+    for (i = oe.arrival_head + 1; i < oe.arrival_count; i++)
+        if (oe.arrivals[i].session == a->session && oe.arrivals[i].cycle < before)
+            return 1;
+    return 0;
+}
+
 /* An m_rx packet begins while nothing known is waiting: it shows whether doubtful frames were
-   kept, by its session and first bytes. */
+   kept, by its session and first bytes. A packet that a later copy may have brought leaves the
+   words of the doubtful frame uncertain. */
 static void settle_by_packet(int dest, uint64_t data, int keep)
 {
     while (oe.packet_head >= oe.packet_count && oe.arrival_head < oe.arrival_count &&
@@ -1272,20 +1410,23 @@ static void settle_by_packet(int dest, uint64_t data, int keep)
 
         for (i = 0; match && i < count; i++)
             match = (uint8_t)(data >> (8 * i)) == a->payload[skip + i];
-        settle(match);
+        settle(match, !later_copy(a, NEVER));
     }
 }
 
 /* An engine frame of the session offered at least 8 cycles after a doubtful frame's last beat
-   carries rcv_nxt with or without it. */
+   carries rcv_nxt with or without it. An ACK covering the frame proves nothing while a later
+   frame of the session that arrived before the launch may have brought the same bytes. */
 static void settle_by_ack(int index, uint32_t ack, uint64_t launch)
 {
     while (oe.arrival_head < oe.arrival_count && oe.arrivals[oe.arrival_head].doubtful) {
         arrival_t *a = &oe.arrivals[oe.arrival_head];
+        int kept = SEQ_LE(a->hdr.seq + (uint32_t)a->length, ack);
 
-        if (a->session != index || launch < a->cycle + RCV_NXT_LATENCY)
+        if (a->session != index || launch < a->cycle + RCV_NXT_LATENCY ||
+            (kept && later_copy(a, launch)))
             return;
-        settle(SEQ_LE(a->hdr.seq + (uint32_t)a->length, ack));
+        settle(kept, 1);
     }
 }
 
@@ -1350,7 +1491,7 @@ static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle
         a->session = i;
         a->first = oe.rx_first;
         a->cycle = cycle;
-        a->words = (length + 15) / 16 + 1;
+        a->words = (14 + hdr.ip_total + WORD_BYTES - 1) / WORD_BYTES;
         a->doubtful = 0;
         a->hdr = hdr;
         a->length = payload;
@@ -1500,6 +1641,7 @@ int sptr_oe_sts(uint64_t record_word, uint64_t cycle, uint64_t *expected)
 void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint64_t cycle)
 {
     packet_t *p;
+    held_t *held;
     int i;
 
     if (oe.rx_offset == 0)
@@ -1509,6 +1651,9 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
         return;
     }
     p = &oe.packets[oe.packet_head];
+    held = held_entry(p->held);
+    if (oe.rx_offset == 0 && held)
+        held->start = cycle;
     if (dest != p->session || user) {
         oe_error("m_rx packet for session %d (tuser %d), expected session %d", dest, user,
                  p->session);
@@ -1537,7 +1682,8 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
         GROW(s->delivered, s->delivered_capacity, s->delivered_length + p->length);
         memcpy(s->delivered + s->delivered_length, p->data, (size_t)p->length);
         s->delivered_length += p->length;
-        p->done = cycle;
+        if (held)
+            held->done = cycle;
         oe.packet_head++;
         drain_arrivals();
         oe.rx_offset = 0;
@@ -1572,7 +1718,7 @@ int sptr_oe_final(uint64_t cycle)
 
     (void)cycle;
     while (oe.arrival_head < oe.arrival_count)
-        settle(0);
+        settle(0, 1);
     if (oe.arriving)
         oe_error("final: a message is still arriving");
     if (oe.record_next != oe.message_count)

@@ -95,7 +95,9 @@ void sptr_oe_set_window(int which, int cycles);
 enum {
     SPTR_OE_WIN_CTL = 0,      /* segment last beat to its effect on session state, snd_una, snd_wnd */
     SPTR_OE_WIN_RECLAIM = 1,  /* resolution or acknowledgement to freed buffer space */
-    SPTR_OE_WIN_COMMAND = 2   /* command write to its effect on intake */
+    SPTR_OE_WIN_COMMAND = 2,  /* command write to its effect on intake */
+    SPTR_OE_WIN_READ_AHEAD = 3 /* m_rx beats delivery may read ahead of the packet at its head,
+                                  freeing their words early; in beats, no bound unless set */
 };
 
 /* VENUE */
