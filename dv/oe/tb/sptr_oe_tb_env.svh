@@ -647,6 +647,9 @@ task automatic frame_done(int cls, bit bad);
   poff  = 14 + 20 + 4 * doff;
   plen  = total - 20 - 4 * doff;
   s     = session_of_ports(lport, rport);
+  if ($test$plusargs("trace"))
+    $display("trace: frame session %0d class %0d payload %0d flags %h offered %0d taken %0d T %0d bad %0d",
+             s, cls, plen, flags, mtx_first_offer, mtx_first_take, mtx_offer_cur, bad);
   if (s < 0) tb_fail($sformatf("m_mac: frame with ports %0d %0d of no session", lport, rport));
   else check_headers(s, total);
   if (plen == 0 && flags == (1 << OE_TCP_ACK) && s >= 0) begin
