@@ -145,7 +145,7 @@ builds.
    * - deadline_sweep
      - One speculative message at a time, its verdict placed from ``T − 6`` to ``T + 2``;
        verdicts up to ``T − 2`` decide, from ``T − 1`` the message is LATE. Fails unless
-       verdicts land at ``T − 3``, ``T − 2`` and ``T − 1``.
+       verdicts land at ``T − 3``, ``T − 2`` and ``T − 1``. Also run at 4 sessions.
      -
    * - verdict48
      - Verdicts 48 cycles after the message's first beat, as the gate answers, with
@@ -154,7 +154,7 @@ builds.
    * - e1_sts_held
      - ``m_sts`` held off while verdicts run ahead of their messages, the launch queue fills
        and ``s_app_tready`` falls; then released. Fails unless verdicts were accepted before
-       their messages.
+       their messages. Also run with a 4-entry launch queue and verdict FIFO.
      - E1
    * - e1_late_after
      - Verdicts that arrive after their message has resolved LATE, mixed with verdicts in
@@ -183,7 +183,8 @@ builds.
    * - spec_launch
      - Speculative messages short enough to be complete by their launch cycle, while the
        other sessions receive venue data and owe ACKs with ``ACK_DELAY`` 16 to 31, so control
-       frames wait around every launch cycle. The verdict comes after the launch cycle.
+       frames wait around every launch cycle. The verdict comes after the launch cycle. Run
+       at ``SPEC_DELAY`` 40, 24 and 100.
      - E3
    * - e4_stall
      - A 512-byte speculative message stalled for 3,000 cycles after 10 beats while every
