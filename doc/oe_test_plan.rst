@@ -137,6 +137,12 @@ builds.
        sent and segments received, and the MAC-error and no-room drop counters read against
        what the ports showed. The other drop counters are printed.
      -
+   * - enables
+     - Transmit disabled: messages are still taken, no frame starts (ACKs owed meanwhile
+       included), and the held messages are SENT once it is enabled again. Receive disabled:
+       venue segments arriving then must never be delivered (the venues retransmit them
+       after the window).
+     -
    * - reset_mid
      - Three resets in traffic (mid-message, mid-frame, records owed), a register read
        offered in the first cycle after each that must be taken by the third, a write and
@@ -304,3 +310,7 @@ Not covered
   register map, its unmapped addresses or its byte strobes. The retransmission, host and
   most drop counters are not compared with anything.
 * ``s_host`` and ``m_host`` are idle except that ``m_host`` frames are counted.
+* A packet on ``m_rx`` is credited to the earliest segment that holds its first byte and
+  arrived after the previous packet's segment. When a dropped segment and its retransmission
+  both qualify, the packet is credited to the dropped copy, so the receive room check can miss
+  a wrong drop in that case.

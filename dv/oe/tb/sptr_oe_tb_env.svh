@@ -191,10 +191,12 @@ bit          rx_base_known[16];
 int          arr_session[$];    // segments with payload in arrival order
 int unsigned arr_seq[$];
 int          arr_length[$];
+bit          arr_ignored[$];
 longint      arr_first;         // arrival index of arr_*[0]
 int          all_session[$];    // every segment with payload since reset, for the room check
 int unsigned all_seq[$];
 int          all_length[$];
+bit          all_ignored[$];
 int          all_words[$];
 longint      all_start[$];      // cycle of its first beat
 longint      all_end[$];        // cycle its packet's last beat was taken, -1 when not delivered
@@ -204,6 +206,7 @@ longint      rxd_first_cyc;
 int          rx_room_checked;
 longint      arr_delivered;     // arrival index of the last packet delivered
 bit          rx_packet_open;
+bit          rx_ignore_expected;  // receive disabled, every arriving frame must be ignored
 longint      rx_packet_arrival;
 int unsigned rx_next[16];
 longint      rx_delivered[16];
@@ -863,10 +866,14 @@ task automatic rx_frame_done();
   if ($test$plusargs("trace"))
     $display("trace: arrival session %0d seq %h length %0d frame %0d bytes at %0d", s, seq, plen,
              rxd_bytes.size(), rxd_last_cyc);
+  // A segment that must be ignored is never a candidate for a packet, so a packet of it fails
+  // the order check below.
   arr_session.push_back(s);
   arr_seq.push_back(seq);
   arr_length.push_back(plen);
+  arr_ignored.push_back(rx_ignore_expected);
   all_session.push_back(s);
+  all_ignored.push_back(rx_ignore_expected);
   all_seq.push_back(seq);
   all_length.push_back(plen);
   all_words.push_back((14 + total + 15) / 16);
@@ -938,7 +945,7 @@ task automatic rx_packet_order(int s);
   found = -1;
   for (int i = 0; i < arr_session.size(); i++) begin
     int unsigned offset;
-    if (arr_first + i <= arr_delivered || arr_session[i] != s) continue;
+    if (arr_first + i <= arr_delivered || arr_session[i] != s || arr_ignored[i]) continue;
     offset = rx_next[s] - arr_seq[i];
     if (offset < arr_length[i]) begin
       found = arr_first + i;
@@ -956,6 +963,7 @@ task automatic rx_packet_order(int s);
     void'(arr_session.pop_front());
     void'(arr_seq.pop_front());
     void'(arr_length.pop_front());
+    void'(arr_ignored.pop_front());
     arr_first++;
   end
 endtask
@@ -987,6 +995,10 @@ task automatic rx_room_check();
     end
     if (!acceptable) begin
       held_until.push_back(free_all);
+      continue;
+    end
+    if (all_ignored[i]) begin
+      held_until.push_back(-1);
       continue;
     end
     held = 0;
@@ -1103,12 +1115,15 @@ task automatic flush_tb_state();
   arr_session.delete();
   arr_seq.delete();
   arr_length.delete();
+  arr_ignored.delete();
   arr_first = 0;
   arr_delivered = -1;
   rx_packet_arrival = -1;
+  rx_ignore_expected = 0;
   all_session.delete();
   all_seq.delete();
   all_length.delete();
+  all_ignored.delete();
   all_words.delete();
   all_start.delete();
   all_end.delete();

@@ -397,6 +397,61 @@ task automatic t_counters();
   end
 endtask
 
+// TRANSMIT AND RECEIVE ENABLES
+
+// With transmit disabled no frame starts, while messages are still taken; with receive
+// disabled every frame that starts arriving is ignored, so none of its payload reaches m_rx.
+task automatic t_enables();
+  longint quiet_from, quiet_to;
+  oe_msg held[$];
+  open_sessions(SESSIONS);
+  for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_rto(s, 3000, 12000);
+  for (int round = 0; round < 3; round++) begin
+    for (int i = 0; i < 40; i++) send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 5, 1, VM_FIXED, 20);
+    wait_records();
+    wait_mac_idle();
+
+    // transmit off
+    reg_wr(OE_REG_CONTROL, 1 << OE_CTRL_RX_EN);
+    wait_mac_idle();
+    quiet_from = cyc + 16;
+    held.delete();
+    for (int i = 0; i < 10; i++) begin
+      oe_msg m;
+      m = new_msg($urandom % SESSIONS, 0, rand_length());
+      build_beats(m);
+      send(m);
+      held.push_back(m);
+    end
+    venue_reports(8, 400);
+    wait_cycles(1500);
+    if (mtx_first_offer > quiet_from || (m_mac_tvalid && !mtx_in_frame))
+      tb_fail($sformatf("transmit disabled: a frame started at cycle %0d", mtx_first_offer));
+    foreach (held[i])
+      if (held[i].f_acc < 0) tb_fail($sformatf("transmit disabled: message %0d not taken", held[i].id));
+    reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
+    wait_records();
+    foreach (held[i]) check_outcome(held[i], OE_OUT_SENT, "message held while transmit was disabled");
+
+    // receive off
+    wait_quiet();
+    // The venues send only inside the window, and retransmit after it, because their
+    // retransmission timeout is longer than the window.
+    reg_wr(OE_REG_CONTROL, 1 << OE_CTRL_TX_EN);
+    wait_cycles(16);
+    rx_ignore_expected = 1;
+    quiet_from = cyc;
+    venue_reports(16, 600);
+    wait_cycles(1500);
+    while (rxd_n != 0) @(posedge clk);
+    rx_ignore_expected = 0;
+    quiet_to = cyc;
+    reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
+    wait_quiet();
+    $display("receive disabled from cycle %0d to %0d", quiet_from, quiet_to);
+  end
+endtask
+
 task automatic run_basic(input string name, output bit found);
   found = 1;
   case (name)
@@ -409,6 +464,7 @@ task automatic run_basic(input string name, output bit found);
     "rx_mac_error": t_rx_mac_error();
     "rx_overflow": t_rx_overflow();
     "counters": t_counters();
+    "enables": t_enables();
     "reset_mid": t_reset_mid();
     default: found = 0;
   endcase
