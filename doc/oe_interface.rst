@@ -158,7 +158,9 @@ are never dropped: one that arrives before its message waits in the verdict FIFO
 
 Every speculative message takes exactly one verdict when it is resolved. If its verdict is
 already in the FIFO, it is taken then; otherwise the message owes a verdict, and the next
-verdict accepted is discarded against it. Owed verdicts are counted, so several may be owed.
+verdict accepted is discarded against it. Owed verdicts are counted, so several may be owed. A
+verdict accepted in the very cycle in which a message resolves with the FIFO empty is that
+message's, and is discarded at once; the message then owes nothing.
 
 A verdict decides its message only when it is in time. Let ``T`` be the cycle in which the
 last beat of the message's frame is first offered on ``m_mac`` (``m_mac_tvalid`` and

@@ -254,9 +254,11 @@ ctl holds every session's variables in flops. Events from four sources (segments
 commands and the timer scan) are arbitrated into one pipeline of two stages: stage 1 reads
 the session's variables (with a forward of the result that stage 2 writes in the same cycle)
 and stage 2 computes and writes them. Segments have priority, then commits, then commands,
-then timer expiries. An event of session ``s`` is not issued in the cycle after another event
-of ``s``, so events of one session are at least two cycles apart. Segment events are never
-held off: their own spacing of 7 cycles leaves room for the others.
+then timer expiries. A commit, command or timer event of session ``s`` is not issued in the
+cycle after another event of ``s``; each waits meanwhile in a one-entry holding register of
+its source. Segment events are never held off, also in the cycle after another event of their
+session: stage 1 then reads the session through the forward of stage 2's result. Their own
+spacing of 7 cycles leaves room for the other sources.
 
 The reclaimer is outside that pipeline. It scans sessions in turn, reads the fate of the
 session's head descriptor when the head is below ``frm_res_count``, and frees it when it is
