@@ -1163,9 +1163,6 @@ always @(posedge clk) begin
         if (m_mac_tvalid !== 1'b0)
           tb_fail($sformatf("m_mac_tvalid high at the first edge of reset, cycle %0d", cyc));
       end
-      // A message cut by reset is closed in the model before its reset, because the model
-      // would otherwise carry the half-taken message into the first message after reset.
-      if (app_acc_beat > 0) sptr_oe_app_beat(0, 0, 1, 0, cyc);
       flush_tb_state();
       sptr_oe_reset(SESS_AW, SBUF_AW, DESC_AW, tb_seed + n_resets);
       sptr_oe_set_rx_buffer(RBUF_AW);
