@@ -43,6 +43,12 @@ typedef struct {
     int length;
 } segment_t;
 
+/* ACK number of a session frame, kept while segments of the session wait to be judged */
+typedef struct {
+    uint64_t launch;
+    uint32_t ack;
+} ack_seen_t;
+
 typedef struct {
     /* REGISTERS */
     int send_enable;
@@ -73,6 +79,9 @@ typedef struct {
     int segment_count;
 
     /* RECEIVED STREAM */
+    ack_seen_t *acks_seen;
+    int acks_seen_capacity;
+    int acks_seen_count;
     uint8_t *delivered;
     int delivered_capacity;
     int delivered_length;
@@ -306,6 +315,7 @@ static void free_session(session_t *s)
     free(s->stream);
     free(s->segments);
     free(s->delivered);
+    free(s->acks_seen);
     free(s->held);
     memset(s, 0, sizeof(*s));
 }
@@ -740,6 +750,14 @@ static void check_header(int index, const sptr_oe_hdr_t *hdr, int syn, uint64_t 
     if (hdr->data_offset != 5)
         oe_error("session %d: data offset %d", index, hdr->data_offset);
     settle_by_ack(index, hdr->ack, launch);
+    if (pending_for(index)) {
+        GROW(s->acks_seen, s->acks_seen_capacity, s->acks_seen_count + 1);
+        s->acks_seen[s->acks_seen_count].launch = launch;
+        s->acks_seen[s->acks_seen_count].ack = hdr->ack;
+        s->acks_seen_count++;
+    } else {
+        s->acks_seen_count = 0;
+    }
     in_force(s, launch, RCV_NXT_LATENCY, &first, &last);
     for (k = first; k <= last; k++)
         if (hdr->ack == s->history[k].rcv_nxt)
@@ -1337,6 +1355,40 @@ static void pop_arrival(void)
         oe.arrival_head = oe.arrival_count = 0;
 }
 
+/* A later waiting frame of the same session, arrived before the cycle, may have brought the
+   same bytes (the peer retransmits a segment dropped for room) */
+static int later_copy(const arrival_t *a, uint64_t before)
+{
+    int i;
+
+    for (i = oe.arrival_head + 1; i < oe.arrival_count; i++)
+        if (oe.arrivals[i].session == a->session && oe.arrivals[i].cycle < before)
+            return 1;
+    return 0;
+}
+
+/* Whether ACK numbers the engine sent while the frame waited behind others show it kept (1) or
+   dropped (0): a frame offered 8 or more cycles after the segment carries rcv_nxt with it if it
+   was kept. An ACK covering it proves nothing while a later copy may have brought the bytes. */
+static int kept_by_acks(const arrival_t *a)
+{
+    const session_t *s = &oe.session[a->session];
+    uint32_t end = a->hdr.seq + (uint32_t)a->length;
+    int i;
+
+    for (i = 0; i < s->acks_seen_count; i++) {
+        const ack_seen_t *seen = &s->acks_seen[i];
+
+        if (seen->launch < a->cycle + RCV_NXT_LATENCY)
+            continue;
+        if (SEQ_LT(seen->ack, end))
+            return 0;
+        if (!later_copy(a, seen->launch))
+            return 1;
+    }
+    return -1;
+}
+
 static void drain_arrivals(void)
 {
     while (oe.arrival_head < oe.arrival_count) {
@@ -1355,8 +1407,19 @@ static void drain_arrivals(void)
             fits = room_certain(a);
         }
         if (!fits && delivers(a)) {
-            a->doubtful = 1;
-            return;
+            int known = kept_by_acks(a);
+
+            if (known < 0) {
+                a->doubtful = 1;
+                return;
+            }
+            if (known) {
+                take(a, 1);
+            } else {
+                count_drop(DROP_NO_ROOM, 1);
+            }
+            pop_arrival();
+            continue;
         }
 
         /* A segment that delivers nothing leaves no trace either way, so only its count is open */
@@ -1382,18 +1445,6 @@ static void settle(int kept, int certain)
     }
     pop_arrival();
     drain_arrivals();
-}
-
-/* A later waiting frame of the same session, arrived before the cycle, may have brought the
-   same bytes (the peer retransmits a segment dropped for room) */
-static int later_copy(const arrival_t *a, uint64_t before)
-{
-    int i;
-
-    for (i = oe.arrival_head + 1; i < oe.arrival_count; i++)
-        if (oe.arrivals[i].session == a->session && oe.arrivals[i].cycle < before)
-            return 1;
-    return 0;
 }
 
 /* An m_rx packet begins while nothing known is waiting: it shows whether doubtful frames were
