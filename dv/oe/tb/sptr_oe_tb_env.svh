@@ -27,6 +27,7 @@ class oe_msg;
   longint    frame_t;             // last frame beat first offered
   bit        frame_bad;
   int unsigned frame_seq;
+  longint    acked_cyc;           // venue segment whose ACK first covers the committed frame
   int        exp_outcome;         // from the frame and its verdict, -1 when unknown
 
   bit        has_rec;
@@ -44,6 +45,7 @@ class oe_msg;
     frame_t     = -1;
     exp_outcome = -1;
     rec_cyc     = -1;
+    acked_cyc   = -1;
   endfunction
 
   function bit length_bad();
@@ -202,6 +204,8 @@ longint      all_start[$];      // cycle of its first beat
 longint      all_end[$];        // cycle its packet's last beat was taken, -1 when not delivered
 int unsigned rx_base[16];
 int unsigned venue_ack[16];    // last ACK number the venue sent
+oe_msg       unacked[$];        // committed message frames not yet covered by a venue ACK
+bit          space_check;       // no receive drop in the test, so every venue ACK is taken
 longint      rxd_first_cyc;
 int          rx_room_checked;
 longint      arr_delivered;     // arrival index of the last packet delivered
@@ -517,6 +521,63 @@ task automatic check_record(oe_msg m, bit [63:0] r);
                       outcome_name(out), outcome_name(m.exp_outcome)));
 endtask
 
+// Intake space from the ports. A message's words and descriptor are free no earlier than the
+// cycle after it became freeable (its frame's T when aborted, the venue ACK that covers it when
+// SENT, its first beat at best otherwise) and no later than 2^SESS_AW + 8 cycles after that
+// and after the message before it (its record bounds a resolution without a frame).
+task automatic check_space(oe_msg m);
+  longint low, high, freeable_low, freeable_high;
+  int words_certain, words_possible, desc_certain, desc_possible, needed;
+  if (m.stated < 1 || m.stated > OE_MSG_MAX || sess_known[m.session] != 1) return;
+  if (m.outcome == OE_OUT_STATE || m.outcome == OE_OUT_LENGTH) return;
+  low = 0;
+  high = 0;
+  words_certain = 0;
+  words_possible = 0;
+  desc_certain = 0;
+  desc_possible = 0;
+  for (int i = 0; i < msgs.size() && msgs[i] != m; i++) begin
+    oe_msg k;
+    k = msgs[i];
+    if (k.session != m.session || !k.has_rec) continue;
+    if (k.outcome == OE_OUT_STATE || k.outcome == OE_OUT_LENGTH || k.outcome == OE_OUT_SPACE)
+      continue;
+    if (k.outcome == OE_OUT_SENT) begin
+      freeable_low  = (k.acked_cyc >= 0) ? k.acked_cyc + 1 : longint'(1) << 60;
+      freeable_high = (k.acked_cyc >= 0) ? k.acked_cyc + 8 : longint'(1) << 60;
+    end else if (k.framed) begin
+      freeable_low  = k.frame_t;
+      freeable_high = k.rec_cyc;
+    end else begin
+      freeable_low  = k.f_acc;
+      freeable_high = k.rec_cyc;
+    end
+    low  = (freeable_low + 1 > low) ? freeable_low + 1 : low;
+    high = ((freeable_high > high) ? freeable_high : high) + (1 << SESS_AW) + 8;
+    if (low > m.f_acc) begin
+      words_certain += (k.payload.size() + 15) / 16;
+      desc_certain++;
+    end
+    if (high > m.f_acc) begin
+      words_possible += (k.payload.size() + 15) / 16;
+      desc_possible++;
+    end
+  end
+  needed = (m.stated + 15) / 16;
+  if (words_certain + needed > (1 << SBUF_AW) || desc_certain >= (1 << DESC_AW))
+    cover_hit("c_space_refusal_certain");
+  if (words_possible + needed <= (1 << SBUF_AW) && desc_possible < (1 << DESC_AW))
+    cover_hit("c_space_room_certain");
+  if ((words_certain + needed > (1 << SBUF_AW) || desc_certain >= (1 << DESC_AW)) &&
+      m.outcome != OE_OUT_SPACE)
+    tb_fail($sformatf("message %0d on session %0d: %s with at least %0d words and %0d descriptors held, %0d words needed",
+                      m.id, m.session, outcome_name(m.outcome), words_certain, desc_certain, needed));
+  if (words_possible + needed <= (1 << SBUF_AW) && desc_possible < (1 << DESC_AW) &&
+      m.outcome == OE_OUT_SPACE)
+    tb_fail($sformatf("message %0d on session %0d: SPACE with at most %0d words and %0d descriptors held, %0d words needed",
+                      m.id, m.session, words_possible, desc_possible, needed));
+endtask
+
 task automatic mon_sts();
   oe_msg m;
   bit [63:0] expected;
@@ -549,6 +610,7 @@ task automatic mon_sts();
       cover_hit($sformatf("cp_sent_length_%0d", m.payload.size()));
   end
   check_record(m, m_sts_tdata);
+  if (space_check) check_space(m);
   if ($test$plusargs("trace"))
     $display("trace: message %0d session %0d spec %0d length %0d first %0d last %0d verdict %0d%s frame %0d T %0d record %0d %s",
              m.id, m.session, m.spec, m.stated, m.f_acc, m.e_acc,
@@ -683,7 +745,10 @@ task automatic frame_done(int cls, bit bad);
     if (seq != frame_seq_next[s])
       tb_fail($sformatf("m_mac: message %0d frame at sequence %h, expected %h", m.id, seq,
                         frame_seq_next[s]));
-    if (!bad) frame_seq_next[s] = seq + plen;
+    if (!bad) begin
+      frame_seq_next[s] = seq + plen;
+      unacked.push_back(m);
+    end
     m.frame_seq = seq;
   end
   if (m.has_rec && m.outcome == OE_OUT_SENT && m.rec_seq != m.frame_seq)
@@ -849,7 +914,19 @@ task automatic rx_frame_done();
   s     = session_of_ports(lport, rport);
   if (s < 0) return;
   rx_session_frames[s]++;
-  if (flags[OE_TCP_ACK]) venue_ack[s] = {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]};
+  if (flags[OE_TCP_ACK]) begin
+    venue_ack[s] = {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]};
+    for (int i = 0; i < unacked.size(); i++) begin
+      int unsigned beyond;
+      if (unacked[i].session != s) continue;
+      beyond = venue_ack[s] - (unacked[i].frame_seq + unacked[i].payload.size());
+      if (!beyond[31]) begin
+        unacked[i].acked_cyc = rxd_last_cyc;
+        unacked.delete(i);
+        i--;
+      end
+    end
+  end
   if ($test$plusargs("trace") && flags[OE_TCP_ACK])
     $display("trace: venue ack session %0d ack %h window %0d at %0d", s,
              {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]},
@@ -1120,6 +1197,7 @@ task automatic flush_tb_state();
   arr_delivered = -1;
   rx_packet_arrival = -1;
   rx_ignore_expected = 0;
+  unacked.delete();
   all_session.delete();
   all_seq.delete();
   all_length.delete();

@@ -59,6 +59,7 @@ task automatic tb_init();
   rxd_error_frames = 0;
   sts_wait       = 0;
   rx_room_checked = 0;
+  space_check    = 1;
   rx_wait        = 0;
   model_errors_seen = 0;
   last_progress  = 0;

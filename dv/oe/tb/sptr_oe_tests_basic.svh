@@ -249,6 +249,7 @@ endtask
 // them and m_rx still carries each session's stream once, in order.
 task automatic t_rx_mac_error();
   int errors;
+  space_check = 0;  // receive drops hide which venue ACKs the engine took
   open_sessions(SESSIONS);
   for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_rto(s, 3000, 24000);
   errors = 0;
@@ -270,6 +271,7 @@ endtask
 
 // Hold-offs short enough that the receive buffer never runs out of room.
 task automatic t_backpressure();
+  space_check = 0;  // receive drops hide which venue ACKs the engine took
   open_sessions(SESSIONS);
   sts_mode = BP_RANDOM;
   sts_pct  = 50;
@@ -297,6 +299,7 @@ endtask
 // fills, later segments are dropped whole for room and the venues retransmit them.
 task automatic t_rx_overflow();
   int unsigned d;
+  space_check = 0;  // receive drops hide which venue ACKs the engine took
   open_sessions(SESSIONS);
   for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_rto(s, 2000, 16000);
   for (int round = 0; round < 3; round++) begin
@@ -404,6 +407,7 @@ endtask
 task automatic t_enables();
   longint quiet_from, quiet_to;
   oe_msg held[$];
+  space_check = 0;  // receive drops hide which venue ACKs the engine took
   open_sessions(SESSIONS);
   for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_rto(s, 3000, 12000);
   for (int round = 0; round < 3; round++) begin
