@@ -53,6 +53,14 @@ adds:
   verdict's acceptance cycle against ``T − 2``: the bad-FCS flag and the record must agree
 * STATE for every message on a session known to be closed, LENGTH for every stated or actual
   length or ``tkeep`` that breaks the rules on a session known to be open
+* SPACE exactly when the ports show it: a message's words and descriptor are taken as free
+  no earlier than the cycle after it became freeable (its frame's ``T`` when aborted, the
+  venue segment whose ACK covers it when SENT, its first beat otherwise) and no later than
+  2\ :sup:`SESS_AW` + 8 cycles after that and after the message before it, with its status
+  record bounding a resolution without a frame. A message refused with SPACE while every
+  earlier one could be free, or accepted while they could not, fails. Tests with receive
+  drops (backpressure, rx_overflow, rx_mac_error, enables) skip this check, because a dropped
+  segment's ACK is not taken.
 * every frame's headers and checksums, checked by the model's decoder and again by the
   testbench (addresses, fixed fields, TTL, window, both checksums, no padding)
 * every message frame at its session's ``snd_nxt`` as the committed frames before it give
@@ -282,6 +290,9 @@ No make target reads them yet, so a point that no test hits is seen only in the 
    * - ``cp_sent_length_1``, ``_8``, ``_9``, ``_512``
      - a SENT message of that length
      - lengths and the random tests
+   * - ``c_space_refusal_certain``, ``c_space_room_certain``
+     - the space check finds a message that must be refused, or one that must be accepted
+     - e1_refused_spec, window, plain_spec_random, e2_dead_run and most others
    * - ``c_mac_error_frame``
      - a venue frame with the MAC error flag
      - rx_mac_error
