@@ -161,6 +161,7 @@ module sptr_oe_tb #(
   `include "sptr_oe_tests_basic.svh"
   `include "sptr_oe_tests_verdict.svh"
   `include "sptr_oe_tests_targets.svh"
+  `include "sptr_oe_tests_models.svh"
 
   // TEST DISPATCH
 
@@ -181,6 +182,7 @@ module sptr_oe_tb #(
     if (!found) run_basic(test_name, found);
     if (!found) run_verdict(test_name, found);
     if (!found) run_targets(test_name, found);
+    if (!found) run_models(test_name, found);
     if (!found) begin
       $error("unknown test %s", test_name);
       n_err++;
