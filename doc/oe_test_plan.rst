@@ -212,6 +212,29 @@ builds.
      - 6-byte venue segments on all sessions driven back to back while plain messages keep
        the transmit side busy.
      -
+   * - p1_verdict_at_resolve
+     - The pipeline model's counterexample of a verdict accepted in the cycle its message
+       takes one with the FIFO empty. Speculative message A (tag 0001, stated 16 bytes, one
+       beat of 8) is refused with LENGTH, and its send verdict is accepted from 3 cycles
+       before to 3 cycles after A's record is offered on ``m_sts``. Speculative message B
+       (tag 0002, 16 bytes) follows with its send verdict before its launch cycle. Every case
+       must give A LENGTH, B SENT at its sequence number and ``CNT_PAIRING`` 0. The sweep is
+       repeated with A as a 64-byte speculative frame and its verdict from ``T − 3`` to
+       ``T + 3`` (A SENT up to ``T − 2``, LATE from ``T − 1``). A reset precedes every case.
+       Fails unless the verdict landed at every offset of both sweeps. Also run with a
+       4-entry launch queue and verdict FIFO.
+     - P1
+   * - p2_ack_after_commit
+     - The pipeline model's counterexample of a segment event meeting the commit of a frame
+       of its session. Plain 16-byte messages of session 0 are queued back to back in bursts
+       of 2, 4 and 8. ``s_mac`` is held idle except for one poll of the venue per message
+       frame from the second on, so that a pure ACK's last beat arrives 0 to 10 cycles after
+       that frame's ``T``. After every burst ``SND_UNA`` must equal the last ACK's number,
+       and after the run every message is SENT once, ``SND_UNA`` equals the end of the SENT
+       bytes, no frame is retransmitted (``m_mac``, the session's counter and the venue's
+       duplicate bytes) and the session's sent counter matches. Fails unless ACKs landed at
+       every offset. Also run at 4 sessions.
+     - P2
 
 Targets
 -------
@@ -325,3 +348,9 @@ Not covered
   arrived after the previous packet's segment. When a dropped segment and its retransmission
   both qualify, the packet is credited to the dropped copy, so the receive room check can miss
   a wrong drop in that case.
+* p1_verdict_at_resolve places A's verdict around the cycle A's record is offered on
+  ``m_sts``, because the cycle in which A resolves cannot be seen at the ports. A record that
+  trailed its resolution by more than 3 cycles would leave that cycle outside the sweep.
+* p2_ack_after_commit sees each venue ACK taken only when it is the last of its burst (the
+  bursts of 2). Inside the bursts of 4 and 8 an ACK lost in the engine would be covered by the
+  next one, and only the final ``SND_UNA`` and the retransmission checks would see it.
