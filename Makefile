@@ -138,6 +138,26 @@ formal-%:
 	rm -rf $(BUILD)/formal/$* $(BUILD)/formal/$*_$(subst .,,$(suffix $*))
 	sby -f formal/$(basename $*).sby --prefix $(BUILD)/formal/$* $(subst .,,$(suffix $*))
 
+# MODEL
+# Murphi protocol models of the order-entry engine, run outside CI. Each checker is generated
+# by rumur and compiled here; a checker that reports an error, fails to build or runs past
+# MODEL_TIMEOUT seconds fails the target.
+MODEL_RUNS    := oe_msg oe_pipe
+MODEL_CFLAGS  := -std=c11 -O2 -mcx16
+MODEL_TIMEOUT ?= 300
+
+.PHONY: model
+
+model:
+	$(MAKE) -k $(addprefix model-,$(MODEL_RUNS))
+
+model-%:
+	mkdir -p $(BUILD)/model
+	rumur --deadlock-detection stuck --output $(BUILD)/model/$*.c formal/murphi/$*.m
+	$(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* 2>&1 | tee $(BUILD)/model/$*.log | grep -v '^[[:space:]]*thread'
+	grep -q 'No error found' $(BUILD)/model/$*.log
+
 # MUTANTS
 # The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/ and run
 # against its test; the units listed here have joined CI.

@@ -3,14 +3,16 @@ const
   SEQ_MOD: 8;
   HALF: 4;
   MAX_LEN: 2;
-  BUF_WORDS: 4;
-  DESCS: 3;
+  BUF_WORDS: 3;
+  DESCS: 2;
   VENUE_BUF: 2;            -- venue receive buffer, so its window is 0 to 2
   ENGINE_WIN: 1;           -- window the engine advertises for venue data
-  NET_CAP: 2;              -- packets in flight per direction
-  ID_MOD: DESCS + NET_CAP * MAX_LEN + VENUE_BUF;   -- enough for every id still in the model
+  E2V_CAP: 2;              -- packets in flight to the venue
+  V2E_CAP: 1;              -- packets in flight to the engine
+  NET_CAP: 2;              -- the larger of the two
+  ID_MOD: DESCS + E2V_CAP * MAX_LEN + VENUE_BUF;   -- enough for every id still in the model
   DUP_ACKS: 3;
-  VID_MOD: ENGINE_WIN + NET_CAP;
+  VID_MOD: ENGINE_WIN + V2E_CAP;
 
 type
   seq_t: 0..SEQ_MOD-1;
@@ -33,12 +35,9 @@ type
   end;
 
   desc_state_t: enum { D_FREE, D_QUEUED, D_WIRE, D_SENT, D_DEAD };
-  verdict_t: enum { V_NONE, V_SEND, V_DROP };
 
   desc_r: record
     st: desc_state_t;
-    spec: boolean;
-    verdict: verdict_t;
     len: msg_len_t;
     seq: seq_t;
     id: id_t;
@@ -76,11 +75,8 @@ var
   snd_nxt: seq_t;
   snd_wnd: wnd_t;
   dup_acks: 0..DUP_ACKS;
-  fast_rtx: boolean;
-  walking: boolean;
-  walk_off: desc_count_t;        -- walk position from the ring head
-  walk_end: seq_t;               -- snd_nxt read at expiry
   wire_busy: boolean;
+  wire_spec: boolean;             -- the frame waits for its verdict
   wire_desc: desc_t;
   wire_ack: seq_t;
 
@@ -173,7 +169,7 @@ begin
     end;
   end;
   -- a full link loses the packet
-  if e2v_count < NET_CAP then
+  if e2v_count < E2V_CAP then
     e2v[e2v_count] := p;
     e2v_count := e2v_count + 1;
   end;
@@ -191,7 +187,7 @@ begin
   end;
   p.ack := ack;
   p.wnd := venue_wnd();
-  if v2e_count < NET_CAP then
+  if v2e_count < V2E_CAP then
     v2e[v2e_count] := p;
     v2e_count := v2e_count + 1;
   end;
@@ -228,6 +224,21 @@ end;
 function unacked(d: desc_t): boolean;
 begin
   return desc[d].st = D_SENT & dist(seq_add(desc[d].seq, desc[d].len), snd_una) >= HALF;
+end;
+
+-- the oldest unacknowledged segment
+procedure fast_retransmit();
+var done: boolean;
+begin
+  done := false;
+  for k: desc_t do
+    if !done & k < desc_launched then
+      if unacked(ring(k)) then
+        resend(ring(k));
+        done := true;
+      end;
+    end;
+  end;
 end;
 
 -- VENUE RECEIVE
@@ -321,7 +332,7 @@ begin
     elsif p.len = 0 & out > 0 then
       if dup_acks + 1 = DUP_ACKS then
         dup_acks := 0;
-        fast_rtx := true;
+        fast_retransmit();
       else
         dup_acks := dup_acks + 1;
       end;
@@ -397,40 +408,29 @@ begin
   return 0;
 end;
 
-ruleset len: msg_len_t; spec: boolean do
+ruleset len: msg_len_t do
   rule "intake"
     desc_count < DESCS & buf_used + len <= BUF_WORDS
   ==>
   var d: desc_t;
-  var id: id_t;
   begin
-    id := fresh_id();
     d := ring(desc_count);
     desc[d].st := D_QUEUED;
-    desc[d].spec := spec;
-    desc[d].verdict := V_NONE;
     desc[d].len := len;
-    desc[d].id := id;
+    desc[d].id := fresh_id();
     desc_count := desc_count + 1;
     buf_used := buf_used + len;
   end;
 end;
 
-ruleset d: desc_t; v: verdict_t do
-  rule "verdict"
-    v != V_NONE & (desc[d].st = D_QUEUED | desc[d].st = D_WIRE) & desc[d].spec & desc[d].verdict = V_NONE
-  ==>
-  begin
-    desc[d].verdict := v;
-  end;
-end;
-
 -- LAUNCH
+-- Whether a message is speculative and when its verdict arrives matter only at launch and at
+-- the last beat, so both are chosen there: a drop verdict already known resolves the head
+-- without a frame, a send verdict already known makes a plain frame, and an open verdict
+-- is settled at the last beat.
 procedure kill(d: desc_t);
 begin
   desc[d].st := D_DEAD;
-  undefine desc[d].spec;
-  undefine desc[d].verdict;
   undefine desc[d].id;
 end;
 
@@ -439,18 +439,13 @@ begin
   return ring(desc_launched);
 end;
 
-function head_dropped(): boolean;
-begin
-  return desc[head_desc()].spec & desc[head_desc()].verdict = V_DROP;
-end;
-
 function head_fits(): boolean;
 begin
   return dist(snd_una, snd_nxt) + desc[head_desc()].len <= snd_wnd;
 end;
 
-rule "launch: drop already known"
-  !wire_busy & desc_launched < desc_count & head_dropped()
+rule "launch: drop verdict already known"
+  !wire_busy & desc_launched < desc_count
 ==>
 begin
   kill(head_desc());
@@ -458,55 +453,55 @@ begin
 end;
 
 rule "launch: refused by the peer window"
-  !wire_busy & desc_launched < desc_count & !head_dropped() & !head_fits()
+  !wire_busy & desc_launched < desc_count & !head_fits()
 ==>
 begin
   kill(head_desc());
   desc_launched := desc_launched + 1;
 end;
 
-rule "launch"
-  !wire_busy & desc_launched < desc_count & !head_dropped() & head_fits()
-  & engine_fresh(seq_add(snd_nxt, desc[head_desc()].len))
-==>
-begin
-  wire_busy := true;
-  wire_desc := head_desc();
-  wire_ack := rcv_nxt;
-  desc[wire_desc].st := D_WIRE;
-  -- a verdict known at launch makes a plain frame
-  if desc[wire_desc].spec & desc[wire_desc].verdict = V_SEND then
-    desc[wire_desc].spec := false;
+ruleset spec: boolean do
+  rule "launch"
+    !wire_busy & desc_launched < desc_count & head_fits()
+    & engine_fresh(seq_add(snd_nxt, desc[head_desc()].len))
+  ==>
+  begin
+    wire_busy := true;
+    wire_spec := spec;
+    wire_desc := head_desc();
+    wire_ack := rcv_nxt;
+    desc[wire_desc].st := D_WIRE;
+    desc_launched := desc_launched + 1;
   end;
-  desc_launched := desc_launched + 1;
 end;
 
 -- LAST BEAT
-rule "last beat"
-  wire_busy
-==>
-begin
-  if !desc[wire_desc].spec | desc[wire_desc].verdict = V_SEND then
-    desc[wire_desc].st := D_SENT;
-    desc[wire_desc].seq := snd_nxt;
-    undefine desc[wire_desc].spec;
-    undefine desc[wire_desc].verdict;
-    send_e2v(snd_nxt, desc[wire_desc].len, desc[wire_desc].id, wire_ack);
-    assert expect_count < DESCS "more committed messages outstanding than descriptors";
-    expect[expect_count].id := desc[wire_desc].id;
-    expect[expect_count].len := desc[wire_desc].len;
-    expect_count := expect_count + 1;
-    snd_nxt := seq_add(snd_nxt, desc[wire_desc].len);
-    if wire_ack = rcv_nxt then
-      ack_owed := false;
+ruleset commit: boolean do
+  rule "last beat"
+    wire_busy & (commit | wire_spec)
+  ==>
+  begin
+    if commit then
+      desc[wire_desc].st := D_SENT;
+      desc[wire_desc].seq := snd_nxt;
+      send_e2v(snd_nxt, desc[wire_desc].len, desc[wire_desc].id, wire_ack);
+      assert expect_count < DESCS "more committed messages outstanding than descriptors";
+      expect[expect_count].id := desc[wire_desc].id;
+      expect[expect_count].len := desc[wire_desc].len;
+      expect_count := expect_count + 1;
+      snd_nxt := seq_add(snd_nxt, desc[wire_desc].len);
+      if wire_ack = rcv_nxt then
+        ack_owed := false;
+      end;
+    else
+      -- drop verdict, late verdict or wrong tag: bad FCS, the venue never sees the frame
+      kill(wire_desc);
     end;
-  else
-    -- bad FCS: the venue never sees the frame
-    kill(wire_desc);
+    wire_busy := false;
+    undefine wire_spec;
+    undefine wire_desc;
+    undefine wire_ack;
   end;
-  wire_busy := false;
-  undefine wire_desc;
-  undefine wire_ack;
 end;
 
 -- CONTROL FRAMES
@@ -518,13 +513,19 @@ begin
   ack_owed := false;
 end;
 
+-- The walk and the fast retransmission are taken whole here: the pipeline model covers their
+-- cycles against commits, ACKs and the reclaimer.
 rule "timer expiry: retransmission walk"
-  !wire_busy & !walking & snd_una != snd_nxt
+  !wire_busy & snd_una != snd_nxt
 ==>
 begin
-  walking := true;
-  walk_off := 0;
-  walk_end := snd_nxt;
+  for k: desc_t do
+    if k < desc_launched then
+      if unacked(ring(k)) then
+        resend(ring(k));
+      end;
+    end;
+  end;
 end;
 
 rule "timer expiry: window probe"
@@ -533,40 +534,6 @@ rule "timer expiry: window probe"
 begin
   send_e2v(seq_add(snd_una, SEQ_MOD - 1), 0, 0, rcv_nxt);
   ack_owed := false;
-end;
-
-rule "retransmission walk step"
-  !wire_busy & walking
-==>
-begin
-  if walk_off >= desc_launched then
-    walking := false;
-    walk_off := 0;
-    undefine walk_end;
-  else
-    if unacked(ring(walk_off)) & dist(desc[ring(walk_off)].seq, walk_end) > 0
-       & dist(desc[ring(walk_off)].seq, walk_end) < HALF then
-      resend(ring(walk_off));
-    end;
-    walk_off := walk_off + 1;
-  end;
-end;
-
-rule "fast retransmit"
-  !wire_busy & fast_rtx
-==>
-var done: boolean;
-begin
-  done := false;
-  for k: desc_t do
-    if !done & k < desc_launched then
-      if unacked(ring(k)) then
-        resend(ring(k));
-        done := true;
-      end;
-    end;
-  end;
-  fast_rtx := false;
 end;
 
 -- RECLAIM
@@ -598,9 +565,6 @@ begin
   end;
   desc_count := desc_count - 1;
   desc_launched := desc_launched - 1;
-  if walk_off > 0 then
-    walk_off := walk_off - 1;
-  end;
 end;
 
 -- VENUE
@@ -615,7 +579,7 @@ begin
       end;
     end;
     for i: net_t do
-      if i < v2e_count & v2e[i].len = 1 & v2e[i].id = id then
+      if i < v2e_count & !isundefined(v2e[i].id) & v2e[i].id = id then
         used := true;
       end;
     end;
@@ -657,7 +621,14 @@ end;
 -- ROTATION
 -- Sequence numbers of each direction are kept relative to their sender's una. Every
 -- comparison is modular, so this only merges states that differ by a rotation, and numbers
--- behind una still wrap to the top of the space.
+-- behind una still wrap to the top of the space. Wholly old segments and old ACK numbers are
+-- then set to one value below the receiver's edge, which the receiver treats exactly as it
+-- treats any old value.
+function behind(x: seq_t; edge: seq_t): boolean;
+begin
+  return dist(x, edge) > 0 & dist(x, edge) < HALF;
+end;
+
 function rot(x: seq_t; base: seq_t): seq_t;
 begin
   return (x + SEQ_MOD - base) % SEQ_MOD;
@@ -673,9 +644,6 @@ begin
   snd_una := rot(snd_una, e);
   snd_nxt := rot(snd_nxt, e);
   v_rcv_nxt := rot(v_rcv_nxt, e);
-  if !isundefined(walk_end) then
-    walk_end := rot(walk_end, e);
-  end;
   for k: desc_t do
     if !isundefined(desc[k].seq) then
       desc[k].seq := rot(desc[k].seq, e);
@@ -693,12 +661,29 @@ begin
     if i < e2v_count then
       e2v[i].seq := rot(e2v[i].seq, e);
       e2v[i].ack := rot(e2v[i].ack, v);
+      if behind(e2v[i].ack, v_una) then
+        e2v[i].ack := SEQ_MOD - 1;
+      end;
+      if (e2v[i].len > 0 & !behind(v_rcv_nxt, seq_add(e2v[i].seq, e2v[i].len)))
+         | (e2v[i].len = 0 & behind(e2v[i].seq, v_rcv_nxt)) then
+        e2v[i].seq := seq_add(v_rcv_nxt, SEQ_MOD - 1);
+        e2v[i].len := 0;
+        undefine e2v[i].data;
+      end;
     end;
     if i < v2e_count then
+      v2e[i].ack := rot(v2e[i].ack, e);
+      if behind(v2e[i].ack, snd_una) then
+        v2e[i].ack := SEQ_MOD - 1;
+        undefine v2e[i].wnd;
+      end;
       if v2e[i].len = 1 then
         v2e[i].seq := rot(v2e[i].seq, v);
+        if behind(v2e[i].seq, rcv_nxt) then
+          v2e[i].seq := seq_add(rcv_nxt, SEQ_MOD - 1);
+          undefine v2e[i].id;
+        end;
       end;
-      v2e[i].ack := rot(v2e[i].ack, e);
     end;
   end;
 end;
@@ -742,7 +727,7 @@ ruleset i: net_t do
   end;
 
   rule "duplicate to venue"
-    i < e2v_count & e2v_count < NET_CAP
+    i < e2v_count & e2v_count < E2V_CAP
   ==>
   begin
     e2v[e2v_count] := e2v[i];
@@ -750,7 +735,7 @@ ruleset i: net_t do
   end;
 
   rule "duplicate to engine"
-    i < v2e_count & v2e_count < NET_CAP
+    i < v2e_count & v2e_count < V2E_CAP
   ==>
   begin
     v2e[v2e_count] := v2e[i];
@@ -792,11 +777,8 @@ begin
   snd_nxt := 0;
   snd_wnd := VENUE_BUF;
   dup_acks := 0;
-  fast_rtx := false;
-  walking := false;
-  walk_off := 0;
-  undefine walk_end;
   wire_busy := false;
+  undefine wire_spec;
   undefine wire_desc;
   undefine wire_ack;
   rcv_nxt := 0;
