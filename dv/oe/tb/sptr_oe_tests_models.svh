@@ -8,7 +8,7 @@ localparam MODELS_ACK_BEATS = 7;      // pure ACK from the venue, 54 bytes
 localparam MODELS_BURST_CYCLES = 4000;
 localparam VC_DUPLICATE_BYTES = 2;    // venue counter of engine bytes received twice
 
-int models_p1_hits[2][MODELS_P1_OFFSETS];
+int models_p1_hits[3][MODELS_P1_OFFSETS];
 int models_p2_hits[MODELS_P2_OFFSETS];
 int models_p2_bursts;
 
@@ -22,19 +22,33 @@ endtask
 
 // P1: A VERDICT ACCEPTED IN THE CYCLE ITS MESSAGE TAKES ONE
 
+localparam P1_REFUSED = 0;         // B sent once A's record and verdict are in
+localparam P1_REFUSED_BEHIND = 1;  // B right behind A
+localparam P1_FRAME = 2;
+
+function automatic string p1_variant_name(int variant);
+  case (variant)
+    P1_REFUSED: return "refused";
+    P1_REFUSED_BEHIND: return "refused, B behind";
+    default: return "frame";
+  endcase
+endfunction
+
 // Message A (tag 0001) takes its verdict either at the head, refused with LENGTH (stated 16,
 // one beat of 8), or at the last beat of its speculative frame. Its send verdict is placed at
 // offset cycles from A's status record or from the frame's T. Message B (tag 0002) follows
 // with its send verdict before its launch cycle. A verdict due at or before the record is
 // queued with A, lead cycles ahead of it, and may land a cycle off, so the landed offset and
 // the record's distance from A's first beat are returned for the next attempt.
-task automatic p1_case(bit framed, int offset, int lead, output int landed, output int lead_seen,
-                       output bit good);
+task automatic p1_case(int variant, int offset, int lead, output int landed,
+                       output int lead_seen, output bit good);
   oe_msg a, b;
   int unsigned pairing;
   int expected_a;
+  bit framed;
   longint reference;
   string what;
+  framed = variant == P1_FRAME;
 
   // message A
   a = new_msg(0, 1, framed ? 64 : 8);
@@ -45,9 +59,11 @@ task automatic p1_case(bit framed, int offset, int lead, output int landed, outp
   if (framed) give_verdict(a, 1, VM_DEADLINE, offset);
   else if (offset > 0) give_verdict(a, 1, VM_AFTER, offset);
   else give_verdict(a, 1, VM_NOW, (lead + offset > 0) ? lead + offset : 0);
-  wait_record(a);
-  while (rst_n && vrd_q.size() > 0) @(posedge clk);
-  wait_cycles(4);
+  if (variant != P1_REFUSED_BEHIND) begin
+    wait_record(a);
+    while (rst_n && vrd_q.size() > 0) @(posedge clk);
+    wait_cycles(4);
+  end
 
   // message B
   b = new_msg(0, 1, 16);
@@ -77,7 +93,7 @@ task automatic p1_case(bit framed, int offset, int lead, output int landed, outp
   if (framed) expected_a = (landed <= -OE_VRD_LEAD) ? OE_OUT_SENT : OE_OUT_LATE;
   else expected_a = OE_OUT_LENGTH;
   what = $sformatf("p1 %s: verdict of A accepted at cycle %0d, %s %0d%s%0d",
-                   framed ? "frame" : "refused", good ? vrd_acc_cyc[0] : -1,
+                   p1_variant_name(variant), good ? vrd_acc_cyc[0] : -1,
                    framed ? "T" : "record", reference, landed < 0 ? "" : "+", landed);
   if (a.outcome != expected_a)
     tb_fail($sformatf("%s: A (message %0d) is %s, expected %s", what, a.id,
@@ -91,45 +107,49 @@ task automatic p1_case(bit framed, int offset, int lead, output int landed, outp
                       vrd_acc_cyc[1], b.f_acc + spec_delay));
     good = 0;
   end
-  $display("%s: A %s (first beat %0d), B %s at %h, CNT_PAIRING %0d", what,
-           outcome_name(a.outcome), a.f_offer, outcome_name(b.outcome), b.rec_seq, pairing);
+  $display("%s: A %s (first beat %0d), B %s at %h (first beat %0d), CNT_PAIRING %0d", what,
+           outcome_name(a.outcome), a.f_offer, outcome_name(b.outcome), b.rec_seq, b.f_offer,
+           pairing);
 endtask
 
 task automatic t_p1_verdict_at_resolve();
-  int lead, shift, landed, lead_seen;
+  int lead, shift, landed, lead_seen, cases;
   bit good, first_case;
   first_case = 1;
+  cases = 0;
   lead = 0;
   shift = 1;
   foreach (models_p1_hits[v, o]) models_p1_hits[v][o] = 0;
-  for (int framed = 0; framed < 2; framed++)
+  for (int variant = P1_REFUSED; variant <= P1_FRAME; variant++)
     for (int offset = 3; offset >= -3; offset--)
       for (int attempt = 0; attempt < MODELS_CASE_TRIES; attempt++) begin
         models_fresh_session(!first_case);
         first_case = 0;
-        p1_case(framed, offset, lead + shift, landed, lead_seen, good);
-        if (!framed && offset <= 0 && good) shift += offset - landed;
-        if (!framed) lead = lead_seen;
+        p1_case(variant, offset, lead + shift, landed, lead_seen, good);
+        cases++;
+        if (variant != P1_FRAME && offset <= 0 && good) shift += offset - landed;
+        if (variant != P1_FRAME) lead = lead_seen;
         if (good && landed == offset) begin
-          models_p1_hits[framed][offset+3]++;
+          models_p1_hits[variant][offset+3]++;
           break;
         end
       end
 
   // the cases must have happened
-  for (int framed = 0; framed < 2; framed++) begin
+  for (int variant = P1_REFUSED; variant <= P1_FRAME; variant++) begin
     string line;
-    line = $sformatf("p1 %s: verdict landed at", framed ? "frame, T" : "refused, record");
+    line = $sformatf("p1 %s: verdict landed at %s", p1_variant_name(variant),
+                     variant == P1_FRAME ? "T" : "record");
     for (int offset = -3; offset <= 3; offset++) begin
       line = {line, $sformatf(" %s%0d:%0d", offset < 0 ? "" : "+", offset,
-                              models_p1_hits[framed][offset+3])};
-      if (models_p1_hits[framed][offset+3] == 0)
+                              models_p1_hits[variant][offset+3])};
+      if (models_p1_hits[variant][offset+3] == 0)
         tb_fail($sformatf("p1 %s: no verdict landed at offset %0d in %0d attempts",
-                          framed ? "frame" : "refused", offset, MODELS_CASE_TRIES));
+                          p1_variant_name(variant), offset, MODELS_CASE_TRIES));
     end
     $display("%s", line);
   end
-  $display("p1 summary: %0d PAIRING records in the last case, outcomes checked at every offset",
+  $display("p1 summary: %0d cases, %0d PAIRING records in all", cases,
            outcome_count[OE_OUT_PAIRING]);
 endtask
 
