@@ -217,11 +217,12 @@ builds.
        takes one with the FIFO empty. Speculative message A (tag 0001, stated 16 bytes, one
        beat of 8) is refused with LENGTH, and its send verdict is accepted from 3 cycles
        before to 3 cycles after A's record is offered on ``m_sts``. Speculative message B
-       (tag 0002, 16 bytes) follows with its send verdict before its launch cycle. Every case
-       must give A LENGTH, B SENT at its sequence number and ``CNT_PAIRING`` 0. The sweep is
+       (tag 0002, 16 bytes) follows with its send verdict before its launch cycle, once A's
+       record and verdict are in, and again in a second sweep right behind A. Every case must
+       give A LENGTH, B SENT at its sequence number and ``CNT_PAIRING`` 0. The sweep is
        repeated with A as a 64-byte speculative frame and its verdict from ``T − 3`` to
        ``T + 3`` (A SENT up to ``T − 2``, LATE from ``T − 1``). A reset precedes every case.
-       Fails unless the verdict landed at every offset of both sweeps. Also run with a
+       Fails unless the verdict landed at every offset of every sweep. Also run with a
        4-entry launch queue and verdict FIFO.
      - P1
    * - p2_ack_after_commit
