@@ -1241,8 +1241,12 @@ always @(posedge clk) begin
         if (m_mac_tvalid !== 1'b0)
           tb_fail($sformatf("m_mac_tvalid high at the first edge of reset, cycle %0d", cyc));
       end
+      // The model's error list starts again at its reset, so the errors before it are
+      // printed first.
+      model_errors_step();
       flush_tb_state();
       sptr_oe_reset(SESS_AW, SBUF_AW, DESC_AW, tb_seed + n_resets);
+      model_errors_seen = 0;
       sptr_oe_set_rx_buffer(RBUF_AW);
       if ($test$plusargs("verbose")) sptr_oe_set_verbose(1);
     end else if (s_app_tready !== 1'b0 || s_vrd_tready !== 1'b0 || m_sts_tvalid !== 1'b0 ||
