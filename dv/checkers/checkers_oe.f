@@ -13,3 +13,7 @@ dv/checkers/sptr_oe_rbuf_checker.sv
 dv/checkers/sptr_oe_rbuf_bind.sv
 dv/checkers/sptr_oe_rxdel_checker.sv
 dv/checkers/sptr_oe_rxdel_bind.sv
+dv/checkers/sptr_oe_txfrm_checker.sv
+dv/checkers/sptr_oe_txfrm_pay_checker.sv
+dv/checkers/sptr_oe_txfrm_res_checker.sv
+dv/checkers/sptr_oe_txfrm_bind.sv

@@ -1,0 +1,75 @@
+// Binds the framer checkers into every sptr_oe_txfrm and its payload and resolver units.
+bind sptr_oe_txfrm sptr_oe_txfrm_checker u_txfrm_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sched_go    (sched_go),
+    .sched_cls   (sched_cls),
+    .frm_ready   (frm_ready),
+    .csr_tx_en   (csr_tx_en),
+    .m_mac_tvalid(m_mac_tvalid),
+    .m_mac_tready(m_mac_tready),
+    .m_mac_tdata (m_mac_tdata),
+    .m_mac_tkeep (m_mac_tkeep),
+    .m_mac_tlast (m_mac_tlast),
+    .m_mac_tuser (m_mac_tuser),
+    .go_take     (go_take),
+    .head_q      (head_q),
+    .tail_q      (tail_q),
+    .slot_valid_q(slot_valid_q),
+    .slot_new    (slot_new),
+    .head_msg    (head_msg),
+    .chunk_beat  (chunk_beat),
+    .pay_valid   (pay_valid),
+    .out_free    (out_free),
+    .load        (load),
+    .load_last   (load_last),
+    .first_q     (first_q),
+    .beat_q      (beat_q)
+);
+
+bind sptr_oe_txfrm_pay sptr_oe_txfrm_pay_checker u_txfrm_pay_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sbuf_wr_phase(sbuf_wr_phase),
+    .frm_sbuf_re  (frm_sbuf_re),
+    .sbuf_rd_valid(sbuf_rd_valid),
+    .issue        (issue),
+    .arrive       (arrive),
+    .read2_q      (read2_q),
+    .queue_pop    (queue_pop),
+    .pay_pop      (pay_pop),
+    .pay_valid    (pay_valid),
+    .queue_count_q(queue_count_q),
+    .slot_ready   (slot_ready),
+    .slot_new     (slot_new),
+    .pending_q    (pending_q),
+    .fetch_slot_q (fetch_slot_q)
+);
+
+bind sptr_oe_txfrm_res sptr_oe_txfrm_res_checker #(
+    .SESS_AW(SESS_AW)
+) u_txfrm_res_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .t_msg         (t_msg),
+    .t_ctl         (t_ctl),
+    .t_commit_q    (t_commit_q),
+    .t_outcome_q   (t_outcome_q),
+    .t_spec_q      (t_spec_q),
+    .sched_res     (sched_res),
+    .sched_go      (sched_go),
+    .msg_go        (msg_go),
+    .owed_q        (owed_q),
+    .sts_count_q   (sts_count_q),
+    .rec_valid     (rec_valid),
+    .sts_pop       (sts_pop),
+    .frm_sts_room  (frm_sts_room),
+    .m_sts_tvalid  (m_sts_tvalid),
+    .m_sts_tready  (m_sts_tready),
+    .m_sts_tdata   (m_sts_tdata),
+    .vrd_take      (vrd_take),
+    .rec_spec      (rec_spec),
+    .frm_sent      (frm_sent),
+    .frm_fate_valid(frm_fate_valid),
+    .frm_snd_nxt   (frm_snd_nxt)
+);

@@ -1,0 +1,124 @@
+// Assertions bound into sptr_oe_txfrm.
+module sptr_oe_txfrm_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       sched_go,
+    input logic [1:0] sched_cls,
+
+    input logic        frm_ready,
+    input logic        csr_tx_en,
+    input logic        m_mac_tvalid,
+    input logic        m_mac_tready,
+    input logic [63:0] m_mac_tdata,
+    input logic [ 7:0] m_mac_tkeep,
+    input logic        m_mac_tlast,
+    input logic        m_mac_tuser,
+
+    input logic       go_take,
+    input logic       head_q,
+    input logic       tail_q,
+    input logic [1:0] slot_valid_q,
+    input logic [1:0] slot_new,
+    input logic       head_msg,
+    input logic       chunk_beat,
+    input logic       pay_valid,
+    input logic       out_free,
+    input logic       load,
+    input logic       load_last,
+    input logic       first_q,
+    input logic [6:0] beat_q
+);
+
+  `include "sptr_oe_defs.vh"
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // MAC STREAM
+  a_mac_hold :
+  assert property (m_mac_tvalid && !m_mac_tready |=> m_mac_tvalid && $stable(
+      m_mac_tdata
+  ) && $stable(
+      m_mac_tkeep
+  ) && $stable(
+      m_mac_tlast
+  ) && $stable(
+      m_mac_tuser
+  ));
+  a_mac_no_gap :
+  assert property (m_mac_tvalid && m_mac_tready && !m_mac_tlast |=> m_mac_tvalid);
+  a_mac_keep_full :
+  assert property (m_mac_tvalid && !m_mac_tlast |-> m_mac_tkeep == 8'hFF);
+  a_mac_keep_contiguous :
+  assert property (m_mac_tvalid && m_mac_tlast |-> m_mac_tkeep != 8'h00 &&
+      ((m_mac_tkeep + 8'd1) & m_mac_tkeep) == 8'h00);
+  a_mac_user_last :
+  assert property (m_mac_tvalid && m_mac_tuser |-> m_mac_tlast);
+
+  // SLOTS
+  a_go_kind_built :
+  assert property (sched_go |-> sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL);
+  a_go_when_ready :
+  assert property (sched_go |-> $past(frm_ready));
+  a_go_slot_free :
+  assert property (go_take |-> !slot_valid_q[tail_q]);
+  a_not_ready_full :
+  assert property (slot_valid_q == 2'b11 |-> !frm_ready);
+  a_head_first :
+  assert property (slot_valid_q != 2'b00 |-> slot_valid_q[head_q]);
+  a_load_head :
+  assert property (load |-> slot_valid_q[head_q]);
+
+  // PAYLOAD
+  a_no_underrun :
+  assert property (slot_valid_q[head_q] && chunk_beat && out_free |-> pay_valid);
+  a_chunk_of_message :
+  assert property (chunk_beat |-> head_msg && beat_q >= 7'd6);
+
+  // TIMING OF THE SUMS
+  // The slot sums settle four cycles after capture and the TCP checksum five cycles after
+  // the first beat.
+  logic [3:0] age_q[0:1];
+  logic [3:0] since_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q[0]      <= 4'd0;
+      age_q[1]      <= 4'd0;
+      since_first_q <= 4'd0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot_new[slot]) age_q[slot] <= 4'd1;
+        else if (age_q[slot] != 4'd15) age_q[slot] <= age_q[slot] + 4'd1;
+      end
+      if (first_q) since_first_q <= 4'd1;
+      else if (since_first_q != 4'd15) since_first_q <= since_first_q + 4'd1;
+    end
+  end
+
+  a_ip_sum_settled :
+  assert property (load && beat_q == 7'd3 |-> age_q[head_q] >= 4'd4);
+  a_tcp_sum_settled :
+  assert property (load && beat_q == 7'd6 |-> since_first_q >= 4'd5 && age_q[head_q] >= 4'd6);
+  a_seq_settled :
+  assert property (first_q |-> age_q[head_q] >= 4'd2);
+
+  // LATENCY AND BACK TO BACK
+  a_idle_go_two_cycles :
+  assert property (go_take && slot_valid_q == 2'b00 && !m_mac_tvalid ##1 csr_tx_en |->
+      ##1 first_q && m_mac_tvalid);
+  a_back_to_back :
+  assert property (m_mac_tvalid && m_mac_tready && m_mac_tlast && slot_valid_q[head_q] &&
+      csr_tx_en |=> m_mac_tvalid && first_q);
+  a_no_start_disabled :
+  assert property (load && beat_q == 7'd0 |-> csr_tx_en);
+  a_first_is_beat_zero :
+  assert property (load && beat_q == 7'd0 |=> first_q);
+  a_last_frees :
+  assert property (load_last |=> !slot_valid_q[$past(head_q)] || $past(slot_new[head_q]));
+
+endmodule
