@@ -36,6 +36,7 @@ module sptr_oe_txsched #(
     input wire [(16<<SESS_AW)-1:0] ctl_peer_mss,
     input wire [(16<<SESS_AW)-1:0] csr_inflight,
     input wire [             15:0] csr_mac_rate,
+    input wire [              7:0] csr_spec_delay,
     input wire                     csr_tx_en,
 
     input wire [(1<<SESS_AW)-1:0] ctl_req_ack,
@@ -146,6 +147,15 @@ module sptr_oe_txsched #(
       host_prod_q <= {16'd0, host_wire_bytes} * rate_wide;
     end
   end
+
+  // Sums of wire times carry one more bit, so that two long frames at a slow rate do not wrap.
+  function [WIRE_W:0] wire_sum;
+    input [WIRE_W-1:0] first;
+    input [WIRE_W-1:0] second;
+    begin
+      wire_sum = {1'b0, first} + {1'b0, second};
+    end
+  endfunction
 
   assign msg_wire  = wire_of(msg_prod_q);
   assign ctl_wire  = wire_of(ctl_prod_q);
@@ -526,9 +536,24 @@ module sptr_oe_txsched #(
   assign target_rel = (launch_rel > complete_rel) ? launch_rel : complete_rel;
   assign head_free = lq_complete && !head_waits_launch;
   assign guard_on = head_frame_ahead && frm_sts_room && !head_free;
-  assign ctl_fits = !guard_on || (wire_start + ctl_wire <= target_rel);
-  assign rtx_fits = !guard_on || (wire_start + rtx_wire <= target_rel);
-  assign host_fits = !guard_on || (wire_start + host_wire <= target_rel);
+  assign ctl_fits = !guard_on || (wire_sum(wire_start, ctl_wire) <= {1'b0, target_rel});
+  assign rtx_fits = !guard_on || (wire_sum(wire_start, rtx_wire) <= {1'b0, target_rel});
+  assign host_fits = !guard_on || (wire_sum(wire_start, host_wire) <= {1'b0, target_rel});
+
+  // QUEUEING BEHIND THE WIRE
+  // A frame handed over while the MAC is still busy waits in the framer and starts only when
+  // the wire frees, after messages that arrive meanwhile. It may do so only if it ends on the
+  // wire by the launch cycle of a speculative message whose first beat comes next cycle.
+  // Otherwise it goes when the MAC is free for its first beat three cycles on.
+  wire [WIRE_W-1:0] queue_limit;
+  wire              ctl_soon;
+  wire              rtx_soon;
+  wire              host_soon;
+
+  assign queue_limit = {4'd0, csr_spec_delay} + 12'd1;
+  assign ctl_soon = mac_soon || (wire_sum(wire_left_q, ctl_wire) <= {1'b0, queue_limit});
+  assign rtx_soon = mac_soon || (wire_sum(wire_left_q, rtx_wire) <= {1'b0, queue_limit});
+  assign host_soon = mac_soon || (wire_sum(wire_left_q, host_wire) <= {1'b0, queue_limit});
 
   // STARVATION GUARD
   reg  [3:0] ctl_starve_q;
@@ -544,9 +569,9 @@ module sptr_oe_txsched #(
   wire       others_ok;
 
   assign others_ok = !busy && frm_ready && csr_tx_en && (lq_valid || !txin_first) && !head_mac_wait;
-  assign ctl_ok = others_ok && ctl_ready && ctl_fits;
-  assign rtx_ok = others_ok && rtx_ready && rtx_fits;
-  assign host_ok = others_ok && host_valid && host_fits;
+  assign ctl_ok = others_ok && ctl_ready && ctl_fits && ctl_soon;
+  assign rtx_ok = others_ok && rtx_ready && rtx_fits && rtx_soon;
+  assign host_ok = others_ok && host_valid && host_fits && host_soon;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

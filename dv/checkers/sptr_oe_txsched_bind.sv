@@ -32,5 +32,10 @@ bind sptr_oe_txsched sptr_oe_txsched_checker #(
     .known_send       (known_send),
     .known_drop       (known_drop),
     .known_pairing    (known_pairing),
-    .wire_left_q      (wire_left_q)
+    .wire_left_q      (wire_left_q),
+    .wire_start       (wire_start),
+    .go_wire          (go_wire),
+    .guard_on         (guard_on),
+    .target_rel       (target_rel),
+    .csr_spec_delay   (csr_spec_delay)
 );

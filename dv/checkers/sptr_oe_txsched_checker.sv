@@ -37,7 +37,12 @@ module sptr_oe_txsched_checker #(
     input logic        known_send,
     input logic        known_drop,
     input logic        known_pairing,
-    input logic [11:0] wire_left_q
+    input logic [11:0] wire_left_q,
+    input logic [11:0] wire_start,
+    input logic [11:0] go_wire,
+    input logic        guard_on,
+    input logic [11:0] target_rel,
+    input logic [ 7:0] csr_spec_delay
 );
 
   `include "sptr_oe_defs.vh"
@@ -90,6 +95,26 @@ module sptr_oe_txsched_checker #(
   ) |-> $past(
       wire_left_q
   ) <= 12'd3);
+
+  // OTHER CLASSES
+  // A control, retransmission or host frame starts three cycles after its decision, or it
+  // ends on the wire by the launch cycle of a speculative message arriving next cycle. Behind
+  // a waiting head it ends on the wire by the head's earliest first beat.
+  logic [12:0] left_q, start_q, target_q, limit_q;
+  logic guard_q;
+  always_ff @(posedge clk) begin
+    left_q   <= {1'b0, wire_left_q};
+    start_q  <= {1'b0, wire_start};
+    target_q <= {1'b0, target_rel};
+    limit_q  <= {5'd0, csr_spec_delay} + 13'd1;
+    guard_q  <= guard_on;
+  end
+  a_other_go_mac_free :
+  assert property (sched_go && sched_cls != OE_CLS_MSG |->
+      left_q <= 13'd3 || left_q + {1'b0, go_wire} <= limit_q);
+  a_other_go_guard :
+  assert property (sched_go && sched_cls != OE_CLS_MSG && guard_q |->
+      start_q + {1'b0, go_wire} <= target_q);
 
   // CONTROL FRAMES
   localparam NS = 1 << SESS_AW;
