@@ -463,6 +463,7 @@ module sptr_oe #(
       .ctl_peer_mss     (ctl_peer_mss),
       .csr_inflight     (csr_inflight),
       .csr_mac_rate     (csr_mac_rate),
+      .csr_spec_delay   (csr_spec_delay),
       .csr_tx_en        (csr_tx_en),
       .ctl_req_ack      (ctl_req_ack),
       .ctl_req_syn      (ctl_req_syn),
