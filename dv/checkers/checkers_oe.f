@@ -13,6 +13,10 @@ dv/checkers/sptr_oe_rbuf_checker.sv
 dv/checkers/sptr_oe_rbuf_bind.sv
 dv/checkers/sptr_oe_rxdel_checker.sv
 dv/checkers/sptr_oe_rxdel_bind.sv
+dv/checkers/sptr_oe_ctl_checker.sv
+dv/checkers/sptr_oe_ctl_arb_checker.sv
+dv/checkers/sptr_oe_ctl_rcl_checker.sv
+dv/checkers/sptr_oe_ctl_bind.sv
 dv/checkers/sptr_oe_txfrm_checker.sv
 dv/checkers/sptr_oe_txfrm_pay_checker.sv
 dv/checkers/sptr_oe_txfrm_res_checker.sv

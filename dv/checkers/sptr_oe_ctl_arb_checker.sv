@@ -1,0 +1,40 @@
+// Assertions bound into sptr_oe_ctl_arb.
+module sptr_oe_ctl_arb_checker (
+    input logic clk,
+    input logic rst_n,
+
+    input logic frm_sent,
+    input logic hold_q,
+    input logic hold_go,
+    input logic sq_valid,
+    input logic cmd_go,
+    input logic tmr_go,
+    input logic blocked_hold,
+    input logic blocked_cmd,
+    input logic blocked_tmr
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam HOLD_WAIT_MAX = 3;  // a segment and one blocked cycle on either side
+
+  // COMMIT HOLD
+  a_hold_no_overflow :
+  assert property (frm_sent |-> !hold_q || hold_go);
+  a_hold_no_underflow :
+  assert property (hold_go |-> hold_q);
+  a_hold_bounded :
+  assert property (hold_q |-> ##[0:HOLD_WAIT_MAX] hold_go);
+
+  // ISSUE
+  a_one_issue :
+  assert property ($onehot0({sq_valid, hold_go, cmd_go, tmr_go}));
+  a_blocked_waits :
+  assert property (!(hold_go && blocked_hold) && !(cmd_go && blocked_cmd) &&
+                   !(tmr_go && blocked_tmr));
+
+endmodule

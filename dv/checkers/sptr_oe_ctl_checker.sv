@@ -1,0 +1,122 @@
+// Assertions bound into sptr_oe_ctl.
+module sptr_oe_ctl_checker #(
+    parameter SESS_AW = 4,
+    parameter RBUF_AW = 10,
+    parameter REC_W   = 193
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               seg_valid,
+    input logic [        3:0] seg_sess,
+    input logic [       10:0] seg_len,
+    input logic               seg_kept,
+    input logic [RBUF_AW-1:0] seg_end,
+
+    input logic       cmd_valid,
+    input logic [3:0] cmd_sess,
+    input logic [1:0] cmd_code,
+    input logic       cmd_ready,
+
+    input logic [ (4<<SESS_AW)-1:0] ctl_state,
+    input logic [ (1<<SESS_AW)-1:0] ctl_data_ok,
+    input logic [ (1<<SESS_AW)-1:0] ctl_send_ok,
+    input logic [ (1<<SESS_AW)-1:0] ctl_not_closed,
+    input logic [(32<<SESS_AW)-1:0] ctl_snd_una,
+    input logic [(32<<SESS_AW)-1:0] frm_snd_nxt,
+    input logic [ (1<<SESS_AW)-1:0] ctl_req_ack,
+    input logic [ (1<<SESS_AW)-1:0] ctl_req_syn,
+
+    input logic               dlv_valid,
+    input logic [        3:0] dlv_sess,
+    input logic [       10:0] dlv_len,
+    input logic [RBUF_AW-1:0] dlv_end,
+
+    input logic       ctl_ev_valid,
+    input logic [3:0] ctl_ev_sess,
+    input logic [3:0] ctl_ev_code,
+
+    input logic               arb_valid,
+    input logic [        2:0] arb_kind,
+    input logic [SESS_AW-1:0] arb_sess,
+    input logic               p2_valid,
+    input logic [SESS_AW-1:0] p2_sess,
+    input logic [  REC_W-1:0] p2_rec,
+    input logic [  REC_W-1:0] p2_rec_now,
+    input logic               wr_valid,
+    input logic [SESS_AW-1:0] wr_sess
+);
+
+  `include "sptr_oe_defs.vh"
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam NS = 1 << SESS_AW;
+  localparam SEG_GAP = 7;  // segment events are at least this many cycles apart
+  localparam DLV_LAT = 4;  // segment event to its delivery command
+
+  // INPUT RULES
+  a_seg_spacing :
+  assert property (seg_valid |=> !seg_valid [* SEG_GAP - 1]);
+  a_cmd_held :
+  assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_sess) && $stable(cmd_code));
+  a_cmd_ready_valid :
+  assert property (cmd_ready |-> cmd_valid);
+
+  // EVENT PIPELINE
+  a_session_spacing :
+  assert property (arb_valid && p2_valid |-> arb_sess != p2_sess);
+  a_segment_never_held :
+  assert property (seg_valid |=> arb_valid && arb_kind == OE_EK_SEGMENT && arb_sess == $past(
+      seg_sess[SESS_AW-1:0]
+  ));
+  a_one_write_per_event :
+  assert property (p2_valid |=> wr_valid && wr_sess == $past(p2_sess));
+  // The value read in stage 1 is what the session holds once every earlier event is written.
+  a_forward :
+  assert property (p2_valid |-> p2_rec == p2_rec_now);
+
+  // DELIVERY COMMANDS
+  a_dlv_per_kept :
+  assert property (seg_valid && seg_kept |-> ##DLV_LAT dlv_valid && dlv_sess == $past(
+      seg_sess, DLV_LAT
+  ) && dlv_end == $past(
+      seg_end, DLV_LAT
+  ));
+  a_dlv_only_kept :
+  assert property (dlv_valid |-> $past(seg_valid && seg_kept, DLV_LAT));
+  a_dlv_within_segment :
+  assert property (dlv_valid |-> dlv_len <= $past(seg_len, DLV_LAT));
+
+  // EVENTS
+  a_event_opened :
+  assert property (ctl_ev_valid |-> ctl_ev_code == OE_EV_OPENED &&
+                   ctl_state[4*ctl_ev_sess[SESS_AW-1:0]+:4] == OE_ST_ESTABLISHED);
+
+  // SESSION VIEW
+  genvar sess_index;
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_sess
+      wire [ 3:0] state = ctl_state[4*sess_index+:4];
+      wire [31:0] flight = frm_snd_nxt[32*sess_index+:32] - ctl_snd_una[32*sess_index+:32];
+
+      a_state_legal :
+      assert property (state <= OE_ST_LAST_ACK);
+      a_data_ok_send_ok :
+      assert property (ctl_data_ok[sess_index] |-> ctl_send_ok[sess_index]);
+      a_not_closed :
+      assert property (ctl_not_closed[sess_index] == (state != OE_ST_CLOSED));
+      a_ack_synced :
+      assert property (ctl_req_ack[sess_index] |-> state != OE_ST_CLOSED && state != OE_ST_SYN_SENT);
+      a_syn_sent_state :
+      assert property (ctl_req_syn[sess_index] |-> state == OE_ST_SYN_SENT);
+      a_una_not_past_nxt :
+      assert property (state == OE_ST_ESTABLISHED |-> !flight[31]);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,50 @@
+// Assertions bound into sptr_oe_ctl_rcl.
+module sptr_oe_ctl_rcl_checker #(
+    parameter SESS_AW = 4,
+    parameter DESC_AW = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               rcl_fate_rd,
+    input logic [SESS_AW-1:0] scan_q,
+    input logic [  DESC_AW:0] scan_head,
+    input logic [  DESC_AW:0] scan_res,
+    input logic               rd_q,
+    input logic [SESS_AW-1:0] rd_sess_q,
+    input logic               cmp_q,
+    input logic [SESS_AW-1:0] cmp_sess_q,
+    input logic               cmp_free,
+    input logic [  DESC_AW:0] free_head,
+    input logic [  DESC_AW:0] free_res,
+    input logic               rcl_free,
+    input logic [        5:0] rcl_free_words
+);
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam DESCS = 1 << DESC_AW;
+
+  wire [DESC_AW:0] scan_ahead = scan_res - scan_head;
+  wire [DESC_AW:0] free_ahead = free_res - free_head;
+
+  // RING
+  a_resolved_within_ring :
+  assert property (scan_ahead <= DESCS);
+  a_read_only_resolved :
+  assert property (rcl_fate_rd |-> scan_head != scan_res);
+  a_free_only_resolved :
+  assert property (cmp_free |-> free_ahead != 0 && free_ahead <= DESCS);
+  a_no_second_read :
+  assert property (rcl_fate_rd |-> !(rd_q && rd_sess_q == scan_q) &&
+                   !(cmp_q && cmp_sess_q == scan_q));
+
+  // FREE PULSES
+  a_free_words :
+  assert property (rcl_free |-> rcl_free_words >= 1 && rcl_free_words <= 32);
+
+endmodule
