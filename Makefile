@@ -21,7 +21,6 @@ ACCR_FILES := -f dv/unit/accr/tb_sptr_accr.f $(MODEL_C)
 EXPO_FILES := -f dv/unit/expo/tb_sptr_expo.f $(MODEL_C)
 OOT_FILES  := -f dv/unit/oot/tb_sptr_oot.f
 OE_CTL_FILES := -f dv/oe/unit/ctl/tb_sptr_oe_ctl.f
-OE_CTL_FILES := -f dv/oe/unit/ctl/tb_sptr_oe_ctl.f
 GATEX_FILES := -f rtl/sptr_gate_x.f rtl/sptr_gate.v -f dv/checkers/checkers_x.f -f dv/tb/sptr_tb.f $(MODEL_C)
 OE_FILES   := -f rtl/sptr_oe.f -f dv/checkers/checkers_oe.f -f dv/oe/tb/sptr_oe_tb.f -f dv/oe/model/sptr_oe_model.f
 
@@ -31,7 +30,6 @@ GATE_SUITES := --suite "top|$(TOP_FILES)|sptr_tb|sptr_gate|dv/tb/tests.list" \
                --suite "accr|$(ACCR_FILES)|tb_sptr_accr|sptr_accr|dv/unit/accr/tests.list" \
                --suite "expo|$(EXPO_FILES)|tb_sptr_expo|sptr_expo|dv/unit/expo/tests.list" \
                --suite "oot|$(OOT_FILES)|tb_sptr_oot|sptr_oot|dv/unit/oot/tests.list" \
-          --suite "oe_ctl|$(OE_CTL_FILES)|tb_sptr_oe_ctl|sptr_oe_ctl|dv/oe/unit/ctl/tests.list" \
                --suite "gatex|$(GATEX_FILES)|sptr_tb|sptr_gate_x|dv/tb/tests_gatex.list"
 OE_SUITES := --suite "oe_ctl|$(OE_CTL_FILES)|tb_sptr_oe_ctl|sptr_oe_ctl|dv/oe/unit/ctl/tests.list" \
              --suite "oe|$(OE_FILES)|sptr_oe_tb|sptr_oe|dv/oe/tb/tests.list"
