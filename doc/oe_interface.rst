@@ -466,10 +466,9 @@ meeting                                                 outcome
 ======================================================= ============================================
 close or abort command while a message of the session   close: the message is launched or resolved
 is queued                                               first, FIN follows. Abort: CLOSED
-ACK arriving while the framer commits a frame of the    the ACK is judged against ``snd_nxt`` after
-same session                                            that commit when its last beat arrived at
-                                                        or after the commit cycle, before it
-                                                        otherwise
+ACK arriving while the framer commits a frame of the    the ACK is judged against ``snd_nxt`` as it
+same session                                            stands 4 cycles after the ACK's last beat
+                                                        arrived (``t + 4``)
 retransmission walk meeting a newly committed message   the walk sends the segments below the
 and a reclaim                                           ``snd_nxt`` it read at expiry; a reclaimed
                                                         segment is not resent
