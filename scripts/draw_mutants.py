@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults with shuf and write them to the mutant table.
 
-Every line of the gate units on which an operator applies is a candidate, classified as
-control or datapath. shuf, fed a fixed random source, draws half of the rows from each class.
+Every line of the chosen units (the gate's by default, or the order-entry engine's) on which an
+operator applies is a candidate, classified as control or datapath. shuf, fed a fixed random source, draws half of the rows from each class.
 Each row's operator is drawn the same way from the operators that apply to its line. An
 existing table is kept as it is: a later draw only adds rows, on lines not yet drawn.
 """
@@ -14,6 +14,8 @@ import subprocess
 import sys
 
 UNITS = ["rx", "tx", "tbl", "csr", "date", "accr", "expo", "chk", "xrx", "oot", "scheduler"]
+OE_UNITS = ["oe_txin", "oe_sbuf", "oe_txsched", "oe_txfrm", "oe_rx", "oe_rbuf", "oe_rxdel",
+            "oe_ctl", "oe_csr"]
 
 # Suites and the test each unit's rows run, before the keyword rules below.
 UNIT_SUITE = {"date": "date:bench:1", "accr": "accr:bench:1"}
@@ -28,6 +30,7 @@ UNIT_DEFAULT_TEST = {
     "oot": "random",
     "scheduler": "random",
 }
+UNIT_DEFAULT_TEST.update({unit: "oe:plain_spec_random" for unit in OE_UNITS})
 
 # First matching rule picks the top-level test (unit, regular expression on the statement).
 TEST_RULES = [
@@ -47,6 +50,9 @@ TEST_RULES = [
     ("chk", r"perr|parity", "parity"),
     ("chk", r"bucket|token|level|bkt", "bucket"),
     ("chk", r"kill", "kill"),
+    ("oe_csr", r".", "oe:counters"),
+    ("oe_rx", r"room|rbuf|wr_base|ring", "oe:rx_overflow"),
+    ("oe_rxdel", r".", "oe:backpressure"),
 ]
 
 CONTROL_NAME = re.compile(
@@ -231,9 +237,9 @@ def code_mask_outside_brackets(text, match):
     return [depth == 0 and not inside_count]
 
 
-def unit_files(rtl):
+def unit_files(rtl, units):
     files = []
-    for unit in UNITS:
+    for unit in units:
         files += sorted(set([os.path.join(rtl, f"sptr_{unit}.v")] +
                             glob.glob(os.path.join(rtl, f"sptr_{unit}_*.v"))))
     return [f for f in files if os.path.exists(f)]
@@ -258,7 +264,8 @@ def added_lines(revision, path):
 
 def unit_of(path):
     name = os.path.basename(path)[len("sptr_"):-2]
-    return name.split("_")[0]
+    parts = name.split("_")
+    return "_".join(parts[:2]) if parts[0] == "oe" else parts[0]
 
 
 def candidates(path):
@@ -337,8 +344,9 @@ def pick_test(unit, statement):
         return UNIT_SUITE[unit]
     for rule_unit, pattern, test in TEST_RULES:
         if rule_unit == unit and re.search(pattern, statement, re.I):
-            return f"top:{test}"
-    return f"top:{UNIT_DEFAULT_TEST[unit]}"
+            return test if ":" in test else f"top:{test}"
+    test = UNIT_DEFAULT_TEST[unit]
+    return test if ":" in test else f"top:{test}"
 
 
 def read_seeds(tests_list):
@@ -380,6 +388,8 @@ def main():
                         help="suite:name given to every row drawn, its seed from --tests")
     parser.add_argument("--since", default="",
                         help="draw only from lines added since this git revision")
+    parser.add_argument("--engine", action="store_true",
+                        help="draw from the order-entry engine's units instead of the gate's")
     args = parser.parse_args()
 
     seeds = read_seeds(args.tests)
@@ -388,7 +398,7 @@ def main():
     taken_text = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "data": []}
     info = {}
-    for path in unit_files(args.rtl):
+    for path in unit_files(args.rtl, OE_UNITS if args.engine else UNITS):
         rel = os.path.relpath(path)
         fresh = added_lines(args.since, path) if args.since else None
         for number, code, statement, kind, applicable in candidates(path):
