@@ -15,7 +15,7 @@ import time
 from testlist import plusargs, read_list
 
 HEADER = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
-PASS_PATTERN = r"^TEST PASSED$|^sptr_\w+: PASS$"
+PASS_PATTERN = r"^TEST PASSED( \S.*)?$|^sptr_\w+: PASS$"
 SEARCH_WINDOW = 400
 LOG_LIMIT = 20 * 1024 * 1024
 

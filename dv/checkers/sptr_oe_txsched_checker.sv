@@ -134,6 +134,29 @@ module sptr_oe_txsched_checker #(
   a_ctl_requested :
   assert property (sched_ctl_sent |-> kind_req_q[sched_sess[SESS_AW-1:0]]);
 
+  // A control request is served once: after its go there is no second go for it until ctl
+  // has dropped the request for at least a cycle.
+  logic [NS-1:0] served_q[5];
+  logic [NS-1:0] req_now [5];
+  assign req_now[OE_CTL_ACK]   = ctl_req_ack;
+  assign req_now[OE_CTL_SYN]   = ctl_req_syn;
+  assign req_now[OE_CTL_FIN]   = ctl_req_fin;
+  assign req_now[OE_CTL_RST]   = ctl_req_rst;
+  assign req_now[OE_CTL_PROBE] = ctl_req_probe;
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int kind = 0; kind < 5; kind++) begin
+      if (!rst_n) begin
+        served_q[kind] <= '0;
+      end else begin
+        served_q[kind] <= (served_q[kind] |
+            ((sched_ctl_sent && sched_kind == kind) ? NS'(1) << sched_sess[SESS_AW-1:0] : '0)) &
+            req_now[kind];
+      end
+    end
+  end
+  a_ctl_served_once :
+  assert property (sched_ctl_sent |-> !served_q[sched_kind][sched_sess[SESS_AW-1:0]]);
+
   // CYCLE COUNT
   a_cycle_count :
   assert property ($past(rst_n) |-> sched_cyc == $past(sched_cyc) + 16'd1);
