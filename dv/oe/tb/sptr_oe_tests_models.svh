@@ -292,11 +292,116 @@ task automatic t_p2_ack_after_commit();
            sent, mtx_class_count[TX_RETRANSMIT]);
 endtask
 
+// P3: A DESCRIPTOR RING FULL OF RESOLVED MESSAGES
+
+localparam P3_ACK_DELAY = 2000;    // venue ACK delay, so one ACK covers a whole ring
+
+oe_msg p3_run[$];
+
+// Every SENT byte acknowledged by the venue, then the longest time the specification gives
+// the ring to return its space in order
+task automatic p3_acknowledged(string what);
+  longint stop_at;
+  stop_at = cyc + P3_ACK_DELAY + 2000;
+  while (rst_n && venue_ack[0] != sent_seq_next[0] && cyc < stop_at) @(posedge clk);
+  if (venue_ack[0] != sent_seq_next[0])
+    tb_fail($sformatf("p3 %s: the venue acknowledged %h of %h by cycle %0d", what, venue_ack[0],
+                      sent_seq_next[0], cyc));
+  wait_cycles(8 + (1 << DESC_AW) * ((1 << SESS_AW) + 8) + 16);
+endtask
+
+// count messages of session 0 in a row: plain, or speculative with a drop verdict ahead of
+// each; the first plain_first of them are plain either way
+task automatic p3_queue(int count, bit dead, int plain_first);
+  p3_run.delete();
+  for (int i = 0; i < count; i++) begin
+    oe_msg m;
+    bit spec;
+    spec = dead && i >= plain_first;
+    m = new_msg(0, spec, 16);
+    build_beats(m);
+    if (spec) give_verdict(m, 0, VM_NOW, 0);
+    send(m);
+    p3_run.push_back(m);
+  end
+  foreach (p3_run[i]) wait_record(p3_run[i]);
+endtask
+
+// A ring of plain messages all SENT and covered by one venue ACK after the last commit
+task automatic p3_sent_ring(string what);
+  longint last_t, acked;
+  p3_queue(1 << DESC_AW, 0, 0);
+  foreach (p3_run[i]) check_outcome(p3_run[i], OE_OUT_SENT, what);
+  p3_acknowledged(what);
+  last_t = p3_run[p3_run.size()-1].frame_t;
+  acked = p3_run[0].acked_cyc;
+  foreach (p3_run[i])
+    if (p3_run[i].acked_cyc != acked || acked <= last_t) begin
+      tb_fail($sformatf("p3 %s: message %0d first acknowledged at %0d, the ring's last frame ended at T %0d, its first was acknowledged at %0d",
+                        what, p3_run[i].id, p3_run[i].acked_cyc, last_t, acked));
+      break;
+    end
+  $display("p3 %s: %0d messages SENT, all committed by cycle %0d, one venue ACK at %0d", what,
+           p3_run.size(), last_t, acked);
+endtask
+
+task automatic p3_one_plain(string what);
+  oe_msg m;
+  m = new_msg(0, 0, 16);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, what);
+  p3_acknowledged(what);
+endtask
+
+task automatic t_p3_reclaim_full_ring();
+  int count;
+  longint last_rec;
+  count = 1 << DESC_AW;
+  open_sessions(1);
+  sptr_oe_v_set_ack_delay(0, P3_ACK_DELAY);
+
+  // sent and unacknowledged
+  p3_sent_ring("sent ring");
+  p3_one_plain("message after the sent ring");
+  p3_sent_ring("sent ring again");
+
+  // every descriptor dead
+  p3_queue(count, 1, 0);
+  foreach (p3_run[i]) check_outcome(p3_run[i], OE_OUT_DROPPED, "dead ring");
+  $display("p3 dead ring: %0d messages DROPPED, records from cycle %0d to %0d", count,
+           p3_run[0].rec_cyc, p3_run[count-1].rec_cyc);
+  wait_cycles(count * ((1 << SESS_AW) + 8) + 16);
+  p3_one_plain("message after the dead ring");
+  p3_sent_ring("sent ring after the dead ring");
+
+  // The oldest message is SENT and waits for its ACK, so in-order return holds every dead
+  // descriptor behind it and the whole ring is resolved and held at once.
+  p3_queue(count, 1, 1);
+  check_outcome(p3_run[0], OE_OUT_SENT, "ring of one sent and dead messages");
+  for (int i = 1; i < count; i++)
+    check_outcome(p3_run[i], OE_OUT_DROPPED, "ring of one sent and dead messages");
+  last_rec = p3_run[count-1].rec_cyc;
+  p3_acknowledged("ring of one sent and dead messages");
+  if (p3_run[0].acked_cyc <= last_rec)
+    tb_fail($sformatf("p3 ring of one sent and dead messages: first message acknowledged at %0d, before the last record at %0d",
+                      p3_run[0].acked_cyc, last_rec));
+  $display("p3 ring of one sent message, %0d dropped: resolved by cycle %0d, acknowledged at %0d",
+           count - 1, last_rec, p3_run[0].acked_cyc);
+  p3_one_plain("message after the ring of one sent and dead messages");
+  p3_sent_ring("sent ring at the end");
+
+  sptr_oe_v_set_ack_delay(0, 0);
+  $display("p3 summary: ring of %0d descriptors, %0d messages, SPACE %0d", count, msgs.size(),
+           outcome_count[OE_OUT_SPACE]);
+endtask
+
 task automatic run_models(input string name, output bit found);
   found = 1;
   case (name)
     "p1_verdict_at_resolve": t_p1_verdict_at_resolve();
     "p2_ack_after_commit": t_p2_ack_after_commit();
+    "p3_reclaim_full_ring": t_p3_reclaim_full_ring();
     default: found = 0;
   endcase
 endtask
