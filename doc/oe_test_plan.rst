@@ -236,6 +236,18 @@ builds.
        duplicate bytes) and the session's sent counter matches. Fails unless ACKs landed at
        every offset. Also run at 4 sessions.
      - P2
+   * - p3_reclaim_full_ring
+     - The pipeline model's counterexample of a descriptor ring whose every descriptor is
+       resolved and none returned. A venue that acknowledges after 2,000 cycles gets a ring's
+       worth of plain 16-byte messages, all SENT and committed before its one ACK, then a
+       single message and the ring again, each SENT. Then a ring of speculative messages with
+       drop verdicts ahead of them (all DROPPED), and a ring whose oldest message is SENT and
+       waits for its ACK while the rest are dropped, so in-order return holds the whole ring
+       resolved at once. After each, a plain message and a full ring must be SENT once the
+       venue has acknowledged everything and the longest return time has passed. Fails
+       unless the ACK came after the last commit of each sent ring, and after the last record
+       of the ring whose oldest message was SENT. Run with 2, 4, 8 and 64 descriptors.
+     - P3
 
 Targets
 -------
@@ -355,3 +367,6 @@ Not covered
 * p2_ack_after_commit sees each venue ACK taken only when it is the last of its burst (the
   bursts of 2). Inside the bursts of 4 and 8 an ACK lost in the engine would be covered by the
   next one, and only the final ``SND_UNA`` and the retransmission checks would see it.
+* p3_reclaim_full_ring cannot show that a ring of dead messages was ever held whole, because
+  the specification lets a dead descriptor return from the cycle after it resolved. The ring
+  whose oldest message waits for its ACK is the case the ports can prove.
