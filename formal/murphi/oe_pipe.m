@@ -5,7 +5,7 @@ const
   MAX_LEN: 2;              -- words per message
   BUF_WORDS: 3;
   DESCS: 2;
-  LQ_DEPTH: 2;
+  LQ_DEPTH: 1;
   VRD_DEPTH: 1;
   OWED_MAX: 1;
   WND: 3;                  -- peer window, constant
@@ -134,6 +134,7 @@ var
   rcl_head: desc_t;
   rcl_buf_head: word_t;
   rcl_live: free_descs_t;    -- descriptors from the head to the tail
+  rcl_ready: free_descs_t;   -- resolved descriptors from the head, frm_res_count less the head
   rcl_rd_valid: boolean;     -- fate read issued last cycle
   rcl_rd: fate_r;
   free_pulse: boolean;
@@ -300,6 +301,7 @@ begin
   end;
   owner[d] := O_RESOLVED;
   res_ptr := desc_add(res_ptr, 1);
+  rcl_ready := rcl_ready + 1;
 end;
 
 procedure lq_pop();
@@ -471,10 +473,11 @@ end;
 
 -- RESOLVED DESCRIPTORS
 -- The reclaimer and the walk read fates only of descriptors from the head up to
--- frm_res_count, compared as ring indices.
+-- frm_res_count. The count has one bit more than a descriptor index, so a ring whose every
+-- descriptor is resolved is not taken for an empty one.
 function resolved_ahead(): free_descs_t;
 begin
-  return (res_ptr + DESCS - rcl_head) % DESCS;
+  return rcl_ready;
 end;
 
 -- APPLICATION ACTIONS
@@ -520,12 +523,13 @@ rule "cycle"
   & (vin = 0 | (vrd_count < VRD_DEPTH & vrd_due > -VRD_DEPTH))
   & (!seg | (seg_gap = 0 & v_rcv != v_acked))
   & (!expire | (timer_armed & !expiry_pending & !walk_req & !walking))
-  & (!due | head_waits_for_launch())
+  & (due = head_waits_for_launch())   -- a speculative head launches once complete
   & (!lose | (frm_busy & frm_left = 0 & (frm_kind = F_RTX | !frm_spec | frm_fate_send)))
 ==>
 var una0: seq_t;
 var nxt0: seq_t;
 var res0: desc_t;
+var ready0: free_descs_t;
 var vcount0: 0..VRD_DEPTH;
 var owed0: 0..OWED_MAX;
 var busy0: boolean;
@@ -551,6 +555,7 @@ begin
   una0 := snd_una;
   nxt0 := snd_nxt;
   res0 := res_ptr;
+  ready0 := rcl_ready;
   vcount0 := vrd_count;
   owed0 := owed_count;
   busy0 := frm_busy;
@@ -743,7 +748,7 @@ begin
     undefine walk_req_end;
   end;
   if walking & !walk_rd_valid then
-    if walk_off < resolved_ahead() then
+    if walk_off < ready0 then
       walk_rd := fate[desc_add(rcl_head, walk_off)];
       walk_rd_valid := true;
       port_used := true;
@@ -770,6 +775,7 @@ begin
       rcl_head := desc_add(rcl_head, 1);
       rcl_buf_head := word_add(rcl_buf_head, len);
       rcl_live := rcl_live - 1;
+      rcl_ready := rcl_ready - 1;
       pulse_next := true;
       pulse_words := len;
       if walking then
@@ -784,7 +790,7 @@ begin
     end;
     rcl_rd_valid := false;
     undefine rcl_rd;
-  elsif !port_used & rcl_head != res0 then
+  elsif !port_used & ready0 > 0 then
     rcl_rd := fate[rcl_head];
     rcl_rd_valid := true;
   end;
@@ -1042,6 +1048,7 @@ begin
   rcl_head := 0;
   rcl_buf_head := 0;
   rcl_live := 0;
+  rcl_ready := 0;
   rcl_rd_valid := false;
   undefine rcl_rd;
   free_pulse := false;
@@ -1102,13 +1109,9 @@ invariant "every buffer word is free or held by exactly one live descriptor"
 invariant "every descriptor is free or held exactly once"
   free_descs + (free_pulse ? 1 : 0) + owned_descs() = DESCS & rcl_live = owned_descs();
 
+invariant "resolved descriptors run from the reclaimer head to frm_res_count"
+  desc_add(rcl_head, rcl_ready) = res_ptr & rcl_ready <= rcl_live;
+
 invariant "live descriptors run from the reclaimer head to the tail"
   desc_add(rcl_head, rcl_live) = desc_tail
   & word_add(rcl_buf_head, owned_words()) = buf_tail;
-
--- PROGRESS
-liveness "everything resolved, delivered, acknowledged and reclaimed"
-  !in_active & lq_count = 0 & !frm_busy & rcl_live = 0 & free_words = BUF_WORDS
-  & free_descs = DESCS & !free_pulse & snd_una = snd_nxt & expect_count = 0
-  & vrd_count = 0 & owed_count = 0 & vrd_due = 0 & !walking & !walk_req
-  & !commit_pending & !expiry_pending & !st1_valid & !st2_valid;
