@@ -284,4 +284,29 @@ the protocol models are added below the review's own.
      - Not built yet: zero-window probes come with retransmission. The test (a zero window
        held for many ``RTO_MAX`` periods with answered probes, then a silent peer) is in the
        engine's test plan.
+   * - M1
+     - Found by the pipeline model: the verdict FIFO is empty and a speculative message
+       resolves in the very cycle its verdict is accepted. The verdict is both owed and
+       pushed, so every later speculative message takes the previous message's verdict.
+     - high
+     - A verdict accepted as its message resolves with the FIFO empty is discarded against
+       that message, which then owes nothing (stated under Verdicts).
+     - Test ``p1_verdict_at_resolve`` (the verdict swept around the resolving cycle, at two
+       FIFO sizes).
+   * - M2
+     - Found by the pipeline model: a commit event of a session issued at ``T + 1`` holds off
+       that session's segment event (an ACK) at ``T + 2`` under the two-cycle spacing rule,
+       and a segment event has nowhere to wait.
+     - medium
+     - Segment events are never held off; the segment passes one fixed register stage, so the
+       arbiter keeps the next cycle free of other events of its session.
+     - Test ``p2_ack_after_commit`` (ACKs 1 to 4 cycles after a commit) and the session
+       control unit testbench.
+   * - M3
+     - Found by the pipeline model: once every descriptor of a ring is resolved, a resolved
+       count as wide as the ring index wraps onto the reclaimer's head, the reclaimer stops
+       and every later message is refused for space.
+     - high
+     - The resolved count and the head carry one extra bit.
+     - Test ``p3_reclaim_full_ring`` at 2 to 64 descriptors.
 

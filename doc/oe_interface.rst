@@ -415,9 +415,17 @@ flight. An ACK equal to ``snd_una`` updates the window; with data in flight and 
 the third in a row resends the oldest unacknowledged segment. An ACK beyond ``snd_nxt`` is
 dropped and answered with an ACK.
 
+An ACK below ``snd_una`` is an old duplicate: its ACK number and window are ignored, and the
+segment's payload is judged by the rules above. The window is taken from any acceptable
+segment without RFC 9293's check of SND.WL1 and SND.WL2, so a reordered old ACK can reopen a
+window that the peer has since closed; the venue then trims or drops what does not fit, and
+the engine sends it again.
+
 There is no congestion window, on purpose: the sessions run over dedicated cross-connects,
 and the in-flight cap bounds each session instead. This departs from RFC 5681 and RFC 9293's
-congestion control.
+congestion control. For the same reason no timestamps are used: a segment that stays in the
+network long enough for the 32-bit sequence space to wrap (about 1.4 s at 25 Gb/s) would be
+taken as new, and the cross-connects hold no segment that long.
 
 Retransmission
 ~~~~~~~~~~~~~~
