@@ -601,9 +601,13 @@ code   event         raised when
 Features not yet built
 ----------------------
 
-The engine is being built in two steps. The first carries the main path: open, data in both
-directions with delayed and piggybacked ACKs, the window, verdicts and speculative transmit,
-and every status outcome but PARITY and CLOSED. Retransmission, zero-window probes, the
-receive rules for out-of-window, RST and SYN segments, close, abort, the timers, the host
-path, parity and the counters and events other than OPENED and PAIRING follow. The README
-lists what is built.
+The engine is being built in two steps. The first, which is built, carries the main path:
+open, data in both directions with delayed, piggybacked and immediate ACKs (for segments out
+of order, old duplicates and SYNs in a synchronized state), the window and the in-flight cap,
+verdicts and speculative transmit, every status outcome but CLOSED, and the OPENED and PAIRING
+events. The second adds retransmission and fast retransmit, zero-window probes, RST handling,
+the FIN and close paths and abort (with the CLOSED outcome), the SYN retries and the timers,
+the host path, the session reset on a retransmission's parity error, and the counters and
+events that belong to those features. Until then RSTs and FINs from the peer are dropped, the
+close and abort commands are ignored, and ``m_host`` and ``s_host`` are idle. The README lists
+what is built.
