@@ -608,6 +608,6 @@ verdicts and speculative transmit, every status outcome but CLOSED, and the OPEN
 events. The second adds retransmission and fast retransmit, zero-window probes, RST handling,
 the FIN and close paths and abort (with the CLOSED outcome), the SYN retries and the timers,
 the host path, the session reset on a retransmission's parity error, and the counters and
-events that belong to those features. Until then RSTs and FINs from the peer are dropped, the
-close and abort commands are ignored, and ``m_host`` and ``s_host`` are idle. The README lists
-what is built.
+events that belong to those features. Until then RSTs from the peer are dropped, FIN flags are
+ignored, the close and abort commands are ignored, and ``m_host`` and ``s_host`` are idle. The
+README lists what is built.
