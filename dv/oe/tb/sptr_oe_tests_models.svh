@@ -396,12 +396,67 @@ task automatic t_p3_reclaim_full_ring();
            outcome_count[OE_OUT_SPACE]);
 endtask
 
+// P5: A VERDICT ALREADY IN THE FIFO WHEN ITS MESSAGE REACHES THE HEAD
+
+// The verdict is accepted before the message's first beat, with the MAC idle and nothing
+// queued ahead. A send verdict lets the message leave like a plain one at E + 4, and a drop
+// resolves it without a frame.
+task automatic t_p5_verdict_before_message();
+  int lengths[$];
+  int cases[2];
+  lengths = '{1, 8, 9, 16, 64, 200, 511, 512};
+  cases = '{0, 0};
+  open_sessions(SESSIONS);
+  for (int round = 0; round < 3; round++)
+    foreach (lengths[l])
+      for (int drop = 0; drop < 2; drop++) begin
+        oe_msg m;
+        string what;
+        wait_mac_idle(4);
+        m = new_msg((round + l) % SESSIONS, 1, lengths[l]);
+        build_beats(m, round == 2 ? 20 : 0);
+        give_verdict(m, !drop, VM_NOW, 0);
+        while (rst_n && vrd_q.size() > 0) @(posedge clk);
+        wait_cycles(2);
+        send(m);
+        wait_record(m);
+        wait_mac_idle();
+        what = $sformatf("p5 %s verdict ahead: message %0d of %0d bytes, first beat %0d, last %0d",
+                         drop ? "drop" : "send", m.id, lengths[l], m.f_acc, m.e_acc);
+
+        // the case
+        if (m.spec_index < 0 || m.spec_index >= vrd_acc_cyc.size() ||
+            vrd_acc_cyc[m.spec_index] >= m.f_acc) begin
+          tb_fail($sformatf("%s: its verdict was not accepted before the first beat", what));
+          continue;
+        end
+        cases[drop]++;
+
+        if (drop) begin
+          if (m.outcome != OE_OUT_DROPPED || m.framed)
+            tb_fail($sformatf("%s: %s with%s a frame, expected DROPPED without one", what,
+                              outcome_name(m.outcome), m.framed ? "" : "out"));
+        end else begin
+          if (m.outcome != OE_OUT_SENT || !m.framed)
+            tb_fail($sformatf("%s: %s with%s a frame, expected SENT", what,
+                              outcome_name(m.outcome), m.framed ? "" : "out"));
+          else if (m.frame_start != m.e_acc + OE_PLAIN_LAT)
+            tb_fail($sformatf("%s: first frame beat at %0d, expected E + %0d = %0d", what,
+                              m.frame_start, OE_PLAIN_LAT, m.e_acc + OE_PLAIN_LAT));
+        end
+      end
+  $display("p5 summary: %0d send and %0d drop verdicts accepted before their message", cases[0],
+           cases[1]);
+  if (cases[0] == 0 || cases[1] == 0) tb_fail("p5: a kind of verdict never ran ahead");
+endtask
+
 task automatic run_models(input string name, output bit found);
   found = 1;
   case (name)
     "p1_verdict_at_resolve": t_p1_verdict_at_resolve();
     "p2_ack_after_commit": t_p2_ack_after_commit();
     "p3_reclaim_full_ring": t_p3_reclaim_full_ring();
+    "p5_verdict_before_message": t_p5_verdict_before_message();
     default: found = 0;
   endcase
 endtask
