@@ -248,6 +248,13 @@ builds.
        unless the ACK came after the last commit of each sent ring, and after the last record
        of the ring whose oldest message was SENT. Run with 2, 4, 8 and 64 descriptors.
      - P3
+   * - p5_verdict_before_message
+     - A verdict accepted before its speculative message's first beat, with the MAC idle and
+       nothing queued ahead, for lengths 1 to 512 with and without idle cycles inside the
+       message. A send verdict must give SENT with the first frame beat offered at exactly
+       ``E + 4``, and a drop verdict DROPPED with no frame. Fails unless both kinds ran ahead
+       of their messages.
+     - P5
 
 Targets
 -------
@@ -370,3 +377,8 @@ Not covered
 * p3_reclaim_full_ring cannot show that a ring of dead messages was ever held whole, because
   the specification lets a dead descriptor return from the cycle after it resolved. The ring
   whose oldest message waits for its ACK is the case the ports can prove.
+* The protocol models' reading of an ACK that covers a frame still being committed (last beat
+  from ``T − 3`` to ``T``) and of an old duplicate ACK that reopens a closed window has no
+  test. Both need a frame that a correct venue never sends (an ACK of bytes it has not
+  received, or a replayed older ACK), and the testbench drives ``s_mac`` only from the venue
+  model, whose network hook the tests cannot reach.
