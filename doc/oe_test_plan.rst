@@ -224,7 +224,7 @@ builds.
        ``T + 3`` (A SENT up to ``T − 2``, LATE from ``T − 1``). A reset precedes every case.
        Fails unless the verdict landed at every offset of every sweep. Also run with a
        4-entry launch queue and verdict FIFO.
-     - P1
+     - M1
    * - p2_ack_after_commit
      - The pipeline model's counterexample of a segment event meeting the commit of a frame
        of its session. Plain 16-byte messages of session 0 are queued back to back in bursts
@@ -235,7 +235,7 @@ builds.
        bytes, no frame is retransmitted (``m_mac``, the session's counter and the venue's
        duplicate bytes) and the session's sent counter matches. Fails unless ACKs landed at
        every offset. Also run at 4 sessions.
-     - P2
+     - M2
    * - p3_reclaim_full_ring
      - The pipeline model's counterexample of a descriptor ring whose every descriptor is
        resolved and none returned. A venue that acknowledges after 2,000 cycles gets a ring's
@@ -247,14 +247,14 @@ builds.
        venue has acknowledged everything and the longest return time has passed. Fails
        unless the ACK came after the last commit of each sent ring, and after the last record
        of the ring whose oldest message was SENT. Run with 2, 4, 8 and 64 descriptors.
-     - P3
+     - M3
    * - p5_verdict_before_message
      - A verdict accepted before its speculative message's first beat, with the MAC idle and
        nothing queued ahead, for lengths 1 to 512 with and without idle cycles inside the
        message. A send verdict must give SENT with the first frame beat offered at exactly
        ``E + 4``, and a drop verdict DROPPED with no frame. Fails unless both kinds ran ahead
        of their messages.
-     - P5
+     -
 
 Targets
 -------
