@@ -2,108 +2,473 @@ Order-entry engine microarchitecture
 ====================================
 
 The engine is a set of one-clock pipelines sized for back-to-back minimum frames in both
-directions. ``sptr_oe`` is the top. It holds the reset synchronizer, the send buffer
-(``sptr_oe_sbuf``), the descriptor fate RAM and the receive buffer, and wires the units
-below. Every RAM is one-port or one-read-one-write behind the project's wrappers
-(``sptr_ram_sp``, ``sptr_ram_2p``), with one parity bit per data byte.
+directions. ``sptr_oe`` is the top. It holds the two-stage reset synchronizer
+(``sptr_rst_sync``) and the merge of the parity reports, ties off the host ports, and wires
+the units below. The send buffer and the receive buffer are modules of their own, placed
+between their writer and their reader. The descriptor fate RAM sits inside the framer. Every
+RAM is behind the project's wrappers (``sptr_ram_sp``, ``sptr_ram_2p``), whose read data is
+registered.
 
 ::
 
-   s_app ─► txin ─► send buffer (sbuf) ─────────────► txfrm ─► m_mac
+   s_app ─► txin ─► sbuf ───────────────────────────► txfrm ─► m_mac
    s_vrd ─►  │ launch queue, verdict FIFO ─► txsched ─┘  │ └─► m_sts
-             │          ▲ free                ▲ requests  │ fate, commits
-   s_mac ─► rx ─► receive buffer ─► rxdel ─► m_rx         ▼
-             └─ segment events ─► ctl (session state, reclaimer) ◄── csr ◄─ s_axil
-                                   └─ events, read-back ─► csr ─► irq
+             │          ▲ free                ▲ requests  │ commits, fate RAM reads
+   s_mac ─► rx ─► rbuf ─► rxdel ─► m_rx       │           ▼
+             └─ segment events ─► ctl (session state, reclaimer) ◄── commands ── csr ◄─► s_axil
+                                   └─ delivery commands to rxdel, events, read-back ─► csr ─► irq
 
-===================== ==========================================================================
-unit                  job
-===================== ==========================================================================
-``sptr_oe_txin``      message intake and checks, payload sum, send buffer writes, launch queue,
-                      verdict FIFO and owed count, buffer and descriptor free counts
-``sptr_oe_sbuf``      send buffer RAM, write phase for txin and read phase for txfrm, parity
-``sptr_oe_txsched``   frame choice, launch cycle, wire-time guard, launch checks, no-frame
-                      resolutions
-``sptr_oe_txfrm``     header build and checksums, payload shift, commit and abort, ``snd_nxt``,
-                      descriptor fate, status FIFO, verdict take, IP ID
-``sptr_oe_rx``        frame parser and checks, session match, receive buffer writes with
-                      rollback, segment events
-``sptr_oe_rxdel``     receive buffer reads, realignment, ``m_rx``, receive buffer head
-``sptr_oe_ctl``       event pipeline over the session state, control-frame requests, delayed
-                      ACK, reclaimer
-``sptr_oe_csr``       AXI4-Lite registers, session configuration, commands, event FIFO,
-                      counters
-===================== ==========================================================================
+======================= ================= ===============================================
+module                  instantiated in   job
+======================= ================= ===============================================
+``sptr_oe_txin``        ``sptr_oe``       message intake and checks, payload sum,
+                                          pending-word queue, launch queue, verdict FIFO
+                                          with the owed count, verdict view behind open
+                                          frames, buffer and descriptor free counts
+``sptr_oe_sbuf``        ``sptr_oe``       send buffer RAM, byte parity, write and read
+                                          phases
+``sptr_oe_txsched``     ``sptr_oe``       frame choice, launch cycle, wire-time count,
+                                          launch checks, no-frame resolutions
+``sptr_oe_txfrm``       ``sptr_oe``       two frame slots, beat sequence, fate, IP
+                                          identification
+``sptr_oe_txfrm_hdr``   ``sptr_oe_txfrm`` IP header sum and TCP sum short of the sequence
+                                          and ACK numbers, one instance per slot
+``sptr_oe_txfrm_beat``  ``sptr_oe_txfrm`` header bytes of a beat, payload shifted by the
+                                          54-byte header
+``sptr_oe_txfrm_pay``   ``sptr_oe_txfrm`` send buffer reads into a four-word queue, parity
+                                          check
+``sptr_oe_txfrm_res``   ``sptr_oe_txfrm`` status FIFO, descriptor fate RAM, ``snd_nxt``,
+                                          resolution counts, verdict take, events and
+                                          counter pulses
+``sptr_oe_rx``          ``sptr_oe``       frame parser and checks, session match, receive
+                                          buffer writes, segment events
+``sptr_oe_rx_opt``      ``sptr_oe_rx``    MSS option walker
+``sptr_oe_rbuf``        ``sptr_oe``       receive buffer RAM, byte parity, write and read
+                                          phases
+``sptr_oe_rxdel``       ``sptr_oe``       delivery command FIFO, receive buffer reads,
+                                          realignment, ``m_rx``, ring head
+``sptr_oe_ctl``         ``sptr_oe``       session variables in flops, event pipeline,
+                                          ACK and control-frame requests, delivery
+                                          commands
+``sptr_oe_ctl_arb``     ``sptr_oe_ctl``   segment stage, commit holding register, event
+                                          arbiter
+``sptr_oe_ctl_rcl``     ``sptr_oe_ctl``   descriptor reclaimer
+``sptr_oe_csr``         ``sptr_oe``       AXI4-Lite registers, session configuration,
+                                          commands, event FIFO, parity record
+``sptr_oe_csr_cnt``     ``sptr_oe_csr``   counter bank
+======================= ================= ===============================================
 
-Cycle numbering
----------------
+Every unit runs on the synchronized reset. txin and txsched also keep a flop that rises one
+cycle after reset ends, so ``s_app_tready`` and ``s_vrd_tready`` are low and txsched decides
+nothing in the first cycle after reset.
 
-``cyc`` is a free-running 16-bit cycle counter in ``sptr_oe_txsched``, zero after reset, used
-only for differences within a frame's life. Times below are cycles relative to port events:
-``F`` and ``E`` are the cycles of a message's first and last accepted beats, ``T`` the cycle in
-which its frame's last beat is first offered, ``t`` the cycle in which a received frame's last
-beat arrives.
+Cycle timeline
+--------------
 
-======== ======================== =====================================================
-cycle    unit                     event
-======== ======================== =====================================================
-F        txin                     first beat: checks, reservation, launch queue push
-E        txin                     last beat: length check, sum closes
-E+1      txin                     head entry shows ``complete`` with sum and outcome
-E+2      txsched                  ``sched_go`` registered (plain head, engine idle)
-E+4      txfrm                    first frame beat offered (``sched_go`` + 2)
-T−1      txfrm                    fate registered from the verdict FIFO head
-T        txfrm                    last beat offered with the fate; status record,
-                                  descriptor fate write, verdict take, ``snd_nxt``
-T+1      txsched                  launch checks of the next message of the session
-t        rx                       last beat of a received frame
-t+3      rx                       segment event to ctl, or rollback
-≤ t+6    ctl                      ``rcv_nxt`` written
-======== ======================== =====================================================
+Times are cycles relative to port events. ``F`` and ``E`` are the cycles of a message's first
+and last accepted beats, ``T`` the cycle in which its frame's last beat is first offered on
+``m_mac``, and ``t`` the cycle in which a received frame's last beat arrives on ``s_mac``.
 
-A speculative head launches with ``sched_go`` at ``F + SPEC_DELAY − 2``, so its first beat is
-offered at ``F + SPEC_DELAY``. Each launch queue entry keeps a countdown loaded with
-``SPEC_DELAY`` at its first beat, so a head that waited long never wraps a stamp.
+======== ========= ======================================================================
+cycle    unit      event
+======== ========= ======================================================================
+F        txin      intake checks, reservation, launch queue push, countdown loaded with
+                   ``SPEC_DELAY − 3`` (zero when SPEC_DELAY is 3 or less)
+E        txin      length check, the sum closes, a refused message rolls back
+E+1      txin      the head shows ``lq_complete``
+E+1      txsched   decision for a plain head on an idle engine
+E+2      txsched   ``sched_go``
+E+4      txfrm     first frame beat offered, two cycles after ``sched_go``
+T−1      txfrm     last beat loaded into the output register, fate formed from the
+                   verdict FIFO head
+T        txfrm     status record, fate RAM write, ``vrd_take``, ``frm_sent``, resolution
+                   count, ``frm_fate_valid``
+T        txsched   decision for the next message of the same session
+T+1      txfrm     ``frm_snd_nxt`` shows the commit
+T+3      txfrm     earliest first beat of that next message
+t+2      rx        fate of the frame
+t+3      rx        segment event and counter pulses
+t+4      ctl       the segment issues into stage 1, ``frm_snd_nxt`` is sampled
+t+5      ctl       stage 2
+t+6      ctl       write register
+t+7      ctl       session view shows the segment, ``dlv_*``, events and the drop count
+                   pulse
+======== ========= ======================================================================
+
+A speculative head without a known send verdict gets its ``sched_go`` at
+``F + SPEC_DELAY − 2``, so its first beat is offered at ``F + SPEC_DELAY``. The countdown of a
+launch queue entry is first shown at ``F + 1`` and reaches zero at ``F + SPEC_DELAY − 2``, and
+no time stamp is stored. A send verdict with the right tag accepted at ``v`` lets
+txsched decide in ``v`` itself, which gives a first beat at ``v + 3`` when nothing else holds
+the head.
 
 Buffers and RAMs
 ----------------
 
-==================== ===================================== ============ ========================
-RAM                  words                                 kind         users
-==================== ===================================== ============ ========================
-send buffer          2\ :sup:`SESS_AW + SBUF_AW` × 144     one port     txin writes in even
-                                                                        cycles, txfrm reads in
-                                                                        odd cycles
-descriptor fate      2\ :sup:`SESS_AW + DESC_AW` × 43      1R1W         txfrm writes, ctl reads
-receive buffer       2\ :sup:`RBUF_AW` × 144               one port     rx writes in even cycles,
-                                                                        rxdel reads in odd ones
-==================== ===================================== ============ ========================
+================= =============================== ============ ================= =========================
+RAM               words × bits                    wrapper      instantiated in   ports
+================= =============================== ============ ================= =========================
+send buffer       2\ :sup:`SESS_AW+SBUF_AW` × 144 sptr_ram_sp  sptr_oe_sbuf      txin writes, txfrm reads
+descriptor fates  2\ :sup:`SESS_AW+DESC_AW` × 43  sptr_ram_2p  sptr_oe_txfrm_res txfrm writes, ctl reads
+receive buffer    2\ :sup:`RBUF_AW` × 144         sptr_ram_sp  sptr_oe_rbuf      rx writes, rxdel reads
+delivery commands 2\ :sup:`RBUF_AW−2` ×           sptr_ram_2p  sptr_oe_rxdel     ctl writes, rxdel reads
+                  (2 × RBUF_AW + 19)
+================= =============================== ============ ================= =========================
 
-A send buffer word holds message bytes ``16k`` to ``16k + 15`` of one message, byte ``i`` in
-bits ``8i+7:8i``, with 16 parity bits above. The phase is a flop in ``sptr_oe_sbuf`` that
-toggles every cycle; txin collects two beats and writes in the next write phase, and the last
-word of a message is written by ``E + 2``. The framer reads one word per read phase, so both
-sides move one beat per cycle.
+The send and receive buffer words hold 128 data bits and one parity bit per byte above them.
+The fate and command RAMs carry no parity.
 
-The session's send buffer is a ring of 2\ :sup:`SBUF_AW` words. txin owns its tail and a count
-of free words, and the descriptor tail and free count; the reclaimer in ctl owns the heads and
-returns space to txin by a free pulse. A message refused at its last beat rolls the tail back.
+Send buffer
+~~~~~~~~~~~
 
-The fate entry of descriptor ``d`` of session ``s`` is ``{sent, length[9:0], seq[31:0]}``,
-written once when the message resolves (``sent`` clear for every outcome but SENT).
-Descriptors of a session resolve in order, so the resolved count per session (txfrm) tells the
-reclaimer where to stop.
+A word holds message bytes ``16k`` to ``16k + 15`` of one message, byte ``i`` in bits
+``8i+7:8i``. Each session has a ring of 2\ :sup:`SBUF_AW` words. txin owns the word and
+descriptor tails and their free counts, and the reclaimer in ctl owns the heads and returns
+space by ``rcl_free``. A reservation, a rollback and a free can meet on one session in one
+cycle, and the counts take all three. A message refused at its last beat moves the tails back
+to where it started.
 
-The receive buffer is one ring shared by all sessions. rx writes every frame from beat 0 as it
-arrives, and at the end either keeps it (a session segment with payload that passed every
-check) or rolls the write pointer back to the frame's start. Kept frames are therefore in
-arrival order, and ctl answers each with one delivery command in the same order.
+The phase is a flop in ``sptr_oe_sbuf``. ``sbuf_wr_phase`` is high in the first cycle after
+reset and toggles every cycle. The framer reads only in read phases. txin writes whenever
+``sbuf_txin_grant`` is high, which is every write phase and every read phase the framer
+leaves unused. A read issued in cycle ``c`` returns in ``c + 2`` with ``sbuf_rd_valid``,
+after the RAM's registered output and a registered parity check.
+
+txin collects two beats into a word and pushes it into a pending-word queue of
+2\ :sup:`max(LQ_AW, 2)` words, which drains at the grant. We need it because a run of one-beat
+messages makes a word every cycle, faster than the write phases alone take them. A head shows
+``lq_complete`` only when its last word is at most two writes from the RAM, which puts every
+word of it in the RAM by its ``sched_go`` + 2. For a 64-byte message that is from ``E + 1``,
+as in the timeline.
+
+Descriptor fates
+~~~~~~~~~~~~~~~~
+
+The fate RAM is inside the framer's resolver, and the top instantiates no other. The entry of
+descriptor ``d`` of session ``s`` is at ``{s, d}`` and holds ``{sent, length[9:0], seq[31:0]}``.
+It is written once, when the message resolves at its ``T`` or with ``sched_res``. ``sent`` and
+``seq`` are set only for SENT, and messages refused at intake (STATE, LENGTH, SPACE) have no
+descriptor and write nothing. Descriptors of a session resolve in order, and ``frm_res_count``
+counts them modulo 2\ :sup:`DESC_AW+1`. The extra lap bit tells a ring whose descriptors are
+all resolved and unreclaimed from one with none resolved.
+
+Receive buffer
+~~~~~~~~~~~~~~
+
+``sptr_oe_rbuf`` is placed by the top between rx and rxdel. It owns the phase flop
+(``rbuf_wr_phase``, high in the first cycle after reset) and the parity. rx writes in write
+phases from a two-word write queue, and rxdel reads in the others. Read data and one parity
+flag per byte lane come the cycle after ``rbuf_rd_en``.
+
+The ring is shared by all sessions. rx writes every frame from its base word as it arrives.
+Words 0 to 2 of each frame (bytes 0 to 47, headers only) keep their place in the ring but are
+never written. That leaves three idle write phases per frame, so back-to-back frames of an odd
+beat count cannot outrun one write per two cycles. rxdel never reads below ``seg_data``, so
+those words are never read either. A kept frame (a segment with payload that passed every
+check) moves the base on by ``ceil((14 + IP total length) / 16)`` words. Any other frame leaves
+the base alone, and the next frame overwrites it. The last word of a kept frame is written by
+``t + 4``.
+
+One word is always kept empty. Room is judged word by word as the frame arrives, against
+``rbuf_head`` as it stands then. A segment with payload that finds a word without room is
+dropped with NO_ROOM, and so is every payload of 2,048 bytes or more, which ``seg_len`` cannot
+carry. A segment without payload is never dropped for room.
+
+Queues in flops
+~~~~~~~~~~~~~~~
+
+=================== ============================= ============
+queue               entries                       unit
+=================== ============================= ============
+launch queue        2\ :sup:`LQ_AW`               txin
+verdict FIFO        2\ :sup:`VRD_AW`              txin
+pending words       2\ :sup:`max(LQ_AW, 2)` words txin
+payload words       4 words                       txfrm_pay
+status records      4                             txfrm_res
+write queue         2 words                       rx
+packet queue        4 packets                     rxdel
+delivery words      4 words                       rxdel
+events              16                            csr
+=================== ============================= ============
+
+Transmit scheduling
+-------------------
+
+txsched decides in one cycle and registers ``sched_go`` or ``sched_res``. It decides nothing
+in a cycle in which either is high, so it gives at most one go or resolution every two
+cycles. The choice, in order:
+
+#. a resolution of the head without a frame;
+#. a control, retransmission or host frame whose starvation count has reached 8;
+#. the head message;
+#. a control frame, then a retransmission, then a host frame.
+
+Control requests are scanned lowest session first, and RST, SYN, FIN, ACK and probe within a
+session. The pick is registered for one cycle and checked again against the live request. A
+request is masked from its go until ctl drops it, so it is never served twice. The control
+count goes up by one for each message go while a control frame waits, the retransmission
+count for each message or control go, and the host count for every other go. A count clears
+when its class goes or has nothing waiting.
+
+The head is resolved without a frame with its intake outcome when it was refused, with
+DROPPED or PAIRING when its verdict is known and drops or carries another tag, and otherwise,
+once it is free to leave and no message frame of its session is open, with CLOSED when
+``ctl_send_ok`` is low or with WINDOW when it does not fit. Every such resolution waits until no
+message frame is open, so that status records and verdict takes stay in message order. A
+resolution and a go both need ``frm_sts_room``. The fit uses three room registers per session,
+one cycle behind the session variables and clamped to 1,024 bytes: the peer's window and the
+in-flight cap (each ``snd_una`` plus the limit less ``frm_snd_nxt``), and the peer MSS. In
+cycles ``T`` and ``T + 1`` of a committed frame of the head's session the committed length is
+added to the head's length, because the room registers show the new ``snd_nxt`` only from
+``T + 2``.
+
+Wire time
+~~~~~~~~~
+
+A frame of ``B`` bytes takes ``ceil((max(B, 60) + 24) × MAC_RATE / 65536)`` cycles on the wire,
+with ``B`` the header of 54 bytes plus the length for a message or retransmission, 60 for a
+control frame and ``host_bytes`` for a host frame. The product is registered and the rounding
+is done where the time is used. ``wire_left`` counts the cycles until the MAC can take the first
+beat of another frame. It is loaded at each go with ``max(wire_left, 2)`` plus the frame's wire
+time less one, and counts down. The count is exact while the MAC keeps to MAC_RATE.
+
+Three rules use it:
+
+* While the head waits for its launch cycle or its payload, another frame gets its go only if
+  ``max(wire_left, 3)`` plus its wire time is at most the head's earliest first beat, the
+  later of its launch cycle (countdown + 2, for a speculative head without a known send
+  verdict) and its payload at one beat per cycle (``lq_remain`` + 3, or 3 once complete). The
+  rule is off when the head will have no frame and while the status FIFO has no room.
+* A control, retransmission or host frame given its go while the MAC is busy waits in the
+  framer's second slot and starts when the wire frees, after messages that arrive meanwhile.
+  It may queue only if ``wire_left`` plus its wire time is at most ``SPEC_DELAY + 1``, which is
+  the launch cycle of a speculative message whose first beat is accepted in the next cycle.
+  Otherwise its go waits until ``wire_left`` is 3 or less.
+* A speculative head without a known send verdict gets its go only when ``wire_left`` is 3 or
+  less, so that its first beat, three cycles on, finds the MAC free. The other classes wait
+  with it. Waiting in the second slot, it could not be stopped by a drop verdict that arrives
+  meanwhile.
+
+The other classes also wait in the cycle in which ``txin_first`` is high. That message is
+the head already, but its entry shows only in the next cycle.
+
+Verdict view
+~~~~~~~~~~~~
+
+The verdict of the head is the FIFO head only while no speculative frame is open. Otherwise it
+sits behind the verdicts of the open frames, and txin shows it on ``vrd_in_*``. txin counts
+the speculative messages that have left the launch queue and whose verdict has not been taken
+(``lq_pop`` of a speculative head adds one, ``vrd_take`` takes one). With none, ``vrd_in_*``
+is a verdict accepted into the empty FIFO in this cycle. With one, it is the FIFO entry behind
+the head, or a verdict accepted into that place in this cycle. With two, ``vrd_in_valid`` is
+low, and a speculative head gets no go. txsched counts a verdict accepted in this cycle as
+known, so a drop or wrong tag accepted at ``v`` holds back every go of the head from
+``v + 1``.
+
+Framer
+------
+
+The framer has two slots, used in go order: the frame on the wire and the next one. A go of
+class MSG or CTL takes a slot, and ``ip_id`` advances with it. At the go the slot takes the
+session's fields and the global fields that enter a checksum (local IP, TTL, DSCP and local
+MSS), so a register write while a frame is built cannot split a header from its checksum.
+``LOCAL_MAC`` is read as each beat is built. The header sums of a slot settle three cycles
+after the go. The sequence and ACK numbers are taken in the cycle the first beat is offered
+(``frm_snd_nxt`` and ``ctl_rcv_nxt``, ISS and zero on a SYN, ``snd_una − 1`` taken at the go
+on a probe) and are in the TCP sum by beat 6, where the checksum is sent. Payload byte 0 is at
+frame byte 54 (beat 6, lane 6), and each payload beat joins six carried bytes to two new ones.
+
+Payload words are read from ``sched_go + 2`` on, in go order, only in read phases and only
+while the four-word queue has room for the read and every read in flight. The read address is
+registered in the write phase before. A word that fails parity in a byte of the message marks
+its slot, and bytes past the message's end are not checked.
+
+The output register takes a beat whenever it is empty or its beat leaves. While ``csr_tx_en``
+is low a frame whose first beat has not been offered waits in its slot, and a frame already
+started finishes. In ``T − 1``, as the last beat is loaded, the fate is formed from the
+verdict FIFO head as it stands then. The first rule that applies decides:
+
+#. PARITY when a payload word of the message failed parity;
+#. SENT for a plain message;
+#. LATE when the FIFO is empty;
+#. PAIRING when the tag differs;
+#. DROPPED for a drop verdict;
+#. SENT otherwise.
+
+``m_mac_tuser`` is set with the last beat of a message frame that does not commit. The
+resolver registers the fate and acts on it in ``T``, or in the cycle of ``sched_res`` for a
+message without a frame. It writes the status record, the fate RAM (messages with a
+descriptor) and the resolution count, takes the verdict of a speculative message, and pulses
+``frm_cnt_*`` and, for PAIRING and PARITY, ``frm_ev_*``. ``frm_snd_nxt`` takes
+``seq + length`` at the end of ``T`` of a commit and ``ISS + 1`` at the end of ``T`` of a SYN.
+
+Session control
+---------------
+
+ctl holds every session's variables in flops: the state, ``snd_una``, the peer's window,
+``rcv_nxt``, the peer MSS, a duplicate-ACK count, the owed-ACK flag with its deadline, the SYN
+request and the timer fields (SRTT, RTTVAR, RTO, timer, backoff and retry count). Of the timer
+fields only RTO is loaded yet, with ``RTO_INIT`` at the open.
+
+Events pass a segment stage, stage 1 (issue and read), stage 2 (rules) and a write register
+whose result lands in the session flops at the end of its cycle. Every segment is registered
+in the segment stage and always issues in the next cycle. Otherwise a held commit issues, then
+a command, then a timer expiry (no timer scan offers one yet). A commit, command or timer
+event of a session is not issued while the session has an event in stage 2, nor in a cycle in
+which a segment of the session enters the segment stage. So the event issued just before a
+segment is never of its session, and stage 1 reads an event issued two cycles earlier from
+the write register. Segments are never held off or reordered, and they arrive at least 7
+cycles apart because a segment frame has at least 7 beats.
+
+Commits wait in a one-entry holding register. A commit whose ``frm_sent`` comes one cycle
+before a segment of its session is processed after that segment, which changes nothing
+because the frame carried the older ``rcv_nxt``. Commands wait in csr, and ``cmd_ready`` is
+the arbiter's grant. A command taken in cycle ``c`` shows from ``c + 3``. The ACK field of a
+segment is judged against ``frm_snd_nxt`` as sampled in stage 1 at ``t + 4``.
+
+Stage 2 applies the rules built so far:
+
+* In SYN_SENT, a segment with SYN and ACK, without RST, whose ACK number is ``snd_una + 1``
+  moves the session to ESTABLISHED with ``rcv_nxt = seq + 1`` and ``snd_una`` at the ACK
+  number, takes the window and the MSS (536 when absent), owes an ACK at once and raises
+  OPENED. Every other segment is dropped.
+* In CLOSED, for a segment with RST, and for payload outside ESTABLISHED, FIN_WAIT_1 and
+  FIN_WAIT_2, the segment is dropped.
+* A SYN, or a segment outside the window, is dropped and owes an ACK at once. A segment with
+  payload must cover ``rcv_nxt``, and one without must sit exactly on it.
+* A segment without the ACK flag is dropped, and one whose ACK number is beyond ``snd_nxt`` is
+  dropped and owes an ACK at once.
+* Otherwise an ACK number past ``snd_una`` advances it and takes the window, and one equal to
+  it takes the window and, without payload and with data in flight, counts a duplicate. Payload
+  moves ``rcv_nxt`` to the segment's end and owes a delayed ACK.
+* The open command, in CLOSED, clears the session, moves it to SYN_SENT with
+  ``snd_una = ISS`` and raises the SYN request.
+* A commit of a SYN clears the SYN request. Any other commit clears an owed ACK when the frame
+  carried the current ``rcv_nxt``. When it carried an older one while the request was up, the
+  request falls for at least one cycle and rises again, so the scheduler's mask clears and the
+  ACK is sent anew.
+
+Deadlines are 16-bit cycle stamps compared for equality. A delayed ACK gets a deadline
+``ACK_DELAY`` cycles (2 at least) after its stage 2, and a later segment leaves a deadline that
+is already set alone. An ACK owed at once gets a deadline two cycles after stage 2.
+``ctl_req_ack`` rises in the cycle after the deadline, so at ``t + 8`` for an ACK owed at once.
+
+Every kept frame gets one delivery command in segment order, with ``dlv_len`` zero when its
+bytes are not taken. ``dlv_from`` is ``seg_data`` plus the bytes already below ``rcv_nxt``.
+
+Reclaimer
+~~~~~~~~~
+
+The reclaimer visits one session per cycle. It reads the fate of the session's head
+descriptor when the head differs from ``frm_res_count`` and that head is not already on its
+way through the read. The segment's end is formed in the next cycle and compared with
+``snd_una`` in the one after. The descriptor is freed when it is dead or the end is at or below
+``snd_una`` (modulo 2\ :sup:`32`), and ``rcl_free`` pulses a cycle later with the session and
+``ceil(length / 16)`` words. Descriptors are freed one at a time, within 2\ :sup:`SESS_AW` + 3
+cycles of becoming freeable in ctl's view.
+
+Registers
+---------
+
+The write channel takes the address first and the data only when the write can be done at
+once, so a command that finds the previous one still waiting for ctl is held off at its data
+phase. No address is taken while a response waits, which keeps one write outstanding. A
+session configuration write lands only while ``ctl_state`` shows the session CLOSED in the
+write cycle. A read registers the address, and the data is selected and registered in the
+next cycle. A read of EVENT pops the event FIFO.
+
+The event sources each pass a one-cycle register, and the FIFO takes both in one cycle, ctl's
+first. An event that finds the FIFO full is lost and sets the lost bit, and a pop in the same
+cycle does not make room for it. The parity record keeps the latest error, and an error in
+the cycle of a clear wins. Writing CONTROL bit 2 clears the lost bit and the parity record.
+The top gives the send buffer's report precedence over the receive buffer's in the same cycle.
+
+Counter pulses are decoded into one hit per counter and registered, so a pulse in cycle ``c``
+is in the count from ``c + 2``. Every counter has its own incrementer because up to seven
+sources can pulse in one cycle.
 
 Unit interfaces
 ---------------
 
-Buses that carry one value per session are flattened, session ``s`` in bits ``[s*W +: W]``.
-``NS`` is 2\ :sup:`SESS_AW`. Every valid below is a one-cycle pulse unless it has a ready.
+Buses that carry one value per session are flattened, session ``s`` in bits ``[s*W +: W]``,
+and ``NS`` is 2\ :sup:`SESS_AW`. A session field on a port is 4 bits wide, of which the low
+``SESS_AW`` are used. Every valid is a one-cycle pulse unless it has a ready.
+
+csr configuration outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every output is a flop with the register map's reset value.
+
+==================== ======== ================================== ====================
+signal               width    register                           used by
+==================== ======== ================================== ====================
+``csr_tx_en``        1        CONTROL bit 0                      txsched, txfrm
+``csr_rx_en``        1        CONTROL bit 1                      rx
+``csr_local_mac``    48       LOCAL_MAC, byte 0 in bits 47:40    txfrm, rx
+``csr_local_ip``     32       LOCAL_IP, first octet in 31:24     txfrm, rx
+``csr_ttl``          8        IP_CFG 7:0                         txfrm
+``csr_dscp``         6        IP_CFG 13:8                        txfrm
+``csr_spec_delay``   8        SPEC_DELAY                         txin, txsched
+``csr_ack_delay``    16       ACK_DELAY                          ctl
+``csr_rto_init``     16       RTO_INIT                           ctl
+``csr_mac_rate``     16       MAC_RATE                           txsched
+``csr_local_mss``    16       LOCAL_MSS                          txfrm
+``csr_prescale``     16       PRESCALE                           not connected yet
+``csr_rto_min``      16       RTO_MIN                            not connected yet
+``csr_rto_max``      16       RTO_MAX                            not connected yet
+``csr_time_wait``    16       TIME_WAIT                          not connected yet
+``csr_retry_max``    4        RETRY_MAX                          not connected yet
+``csr_send_en``      NS       CFG bit 0                          ctl
+``csr_remote_mac``   NS × 48  REMOTE_MAC, byte 0 in bits 47:40   txfrm
+``csr_remote_ip``    NS × 32  REMOTE_IP                          txfrm, rx
+``csr_local_port``   NS × 16  PORTS 31:16                        txfrm, rx
+``csr_remote_port``  NS × 16  PORTS 15:0                         txfrm, rx
+``csr_iss``          NS × 32  ISS                                txfrm, ctl
+``csr_rcv_wnd``      NS × 16  RCV_WND                            txfrm
+``csr_inflight``     NS × 16  INFLIGHT                           txsched
+==================== ======== ================================== ====================
+
+csr commands, read-back, events, parity and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================== ======== ======== ==================================================
+signal                   width    from     meaning
+======================== ======== ======== ==================================================
+``cmd_valid``            1        csr      a command waits, held until ``cmd_ready``
+``cmd_sess``             4        csr
+``cmd_code``             2        csr      1 open, 2 close, 3 abort (csr takes no other code)
+``cmd_ready``            1        ctl      the command is taken in this cycle
+``ctl_state``            NS × 4   ctl      state codes, for STATE and the CLOSED-only rule
+``ctl_snd_una``          NS × 32  ctl      SND_UNA read-back
+``frm_snd_nxt``          NS × 32  txfrm    SND_NXT read-back
+``ctl_rcv_nxt``          NS × 32  ctl      RCV_NXT read-back
+``ctl_snd_wnd``          NS × 16  ctl      WINDOW 15:0
+``ctl_peer_mss``         NS × 16  ctl      WINDOW 31:16
+``ctl_ev_valid``         1        ctl      an event of ctl (only OPENED is raised yet)
+``ctl_ev_sess``          4        ctl
+``ctl_ev_code``          4        ctl
+``frm_ev_valid``         1        txfrm    PAIRING at the resolution of a PAIRING message,
+                                           PARITY at ``T`` of a message aborted with PARITY
+``frm_ev_sess``          4        txfrm
+``frm_ev_code``          4        txfrm
+``perr_valid``           1        top      a RAM word failed parity
+``perr_ram``             4        top      1 send buffer, 2 receive buffer
+``perr_addr``            24       top      word address, zero-extended
+``frm_cnt_valid``        1        txfrm    one pulse per status record, in the cycle it is
+                                           written
+``frm_cnt_outcome``      4        txfrm    its outcome (SENT pulses also count per session)
+``frm_cnt_sess``         4        txfrm
+``frm_cnt_pairing``      1        txfrm    a verdict tag mismatch
+``frm_cnt_rtx``          1        top      tied low
+``frm_cnt_rtx_sess``     4        top      tied to zero
+``frm_cnt_host``         1        top      tied low
+``rx_cnt_drop``          1        rx       a dropped frame, at ``t + 3``
+``rx_cnt_drop_cause``    4        rx       its cause, MAC_ERROR (0) to NO_ROOM (6)
+``rx_cnt_seg``           1        rx       a frame passed every receive check, at ``t + 3``
+``rx_cnt_seg_sess``      4        rx
+``rx_cnt_host``          1        top      tied low
+``ctl_cnt_drop_seg``     1        ctl      a segment dropped by session control (SEGMENT, 8)
+======================== ======== ======== ==================================================
 
 txin to txsched: launch queue head
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -116,156 +481,295 @@ signal                 width    meaning
 ``lq_spec``            1        speculative
 ``lq_tag``             16       tag
 ``lq_len``             10       stated length
-``lq_outcome``         4        SENT while accepted, else the intake refusal
-``lq_desc``            DESC_AW  descriptor index (accepted messages)
+``lq_outcome``         4        SENT while accepted, else STATE, LENGTH or SPACE
+``lq_desc``            DESC_AW  descriptor (accepted messages)
 ``lq_start``           SBUF_AW  first word in the session's ring
-``lq_sum``             16       ones' complement sum of the payload (valid when complete)
-``lq_complete``        1        from ``E + 1``: last beat in, sum and outcome final
-``lq_remain``          7        beats still to arrive, by the stated length
-``lq_due``             1        the countdown reached zero (``cyc ≥ F + SPEC_DELAY − 2``)
+``lq_sum``             16       ones' complement sum of the payload
+``lq_complete``        1        last beat in, sum and outcome final, and the last word at most
+                                two writes from the RAM (from ``E + 1`` at the earliest, also
+                                for a message refused at its first beat)
+``lq_remain``          7        beats still to arrive by the stated length, saturating at 127
+``lq_due``             1        the countdown is zero (from ``F + SPEC_DELAY − 2``)
 ``lq_countdown``       8        cycles until ``lq_due``
-``lq_pop``             1        from txsched: the head left (launched or resolved)
+``lq_pop``             1        from txsched, the head left (``sched_res`` or a message go)
+``txin_first``         1        a first beat accepted into an empty launch queue
 ====================== ======== ==============================================================
 
-txin to txsched and txfrm: verdicts
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Verdicts
+~~~~~~~~
 
-``vrd_valid``, ``vrd_send`` and ``vrd_tag`` show the verdict FIFO head. ``vrd_take`` (from
-txfrm, one per resolved speculative message) pops the head when ``vrd_valid`` is set and
-otherwise adds one to the owed count. An arriving verdict is discarded while the owed count is
-nonzero and decrements it; otherwise it is pushed. A verdict accepted at cycle ``c`` is shown
-at ``c + 1``.
+====================== ======== ============ ====================================================
+signal                 width    from → to    meaning
+====================== ======== ============ ====================================================
+``vrd_valid``          1        txin →       the verdict FIFO is not empty
+                                txsched,
+                                txfrm
+``vrd_send``           1        txin         send bit of the FIFO head
+``vrd_tag``            16       txin         tag of the FIFO head
+``vrd_in_valid``       1        txin →       the head's verdict behind the verdicts of the
+                                txsched      open speculative frames (see Verdict view)
+``vrd_in_send``        1        txin         its send bit
+``vrd_in_tag``         16       txin         its tag
+``vrd_take``           1        txfrm → txin one per resolved speculative message
+====================== ======== ============ ====================================================
 
-ctl to txin, txsched and txfrm: session view
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``vrd_take`` pops the FIFO head when ``vrd_valid`` is high and otherwise adds one to the owed
+count. An arriving verdict is discarded while the owed count is nonzero, or when it meets a
+take with the FIFO empty, and is pushed otherwise. A verdict accepted at ``c`` is the head at
+``c + 1``.
 
-====================== ============ ==========================================================
-signal                 width        meaning
-====================== ============ ==========================================================
-``ctl_data_ok``        NS           ESTABLISHED or CLOSE_WAIT, send enable set, no close or
-                                    abort pending (intake check)
-``ctl_send_ok``        NS           ESTABLISHED or CLOSE_WAIT (launch check)
-``ctl_snd_una``        NS × 32
-``ctl_snd_wnd``        NS × 16
-``ctl_peer_mss``       NS × 16
-``ctl_rcv_nxt``        NS × 32      ACK number for frames
-``ctl_req_ack``        NS           a pure ACK is due now
-``ctl_req_syn``        NS           SYN is due
-``ctl_req_fin``        NS           FIN is due
-``ctl_req_rst``        NS           RST is due
-``ctl_req_probe``      NS           window probe is due
-``ctl_rtx_req``        NS           retransmission walk of the session is due
-``rcl_free``           1            reclaimer freed one descriptor
-``rcl_free_sess``      4
-``rcl_free_words``     6            its words, 0 to 32
-====================== ============ ==========================================================
+Send buffer ports
+~~~~~~~~~~~~~~~~~
 
-txsched to txfrm: frames and no-frame resolutions
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+===================== ======================= ============= ============================================
+signal                width                   from → to     meaning
+===================== ======================= ============= ============================================
+``sbuf_wr_phase``     1                       sbuf → txfrm  1 in the write phase, 0 in the read phase
+``sbuf_txin_grant``   1                       sbuf → txin   txin may write now (write phase, or read
+                                                            phase with ``frm_sbuf_re`` low)
+``txin_sbuf_we``      1                       txin → sbuf   a pending word waits, taken at the grant
+``txin_sbuf_addr``    SESS_AW + SBUF_AW       txin → sbuf   ``{session, word}``
+``txin_sbuf_wdata``   128                     txin → sbuf
+``frm_sbuf_re``       1                       txfrm → sbuf  read, only in a read phase
+``frm_sbuf_addr``     SESS_AW + SBUF_AW       txfrm → sbuf  ``{session, word}``, a flop
+``sbuf_rd_valid``     1                       sbuf → txfrm  data of the read two cycles before
+``sbuf_rd_data``      128                     sbuf → txfrm
+``sbuf_rd_perr``      16                      sbuf → txfrm  bit ``i`` set when byte ``i`` failed parity
+===================== ======================= ============= ============================================
 
-``sched_go`` starts a frame; its first beat is offered two cycles later when the framer is
-idle, and in the cycle after the previous frame's last beat is taken when the framer is busy.
-The framer accepts a go while ``frm_ready`` is high, which is while at most one frame is on
-the wire and none waits.
+ctl session view
+~~~~~~~~~~~~~~~~
 
-====================== ======== ==============================================================
-signal                 width    meaning
-====================== ======== ==============================================================
-``sched_go``           1        start a frame
-``sched_cls``          2        MSG, CTL, RTX, HOST
-``sched_sess``         4
-``sched_kind``         3        control frame kind
-``sched_spec``         1        message frame decided by a verdict at its last beat
-``sched_tag``          16
-``sched_len``          10
-``sched_desc``         DESC_AW
-``sched_start``        SBUF_AW
-``sched_sum``          16
-``sched_res``          1        resolve the head message without a frame
-``sched_res_outcome``  4
-``frm_ready``          1        the framer takes a go
-``frm_msg_open``       1        a message frame is launched and not yet resolved
-``frm_fate_valid``     1        in cycle ``T``: the open message frame resolved
-``frm_fate_commit``    1        its fate
-``frm_sts_room``       1        the status FIFO has room for every record now owed
-``frm_snd_nxt``        NS × 32  ``snd_nxt`` per session
-``sched_ctl_sent``     1        a control frame was launched (to ctl, with sess and kind)
-====================== ======== ==============================================================
+Every output comes straight from the session flops and shows a segment from ``t + 7``.
 
-A plain message always has ``sched_spec`` clear. A speculative message whose verdict is in
-the FIFO at launch is launched with ``sched_spec`` set like any other: the verdict is still at
-the FIFO head at ``T − 1`` because verdicts are taken only at resolutions, which are serial.
+====================== ============ ================ =============================================
+signal                 width        to               meaning
+====================== ============ ================ =============================================
+``ctl_data_ok``        NS           txin             ESTABLISHED or CLOSE_WAIT, with send enable
+``ctl_send_ok``        NS           txsched          ESTABLISHED or CLOSE_WAIT
+``ctl_not_closed``     NS           rx               not CLOSED (the session match takes only
+                                                     these)
+``ctl_state``          NS × 4       csr              state code
+``ctl_snd_una``        NS × 32      txsched, txfrm,
+                                    csr, reclaimer
+``ctl_snd_wnd``        NS × 16      txsched, csr     the peer's window
+``ctl_peer_mss``       NS × 16      txsched, csr
+``ctl_rcv_nxt``        NS × 32      txfrm, csr       ACK number for frames
+``ctl_req_ack``        NS           txsched          an ACK is owed and its deadline has passed
+``ctl_req_syn``        NS           txsched          SYN request raised and the session in
+                                                     SYN_SENT
+``ctl_req_fin``        NS           txsched          zero (close not built)
+``ctl_req_rst``        NS           txsched          zero (abort and reset not built)
+``ctl_req_probe``      NS           txsched          zero (probes not built)
+``ctl_rtx_req``        NS           txsched          zero (retransmission not built)
+====================== ============ ================ =============================================
+
+Reclaimer ports
+~~~~~~~~~~~~~~~
+
+===================== ====================== ============= ==============================================
+signal                width                  from → to     meaning
+===================== ====================== ============= ==============================================
+``rcl_fate_rd``       1                      ctl → txfrm   read of the fate RAM
+``rcl_fate_addr``     SESS_AW + DESC_AW      ctl → txfrm   ``{session, descriptor}``
+``fate_rd_data``      43                     txfrm → ctl   ``{sent, length[9:0], seq[31:0]}``, the cycle
+                                                           after the read
+``frm_res_count``     NS × (DESC_AW + 1)     txfrm → ctl   resolutions per session with a lap bit
+``rcl_free``          1                      ctl → txin    one descriptor freed
+``rcl_free_sess``     4                      ctl → txin
+``rcl_free_words``    6                      ctl → txin    its words, 1 to 32
+===================== ====================== ============= ==============================================
+
+txsched to txfrm: frames and resolutions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================== ======== ============= ====================================================
+signal                 width    direction     meaning
+====================== ======== ============= ====================================================
+``sched_go``           1        to txfrm      start a frame
+``sched_cls``          2        to txfrm      MSG, CTL, RTX, HOST
+``sched_sess``         4        to txfrm      zero for HOST
+``sched_kind``         3        to txfrm      control kind (ACK, SYN, FIN, RST, PROBE), CTL only
+``sched_spec``         1        to txfrm      speculative message
+``sched_tag``          16       to txfrm
+``sched_len``          10       to txfrm      message length, ``rtx_len`` for RTX
+``sched_desc``         DESC_AW  to txfrm
+``sched_start``        SBUF_AW  to txfrm
+``sched_sum``          16       to txfrm
+``sched_res``          1        to txfrm      resolve the head message without a frame
+``sched_res_outcome``  4        to txfrm
+``frm_ready``          1        from txfrm    ``csr_tx_en`` and either no slot held or one held
+                                              whose first beat has been offered
+``frm_msg_open``       1        from txfrm    a message go has not yet reached its ``T``
+``frm_fate_valid``     1        from txfrm    in ``T`` of a message frame
+``frm_fate_commit``    1        from txfrm    its fate
+``frm_sts_room``       1        from txfrm    status FIFO count plus open message frames is
+                                              below 4
+``frm_snd_nxt``        NS × 32  from txfrm    ``snd_nxt`` per session, from ``T + 1``
+====================== ======== ============= ====================================================
+
+txsched has two more outputs that the top leaves open, ``sched_ctl_sent`` (a go of class CTL)
+and ``sched_cyc`` (a free-running 16-bit cycle count). Its inputs ``rtx_len`` (10),
+``host_valid`` (1) and ``host_bytes`` (11) are tied to zero until retransmission and the host
+path are built. txfrm ignores a go of class RTX or HOST, and its checker asserts that none
+arrives.
 
 txfrm to ctl: commits
 ~~~~~~~~~~~~~~~~~~~~~
 
-``frm_sent`` pulses at ``T`` of every committed message frame and at the last beat of every
-control frame, with ``frm_sent_sess``, ``frm_sent_kind`` (data or control kind) and
-``frm_sent_ack``, the ACK number the frame carried. ctl clears an owed ACK when the carried
-ACK number equals ``rcv_nxt``.
+====================== ======== ==============================================================
+signal                 width    meaning
+====================== ======== ==============================================================
+``frm_sent``           1        in ``T`` of every committed message frame and of every control
+                                frame, SYN included
+``frm_sent_sess``      4
+``frm_sent_cls``       2        MSG or CTL
+``frm_sent_kind``      3        control kind, for CTL only
+``frm_sent_ack``       32       the ACK number the frame carried
+====================== ======== ==============================================================
 
-txfrm also writes the fate RAM and counts resolutions per session (``frm_res_count``,
-``NS × DESC_AW``, the next descriptor to resolve).
+txfrm to the top: parity
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``frm_perr_valid`` (1) and ``frm_perr_addr`` (``SESS_AW + SBUF_AW``) report a send buffer word
+read for a message that failed parity in a byte of the message, with its ``{session, word}``
+address. The top merges them into ``perr_*`` with RAM code 1.
 
 rx to ctl: segment events
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-====================== ======== ==============================================================
-signal                 width    meaning
-====================== ======== ==============================================================
-``seg_valid``          1        one checked segment of a session, at ``t + 3``
-``seg_sess``           4
-``seg_flags``          8        TCP flags byte
+All at ``t + 3``, with ``seg_valid``.
+
+====================== ============= ==============================================================
+signal                 width         meaning
+====================== ============= ==============================================================
+``seg_valid``          1             a frame passed every receive check
+``seg_sess``           4             the lowest session that matched
+``seg_flags``          8             TCP flags byte
 ``seg_seq``            32
 ``seg_ack``            32
 ``seg_wnd``            16
-``seg_len``            11       payload bytes
-``seg_mss``            16       MSS option of a SYN, zero when absent
-``seg_kept``           1        the frame is kept in the receive buffer (payload nonzero)
-``seg_data``           RBUF_AW+4  buffer address of payload byte 0 (word, byte)
-``seg_end``            RBUF_AW  the word after the frame, where the ring's next frame starts
-====================== ======== ==============================================================
+``seg_len``            11            payload bytes
+``seg_mss``            16            MSS option of a SYN, zero when absent or not reached
+``seg_kept``           1             the frame is kept in the receive buffer (payload nonzero)
+``seg_data``           RBUF_AW + 4   buffer address of payload byte 0 (word, byte)
+``seg_end``            RBUF_AW       the word after the frame
+====================== ============= ==============================================================
 
-ctl takes a segment event in the cycle it arrives; segment events are at least 7 cycles
-apart, because a segment frame has at least 7 beats.
+The MSS walker in ``sptr_oe_rx_opt`` takes one option per cycle, after up to three NOPs, from
+the cycle after beat 6. An MSS it has not reached when the fate is taken counts as absent. MSS
+first, after NOP NOP, or after timestamps and SACK-permitted as Linux sends them, is found.
+
+rx to the host FIFO
+~~~~~~~~~~~~~~~~~~~
+
+rx offers every frame's beats on ``rx_host_valid``, ``rx_host_data`` (64), ``rx_host_keep`` (8)
+and ``rx_host_last`` one cycle after ``s_mac``, without a ready. ``rx_host_end`` pulses at
+``t + 3`` with ``rx_host_commit`` set when the frame goes to the host. The top leaves these
+open until the host FIFO is built.
+
+Receive buffer ports
+~~~~~~~~~~~~~~~~~~~~
+
+====================== ========= ===================== ===================================================
+signal                 width     from → to             meaning
+====================== ========= ===================== ===================================================
+``rbuf_wr_phase``      1         rbuf → rx, rxdel      1 in rx's write cycles, 0 in rxdel's read cycles
+``rbuf_wr_en``         1         rx → rbuf             one word write, only while ``rbuf_wr_phase``
+``rbuf_wr_addr``       RBUF_AW   rx → rbuf
+``rbuf_wr_data``       128       rx → rbuf
+``rbuf_rd_en``         1         rxdel → rbuf          one word read, only while ``rbuf_wr_phase`` is low
+``rbuf_rd_addr``       RBUF_AW   rxdel → rbuf
+``rbuf_rd_data``       128       rbuf → rxdel          the cycle after ``rbuf_rd_en``
+``rbuf_rd_par_err``    16        rbuf → rxdel          per byte lane, with ``rbuf_rd_data``
+``rbuf_head``          RBUF_AW   rxdel → rx            first word still held
+====================== ========= ===================== ===================================================
 
 ctl to rxdel: delivery commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One command per kept frame, in ring order, through a FIFO in rxdel as deep as the most frames
-the ring can hold (2\ :sup:`RBUF_AW` / 4): ``dlv_valid``, ``dlv_sess``, ``dlv_from``
-(RBUF_AW+4, first new byte), ``dlv_len`` (11, zero to discard) and ``dlv_end`` (RBUF_AW).
-rxdel sends ``dlv_len`` bytes from ``dlv_from`` on ``m_rx`` and then moves the ring head to
-``dlv_end``. ``rbuf_head`` goes back to rx for the room check.
+====================== ============= ==============================================================
+signal                 width         meaning
+====================== ============= ==============================================================
+``dlv_valid``          1             one command per kept frame, in ring order, at ``t + 7``
+``dlv_sess``           4
+``dlv_from``           RBUF_AW + 4   first new byte
+``dlv_len``            11            bytes to send, zero to discard
+``dlv_end``            RBUF_AW       the word after the frame
+====================== ============= ==============================================================
 
-csr
-~~~
+rxdel keeps the commands in its command RAM. A command accepted at ``c`` can start reads at
+``c + 4``. rxdel reads in read phases while its four-word FIFO has room, and moves
+``rbuf_head`` to ``dlv_end`` when it has read the last word of a packet, not when it has sent
+it. A zero-length command frees its frame when it reaches the head of the command FIFO. A
+packet of two words or more starts on ``m_rx`` once two words are in, and beat ``n`` of a
+packet starting at byte ``b`` of its first word takes bytes ``b + 8n`` onwards.
 
-csr holds the global registers and every session's configuration in flops and drives them
-flat to the units. A command (``cmd_valid``, ``cmd_sess``, ``cmd_code``) waits in csr until
-ctl takes it (``cmd_ready``). Events (``ev_valid``, ``ev_sess``, ``ev_code``) come from ctl and
-txfrm, each source through a one-entry holding register, into the 16-entry event FIFO. Counter
-pulses come from txfrm (outcome), rx (drop cause, segments per session) and ctl.
+rxdel to the top: parity
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-Session control pipeline
-------------------------
+``rxdel_par_valid`` (1) and ``rxdel_par_addr`` (RBUF_AW) report a beat loaded for ``m_rx``
+that took a byte that failed parity, with the word's address. The top merges them into
+``perr_*`` with RAM code 2. ``m_rx_tuser`` is tied low.
 
-ctl holds every session's variables in flops. Events from four sources (segments, commits,
-commands and the timer scan) are arbitrated into one pipeline of two stages: stage 1 reads
-the session's variables (with a forward of the result that stage 2 writes in the same cycle)
-and stage 2 computes and writes them. Segments have priority, then commits, then commands,
-then timer expiries. A commit, command or timer event of session ``s`` is not issued in the
-cycle after another event of ``s``; each waits meanwhile in a one-entry holding register of
-its source. Segment events are never held off, also in the cycle after another event of their
-session: stage 1 then reads the session through the forward of stage 2's result. Their own
-spacing of 7 cycles leaves room for the other sources.
+Rules between units
+-------------------
 
-The reclaimer is outside that pipeline. It scans sessions in turn, reads the fate of the
-session's head descriptor when the head is below ``frm_res_count``, and frees it when it is
-dead or ``seq + length ≤ snd_una``; it writes only the descriptor and buffer heads, and
-returns the freed words to txin.
+These are the rules each unit relies on from another.
 
-Delayed ACK: an accepted segment with payload sets the session's owed flag and an ACK
-deadline ``cyc + ACK_DELAY``; ``ctl_req_ack`` rises at the deadline, or at once for a
-duplicate or challenge ACK. The flag clears on a ``frm_sent`` that carried the current
-``rcv_nxt``.
+txsched relies on txfrm:
+
+* ``frm_fate_valid`` and ``frm_fate_commit`` are high in ``T`` itself, and ``frm_snd_nxt``
+  shows the commit from ``T + 1``. Were it later, the committed length would be counted twice
+  and a message could be refused with WINDOW wrongly.
+* ``frm_ready`` and ``frm_sts_room`` count a go from the cycle after it.
+* ``vrd_take`` comes in ``T`` for a message frame and in the cycle of ``sched_res`` for a
+  message without a frame.
+* At most two message frames are open, and they resolve in launch order. txsched keeps its
+  own list of them and ORs ``frm_msg_open`` in.
+* ``sched_go`` in cycle ``G`` gives a first beat at ``G + 2`` when no frame is held, and in
+  the cycle after the previous frame's last beat is taken otherwise.
+
+txfrm relies on txsched and txin:
+
+* ``sched_res`` comes only while no message frame is open, so a resolution and a frame's
+  ``T`` never write a status record in the same cycle.
+* Every word of a message is in the send buffer by its ``sched_go`` + 2.
+* No go of class RTX or HOST arrives.
+
+txin relies on txsched and txfrm for the verdict view: ``lq_pop`` of a speculative head
+counts a launched frame, and its ``vrd_take`` comes as stated above.
+
+ctl relies on txfrm and rx:
+
+* ``frm_sent`` comes for every committed message frame and every control frame, SYN
+  included, and two pulses are at least 7 cycles apart, because ctl's holding register has
+  one entry.
+* Segment events are at least 7 cycles apart.
+
+txsched relies on ctl:
+
+* The session view shows a segment's ``snd_una``, window, MSS and state by ``t + 7``.
+* A control request stays up until ctl has processed the ``frm_sent`` of the frame that serves
+  it (three cycles after the pulse), and a request that must be served again falls for at
+  least one cycle first. txsched masks a request from its go until it falls.
+
+rxdel relies on ctl for one delivery command per kept frame, in ring order. The command
+RAM holds 2\ :sup:`RBUF_AW−2` commands and never overflows, because a kept frame takes at least
+four words of the ring.
+
+ctl and txfrm may pulse their events in the same cycle and in every cycle, and csr takes both.
+
+Not built yet
+-------------
+
+The host FIFOs are not built. ``m_host_tvalid`` and ``s_host_tready`` are tied low, the
+``rx_host_*`` outputs are open, and frames that rx sends to the host are lost without a count.
+Retransmission, probes, close, abort, the reaction to RST segments and the timers are not
+built either, and FIN flags are ignored. Their requests, ``frm_cnt_rtx``, ``frm_cnt_host`` and
+``rx_cnt_host`` are tied low, and ctl's timer input offers no expiry. The close and abort
+commands are taken and change nothing. The ``HOST_AW`` parameter is unused.
+
+PARITY codes 3 (descriptors) and 4 (host FIFO) are never reported, because the fate RAM carries
+no parity and the host FIFO does not exist. A receive buffer parity error is recorded in the
+parity record but raises no event, and ``m_rx_tuser`` is tied low.
