@@ -108,7 +108,8 @@ bits   width field
 The actual length is 8 times the number of beats before the last one plus the number of ones
 in the last beat's ``tkeep``. A last beat whose ``tkeep`` is zero breaks the ``tkeep`` rule.
 
-``s_app_tready`` is low during reset and while the launch queue is full. It never falls
+``s_app_tready`` is low during reset, in the first cycle after it, and while the launch queue
+is full. It never falls
 because a message is refused: a refused message is taken at one beat per cycle like any other.
 
 Intake checks
@@ -154,7 +155,7 @@ Verdicts
 The n-th verdict accepted after reset belongs to the n-th speculative message accepted after
 reset, whatever the order in which they arrive and whatever happens to the message. Verdicts
 are never dropped: one that arrives before its message waits in the verdict FIFO, and
-``s_vrd_tready`` is low only while that FIFO is full or in reset.
+``s_vrd_tready`` is low only while that FIFO is full, in reset and in the first cycle after it.
 
 Every speculative message takes exactly one verdict when it is resolved. If its verdict is
 already in the FIFO, it is taken then; otherwise the message owes a verdict, and the next
@@ -239,7 +240,7 @@ Frames leave one at a time. Between frames the engine picks the next one in this
 
 A lower class waiting while 8 frames of higher classes have left in a row goes next. While
 ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
-queued.
+queued, and those that resolve without a frame still resolve.
 
 A plain message can launch from its complete cycle, ``E + 4`` where ``E`` is the cycle its last
 beat was accepted. A speculative message can launch from the later of its complete cycle and
@@ -368,6 +369,7 @@ first beat. Packets leave in the order their segments arrived. While ``m_rx_trea
 receive buffer fills, and a segment that finds no room is dropped whole (``DROP_NO_ROOM``);
 the peer retransmits it.
 
+A segment with 2,048 or more bytes of payload is dropped for room whatever the buffer holds.
 Room is counted in 16-byte words. A segment with payload takes
 ``ceil((14 + IP total length) / 16)`` words, counted from its frame's first byte, and one word
 of the buffer is always kept empty, so at most 2\ :sup:`RBUF_AW` − 1 words hold segments. Words
@@ -385,7 +387,8 @@ Open
 ~~~~
 
 The open command, accepted only in CLOSED, sends a SYN with sequence number ``ISS`` and the
-MSS option, and moves to SYN_SENT with ``snd_una = ISS`` and ``snd_nxt = ISS + 1``. A SYN-ACK
+MSS option, and moves to SYN_SENT with ``snd_una = ISS``; ``snd_nxt`` becomes ``ISS + 1`` when
+the SYN frame has been sent, and SND_NXT reads its old value until then. A SYN-ACK
 whose ACK number is ``ISS + 1`` moves the session to ESTABLISHED with
 ``rcv_nxt = seq + 1``, ``snd_una = ISS + 1``, the peer's window and MSS (536 when the option
 is absent), sends an ACK at once and raises the OPENED event. The SYN is retried on the
@@ -399,7 +402,8 @@ Data
 In ESTABLISHED, FIN_WAIT_1 and FIN_WAIT_2, a segment with payload is acceptable when its
 first sequence number is at or below ``rcv_nxt`` and its end beyond it (sequence comparisons
 are modulo 2\ :sup:`32`). A segment without payload is acceptable when its sequence number
-equals ``rcv_nxt``; it delivers nothing. The ACK number and window of a segment are used only
+equals ``rcv_nxt``; it delivers nothing. A segment without the ACK flag is never acceptable in
+these states (RFC 9293). The ACK number and window of a segment are used only
 when the segment is acceptable. A segment in SYN_SENT that is not the expected SYN-ACK, and
 every other unacceptable segment, is dropped by session control and counted as
 ``DROP_SEGMENT``. Its new bytes are delivered and ``rcv_nxt`` advances past them. An ACK is then
@@ -512,10 +516,12 @@ address      name             type description
 ============ ================ ==== ===============================================================
 0x000        ID               RO   0x53504F45
 0x004        CONTROL          RW   bit 0 transmit enable, bit 1 receive enable, both clear after
-                                   reset; bit 2 writes clear the sticky status bits and read zero
+                                   reset; bit 2 writes clear the sticky status bits and the
+                                   PARITY record, and reads zero
 0x008        STATUS           RO   bit 0 event waiting, bit 1 event lost, bit 2 parity error
 0x00C        PARITY           RO   last parity error: RAM 3:0 (1 send buffer, 2 receive buffer,
-                                   3 descriptors, 4 host FIFO), word address 31:8
+                                   3 descriptors, 4 host FIFO), word address 31:8; when two RAMs
+                                   fail in one cycle the send buffer's error is kept
 0x010        LOCAL_MAC_HI     RW   16 bits
 0x014        LOCAL_MAC_LO     RW
 0x018        LOCAL_IP         RW
@@ -607,7 +613,8 @@ of order, old duplicates and SYNs in a synchronized state), the window and the i
 verdicts and speculative transmit, every status outcome but CLOSED, and the OPENED and PAIRING
 events. The second adds retransmission and fast retransmit, zero-window probes, RST handling,
 the FIN and close paths and abort (with the CLOSED outcome), the SYN retries and the timers,
-the host path, the session reset on a retransmission's parity error, and the counters and
-events that belong to those features. Until then RSTs from the peer are dropped, FIN flags are
+the host path, parity on the descriptor RAM, the parity flag on ``m_rx`` and the PARITY event
+of the receive buffer, the session reset on a retransmission's parity error, and the counters
+and events that belong to those features. Until then RSTs from the peer are dropped, FIN flags are
 ignored, the close and abort commands are ignored, and ``m_host`` and ``s_host`` are idle. The
 README lists what is built.
