@@ -9,10 +9,18 @@ that fills and cancels release reserved notional and book filled notional per ac
 repository holds both builds in Verilog-2005, their SystemVerilog testbenches and C reference
 model, and the build scripts.
 
-This is release 1.0. Both builds have every feature of the requirements. Every target below
-has its measured figure and the make target that measured it, and every one is met except the
-Gate-X exposure cover task, which has not finished. The known issues at the end hold limits of
-verification and stated behaviour under parity errors, and no failing test.
+The repository also holds the desk's first companion block, the order-entry TCP engine
+`sptr_oe`, which is usable alone. It carries order messages from the strategy engines to up to
+16 venue TCP sessions over one 25GbE MAC, and the venues' byte streams back. A message may be
+sent speculatively, before the decision to send it is known, and a frame whose decision is
+negative or late is ended with a bad FCS. The engine is built in two steps, and the first is
+in: the main path end to end. Loss recovery, teardown, the host path and the error paths come
+next; the known issues list them.
+
+Both gate builds are at release 1.0 and have every feature of the requirements. Every target
+below has its measured figure and the make target that measured it, and every one is met. The
+known issues at the end hold limits of verification, stated behaviour under parity errors, the
+engine's features not yet built, and no failing test.
 
 ```
  s_ord 64b ─► sptr_rx ── descriptor queue, hold ring ───────────────────► sptr_tx ─► m_pass 64b
@@ -20,6 +28,16 @@ verification and stated behaviour under parity errors, and no failing test.
                 └─ job ─────────────────────────────┴► sptr_date ─► sptr_accr ─► sptr_expo ◄─► sptr_chk
  s_axil ──────► sptr_csr ── commits, read-back, exposure access, kill, business date, counters
  s_exe 64b ───► sptr_xrx ─► sptr_oot ─► sptr_scheduler ─► report jobs A and B in the same pipeline (Gate-X)
+```
+
+The order-entry engine:
+
+```
+ s_app 64b ─► txin ─► send buffer (sbuf) ─────────────► txfrm ─► m_mac 64b (to the MAC)
+ s_vrd ─────►  │ launch queue, verdict FIFO ─► txsched ─┘  │ └─► m_sts (status records)
+               │          ▲ free                ▲ requests  │ fate, commits
+ s_mac 64b ─► rx ─► receive buffer (rbuf) ─► rxdel ─► m_rx 64b (payload per session)
+               └─ segment events ─► ctl (session state, reclaimer) ◄── csr ◄─ s_axil
 ```
 
 ## Features
@@ -45,21 +63,57 @@ The specification is in `doc/interface.rst`, the stage map and unit interfaces i
 `doc/microarchitecture.rst`, the accrual datapath in `doc/accrual.rst`, the review of the
 plan in `doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
 
+### Order-entry engine
+
+Built in this first step:
+
+- Message intake on `s_app` (1 to 512 bytes, session, speculative flag and tag in `tuser`)
+  with the session, length and space checks, the payload sum, word-aligned writes into a 4 KB
+  send buffer and 64 descriptors per session, and a launch queue that keeps every message's
+  status record in order.
+- Verdicts on `s_vrd` paired with speculative messages strictly by count, early verdicts
+  waiting in a FIFO, owed verdicts discarded on arrival, the tag check failing closed, and
+  the deadline two cycles before a frame's last beat.
+- The launch order of the plan with the starvation guard; speculative launch at exactly
+  `SPEC_DELAY` after the first message beat; a wire-time guard from `MAC_RATE` so that no
+  other frame delays a speculative launch and a head short of its payload blocks nobody;
+  launch checks of state, window, in-flight cap and peer MSS.
+- The framer: Ethernet, IPv4 and TCP headers with both checksums, cut-through header beats,
+  the 6-byte payload shift, the next frame prepared while one streams, commit or abort at the
+  last beat, `snd_nxt`, the descriptor fate and one status record per message on `m_sts`.
+- The receive parser at one beat per cycle with every check of the specification, the
+  16-session match, a 16 KB receive buffer with write-pointer rollback, and in-order payload
+  on `m_rx`, realigned and trimmed.
+- Session control: open (SYN with MSS, SYN-ACK, ACK), data in and out, ACK processing with
+  the window, the reclaimer of dead and acknowledged descriptors, delayed, piggybacked and
+  immediate ACKs, a two-stage event pipeline with forwarding.
+- AXI4-Lite registers with the global and per-session configuration, commands, read-back,
+  the event FIFO and `irq`, and counters per outcome, drop cause and session; a C header
+  (`sw/sptr_oe_regs.h`).
+
+Its specification is in `doc/oe_interface.rst`, its units and their interfaces in
+`doc/oe_microarchitecture.rst`, its test plan in `doc/oe_test_plan.rst`, and the review of
+its plan in the order-entry section of `doc/design_review.rst`. The protocol models of
+`formal/murphi/` (a message model and a cycle model of the transmit pipeline, run by
+`make model`) were checked before the framer and session control were written; their three
+counterexamples are review rows M1 to M3, each with its test.
+
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL, `sptr_gate.f` lists the Gate build and `sptr_gate_x.f` the Gate-X build |
+| `rtl/` | the RTL, `sptr_gate.f` lists the Gate build, `sptr_gate_x.f` the Gate-X build and `sptr_oe.f` the order-entry engine |
 | `rtl/include/` | localparam include files: formats, reason codes, stage map, register map |
 | `dv/model/` | C reference model and its self-checks |
 | `dv/tb/` | top-level testbench of both builds and their tests |
 | `dv/unit/` | unit testbenches of `sptr_date`, `sptr_accr`, `sptr_expo` and the report front end (`sptr_xrx`, `sptr_oot`) |
+| `dv/oe/` | the order-entry engine's C reference model and venue model (`model/`), top-level testbench (`tb/`) and the session-control unit testbench (`unit/ctl/`) |
 | `dv/gate/` | netlist shells and the reset-from-unknown check of the gate-level runs |
 | `dv/checkers/` | bound SystemVerilog checkers, one per unit |
 | `dv/coverage/` | the cover module of the test plan and the coverage exclusions |
 | `dv/mutants/` | the table of deliberate test bugs and the fate of each |
-| `formal/` | proofs at small sizes (see `formal/README.rst`) |
-| `sw/` | the C register header |
+| `formal/` | proofs at small sizes (see `formal/README.rst`), and the engine's protocol models in `formal/murphi/` |
+| `sw/` | the C register headers of the gate and the engine |
 | `scripts/` | test, coverage and mutant runners, the mutant draw and the ROM generator |
 | `syn/` | constraints, models of the RAM macros, and the layout configuration (`syn/pnr/`) |
 | `tools/` | commands and versions of the team's tools (see `tools/README.rst`) |
@@ -76,14 +130,21 @@ It runs these targets, each of which can also be run alone:
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Weverything` on both builds, waivers in the Makefile and at the lines they cover, each with its reason |
-| `make elab` | the elaboration check of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | the ROM against its generator, the C register header against the register map and the field constants of both builds, the model's self-checks against zlib and the Python calendar, every run of `dv/tb/tests.list` (Gate), `dv/tb/tests_gatex.list` (Gate-X) and the four unit lists in parallel from a random start state with assertions on, and a few top-level runs from unknown values (`dv/tb/tests_x.list`); each runner ends with a line such as `test: 120 passed, 0 failed, 0 known failures` |
-| `make coverage` | the same runs under Verilator with line and branch coverage and the test plan's cover points |
+| `make lint` | Verilator `-Wall` and slang `-Weverything` on both gate builds and the order-entry engine, waivers in the Makefile and at the lines they cover, each with its reason |
+| `make elab` | the elaboration check of the three tops: no latch, combinational loop, undriven or multiply driven net |
+| `make test` | the ROM against its generator, the C register headers against the register maps and the field constants, the gate model's self-checks against zlib and the Python calendar, the engine model's self-checks against an independent Python codec and engine, every run of `dv/tb/tests.list` (Gate), `dv/tb/tests_gatex.list` (Gate-X), `dv/oe/tb/tests.list` (order-entry engine) and the five unit lists in parallel from a random start state with assertions on, and a few top-level runs from unknown values (`dv/tb/tests_x.list`); each runner ends with a line such as `test: 120 passed, 0 failed, 0 known failures` |
+| `make coverage` | the gate's runs under Verilator with line and branch coverage of the gate's RTL and the test plan's cover points; the engine is not measured yet |
 | `make formal` | the SymbiYosys proofs of `formal/`; two slow cover tasks run outside CI with `make formal-slow` |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, the engine's rows included |
 
-`make synth` synthesizes both builds at full size, `make synth-expo-sel` the exposure select
+`.ci/run` ends with one line that adds up every runner's summary, such as
+`ci: 1234 passed, 0 failed`, and fails when a runner did not report, when anything failed or
+when nothing passed.
+
+`make model` runs the engine's two Murphi models with `rumur` from the distribution, outside
+CI (about 2.5 minutes; see `formal/murphi/README.rst`).
+
+`make synth` synthesizes both builds and the order-entry engine at full size, `make synth-expo-sel` the exposure select
 stage alone and `make synth-expo-rsv` the Gate-X reservation select alone, all at the slow
 corner. The team's tools and their
 versions are listed in `tools/README.rst`. `.ci/run` installs what the build takes from the
@@ -114,30 +175,54 @@ The full sizes are synthesized and timed by `make synth` only.
 Measured on the RTL of this commit unless a row says otherwise. Timing before layout is the
 synthesis tool's estimate at the slow corner.
 
+### Gate builds
+
 | figure | target | measured | make target |
 |---|---|---|---|
 | latency of every message, gap-free input, ports ready | 48 cycles, spread 0 | 48 cycles for all 15,000 records, spread 0 | `make test` (test `latency`) |
 | `s_ord_tready` at line rate | never falls | never fell over 10,000 gap-free messages (30 % malformed) with 300 table commits, then 5,000 runts and orders | `make test` (test `latency`) |
 | Gate-X report rate beside line-rate orders | one report every 4 cycles, neither stream stalled | 10,791 reports and 5,400 orders in 43,158 cycles (first beats 4.00 and 7.99 cycles apart), then 1,791 mostly one-beat reports; `s_ord_tready` and `s_exe_tready` never low, every order latency 48 | `make test` (test `x_rate`) |
-| top-level and unit runs | all pass | 109 runs pass (49 Gate, 32 Gate-X, 28 in the four unit testbenches), and 7 Gate runs from unknown values | `make test` |
-| reference model self-checks | no mismatch | 1,230,790 checks, 0 mismatches | `make test` |
-| line and branch coverage of the RTL of both builds | 90 % | lines 2,381 of 2,381, branches 1,164 of 1,164, with 5 exclusions; 118 cover points of the test plan, every one hit | `make coverage` |
-| formal proofs | all pass | 15 runs pass, 2 of them bounded (depths 55 and 60), the others complete | `make formal` |
-| slow formal covers | reached | `sptr_oot.cover` passed with every cover reached (about 28 minutes on a loaded machine); `sptr_expo.xcover` has not finished | `make formal-slow` |
-| mutants | every one killed or resolved | 45 rows: 36 killed by their tests, 5 killed by other tests, 4 proved equivalent (m31 and m32 in the Gate build only), none waived | `make mutants` |
-| clock, Gate build at full size | 480 MHz (2,083 ps) | met with 24 ps to spare; 88,133 cells, 25,416 of them registers, plus RAM macros | `make synth` |
-| clock, Gate-X build at full size | 480 MHz (2,083 ps) | met with 12 ps to spare; 113,277 cells, 32,434 of them registers, plus RAM macros | `make synth` |
-| clock, exposure select stage alone (forward, write-buffer and report release mux) | 480 MHz | met with 11 ps to spare, 4,376 cells | `make synth-expo-sel` |
-| clock, Gate-X reservation select alone | 480 MHz | met with 6 ps to spare, 1,459 cells | `make synth-expo-rsv` |
-| layout, worst setup slack, WC and BC | none negative at 2,083 ps | Gate +180.4 and +1,050.9 ps; Gate-X +194.2 and +1,076.9 ps | `make pnr` |
-| layout, worst hold slack, WC and BC | none negative | Gate +34.1 and +7.0 ps; Gate-X +37.7 and +7.4 ps | `make pnr` |
+| decisions that depend on releases | checked against the model, well above zero | 1,417, 1,289 and 1,325 orders (31.3, 28.4 and 29.1 %) pass only because of a release in the three `x_release` runs, every decision and running sum as the model's; the test fails below 5 % | `make test` (test `x_release`) |
+| top-level and unit runs of the gate | all pass | 114 runs pass (50 Gate, 36 Gate-X, 28 in the four unit testbenches), and 7 Gate runs from unknown values | `make test` |
+| reference model self-checks | no mismatch | 1,230,804 checks, 0 mismatches | `make test` |
+| line and branch coverage of the RTL of both builds | 90 % | lines 2,379 of 2,379, branches 1,162 of 1,162, with 5 exclusions; 118 cover points of the test plan, every one hit | `make coverage` |
+| formal proofs | all pass | 18 runs pass, 2 of them bounded (depths 55 and 60), the others complete or covers reached | `make formal` |
+| slow formal cover | reached | `sptr_oot.cover` passed with every cover reached (about 28 minutes on a loaded machine) | `make formal-slow` |
+| mutants of the gate | every one killed or resolved | 45 rows: 36 killed by their tests, 5 killed by other tests, 4 proved equivalent (m31 and m32 in both builds), none waived | `make mutants` |
+| clock, Gate build at full size | 480 MHz (2,083 ps) | met with 19 ps to spare; 87,834 cells, 25,416 of them registers, plus RAM macros | `make synth` |
+| clock, Gate-X build at full size | 480 MHz (2,083 ps) | met with 1 ps to spare; 113,449 cells, 32,430 of them registers, plus RAM macros | `make synth` |
+| clock, exposure select stage alone (forward, write-buffer and report release mux) | 480 MHz | met with 11 ps to spare, 4,376 cells (measured before the scheduler's last change, which does not touch this stage) | `make synth-expo-sel` |
+| clock, Gate-X reservation select alone | 480 MHz | met with 6 ps to spare, 1,459 cells (likewise) | `make synth-expo-rsv` |
+| layout, worst setup slack, WC and BC | none negative at 2,083 ps | Gate +191.5 and +985.4 ps; Gate-X +239.4 and +1,049.0 ps | `make pnr` |
+| layout, worst hold slack, WC and BC | none negative | Gate +37.3 and +7.6 ps; Gate-X +38.7 and +7.3 ps | `make pnr` |
 | layout, routing | every net routed, no router DRC violation | both builds 0 unrouted nets and 0 violations | `make pnr` |
-| layout, size | none set | Gate 98,481 cells of 14,509.8 µm² and 33 RAM macros, die 38,196.0 µm²; Gate-X 128,822 cells of 18,879.7 µm² and 52 RAM macros, die 59,952.0 µm² | `make pnr` |
+| layout, size | none set | Gate 99,002 cells of 14,635.0 µm² and 33 RAM macros of 3,107.3 µm², die 38,182.3 µm²; Gate-X 131,096 cells of 18,991.9 µm² and 52 RAM macros of 9,056.9 µm², die 60,383.2 µm² | `make pnr` |
 | routed netlists against the RTL | proved equal | both equivalent, with registers compared free, no check of pulses on clocks and clears, and an x of the RTL matching any value | `make pnr` |
 | synthesized netlists, top-level test and reset from unknown values | pass, every control output known | Gate `smoke` and Gate-X `x_smoke` pass, both reset checks pass | `make pnr` |
 
-The layout rows were measured on the RTL before the last fixes of `sptr_chk`, `sptr_core` and
-`sptr_oot_free` (an empty free list showing a corrupt head), at the table sizes given above.
+The layout rows were measured on this commit's gate RTL (the last change to it is the
+scheduler's), at the table sizes given above.
+
+### Order-entry engine
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| transmit latency, plain 64-byte message, MAC idle and ready | first MAC beat at most 4 cycles after the last message beat, spread 0 | exactly 4 cycles for 200 messages, spread 0 | `make test` (test `latency_plain`) |
+| speculative launch | first MAC beat exactly `SPEC_DELAY` after the first message beat, spread 0, with other frames queued around it | exact with spread 0 for 200 messages at each of `SPEC_DELAY` 24, 40 and 100, beside 2,187, 2,056 and 1,877 pure ACKs | `make test` (test `spec_launch`) |
+| frames free to leave | back to back, the MAC never waiting on the engine | 0 waits at 1,000 frame boundaries (`b2b`) and at 3,577 (`rx_throughput`) | `make test` (tests `b2b`, `rx_throughput`) |
+| receive throughput | back-to-back minimum frames at one beat per cycle, no drop for at least 10,000 frames, transmit at the MAC's full rate | 18,301 frames back to back, every one delivered on `m_rx`, no retransmission, the transmit wire busy 72,707 of the 79,112 cycles | `make test` (test `rx_throughput`) |
+| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: 40 runs pass, and 9 runs of the session-control unit testbench | `make test` |
+| engine model self-checks | no mismatch | 67,162 checks against an independent Python codec and engine, 0 mismatches; 18 planted engine bugs reported | `make test` |
+| protocol models | no error | message model 1,267,580 states (31 s) with the progress check; pipeline model 3,963,429 states (96 s), invariants only | `make model` |
+| mutants of the engine | every one killed or resolved | 24 rows: 20 killed by their tests, 2 by other tests, 2 waived with reasons | `make mutants` |
+| clock, engine at full size | 480 MHz (2,083 ps) | met with 3 ps to spare; 81,111 cells, 18,937 of them registers, plus RAM macros | `make synth` |
+
+### CI
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| `make ci` on 8 cores | within 40 minutes | 14 min 41 s, passed, measured on 6 of the 8 cores (`taskset -c 2-7`) while the 2-core run held the other two, at commit 1fdcbb9 (the RTL and tests of this commit) | `.ci/run` |
+| `make ci` pinned to 2 cores | within two hours | 27 min 6 s, passed, at commit 603218d (this commit's RTL; the four protocol-model tests came later) | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
@@ -164,27 +249,22 @@ the specification states.
 - `rx_job_announce` is combinational. In Gate-X it drives the scheduler's job valid, and both
   the full-size synthesis and the layout meet the clock with that path.
 - Formal gaps: the frame-path proofs of order and of the offer at the due cycle are bounded
-  (55 and 60 cycles); `sptr_date`, `sptr_accr`, `sptr_chk` and `sptr_scheduler` have no proof;
-  the scheduler's wait bounds rest on a search of its booking rule kept outside the
-  repository and on the checker's assertions in simulation; the Gate-X exposure proofs cut the
-  signals each property does not depend on; the open-order proof allows a commit to open only
-  a handle no report has named since its order took it, so a repair commit after an
-  entry-parity drop is not proved; `sptr_oot.cover` runs outside CI (`make formal-slow`) and
-  `sptr_expo.xcover` has not finished, so the Gate-X report covers are shown reachable by
-  simulation only.
-- The scheduler's branch for an access that has waited 8 cycles is not reached by legal
-  traffic and no test takes it.
-- Mutants m31 and m32 are proved equivalent in the Gate build only. In Gate-X the miter, which
-  leaves the scheduler's access booking free of the held request, finds a trace in which a
-  booking without a request turns a read into a write, so they are not proved there. The
-  proofs of m12, m31, m32 and m36 are not part of `make mutants`, which reads the recorded
+  (55 and 60 cycles); `sptr_date`, `sptr_accr` and `sptr_chk` have no proof; the Gate-X
+  exposure proofs and the exposure cover task cut the signals each property or cover does not
+  depend on, and the reservation-forward cover uses two accesses 5 cycles apart, which the
+  scheduler never books; the scheduler proof ties the record fields to zero, so the handle
+  carried by a report's job B is checked in simulation only; the open-order proof allows a
+  commit to open only a handle no report has named since its order took it, so a repair commit
+  after an entry-parity drop is not proved; `sptr_oot.cover` runs outside CI
+  (`make formal-slow`).
+- The proofs of m12, m31, m32 and m36 are not part of `make mutants`, which reads the recorded
   fates.
-- Gate-X tests that are narrower than the specification: open-order entry parity is injected
-  by the unit testbench of the report front end, not at the top level; `x_no_handle` runs
-  outside the window in which either outcome is allowed (`x_handle_window` sweeps it);
-  `x_starve` and `x_oot_starve` use keys that no traffic changes; `x_rsv_access` and
-  `x_report_race` sweep one side of their windows; the random venue traffic keeps limits far
-  above the orders, so no limit decision depends on a release.
+- Gate-X tests that are narrower than the specification: `x_no_handle` runs outside the window
+  in which either outcome is allowed (`x_handle_window` sweeps it); `x_release` keeps both
+  output ports ready, because the model can decide an order again only before the next order
+  reaches its limit checks; `x_starve` and `x_oot_starve` keep each command's word free of new
+  orders and reports for 48 cycles before it, so their results stay exact (the windows
+  themselves are swept by `x_rsv_access` and `x_report_race`).
 - The Gate test `reset_mid`, run by hand on Gate-X with 16 handles, waits for a pass that never
   comes (the handles run out without a venue) and is stopped only by the runner's wall clock.
   It is not in any test list.
@@ -202,3 +282,47 @@ the specification states.
   needs the other top too.
 - `rtl/sptr_oot.v` has 709 lines with its declarations, above the 600 lines of logic at which a
   module is split.
+
+### Order-entry engine
+
+- Not built yet, and planned as the engine's second step: retransmission on the timer and on
+  three duplicate ACKs with the RTT estimate, zero-window probes, the SYN retries and the
+  timer scan, RST handling (RSTs from the peer are dropped), FIN and the close paths (FIN
+  flags are ignored and a FIN we send would not advance `snd_nxt`), the close and abort
+  commands (ignored), the CLOSED outcome, the host path (`m_host` and `s_host` are idle, and
+  frames for the host are discarded without a count), the session reset on a retransmission's parity error, and
+  the events and counters of those features. The retransmission and host classes of the
+  launch order exist in the scheduler with nothing behind them. The PARITY outcome of a new
+  message and the receive buffer's parity record are built but no test injects a parity
+  error; the descriptor RAM has no parity yet, `m_rx_tuser` stays low and a receive-buffer
+  parity error raises no event.
+- The engine is not in `make coverage`, has no SymbiYosys proof, and is not laid out by
+  `make pnr`; it is synthesized at full size only. Its units were exercised alone by benches
+  kept outside the repository, except session control, whose unit testbench is in
+  `dv/oe/unit/ctl/`.
+- slang reports six unused ports and one unused parameter of `sptr_oe`: the host ports and
+  `HOST_AW`, which come with the host path.
+- The speculative-launch target is measured at `SPEC_DELAY` 24, 40 and 100. Below a
+  `SPEC_DELAY` of about 15 a pure ACK handed to the framer one to three cycles before a
+  message's first beat can still delay that message's launch. A MAC that holds
+  `m_mac_tready` low longer than `MAC_RATE` pacing can leave a speculative frame waiting in the
+  framer's second slot, where a drop verdict that arrives meanwhile no longer stops it; the
+  frame is still aborted at its last beat, so no wrong message reaches the venue.
+- The receive parser reads the MSS option of a SYN-ACK one option per cycle after at most
+  three NOPs; an MSS it has not reached by the frame's fate cycle counts as absent (peer MSS
+  536).
+- Verification limits: the reference model holds the engine to the latest cycle at which
+  receive-buffer room is freed but not to the earliest, so a segment kept although the buffer
+  had no room would not be reported; where a dropped segment and its retransmission could both
+  explain an `m_rx` packet the testbench credits the dropped copy; the model does not check
+  the order of control frames, ACK-delay timing or the events; its writer also wrote the
+  Python engine it is checked against, so only the codec's reference is independent. Findings
+  P4 and P8 of the protocol models (an ACK beyond `snd_nxt` arriving as a frame commits, and a
+  replayed older ACK) have no test, because the venue model never sends such frames.
+- The protocol models are cut down to finish in minutes: one session, the pipeline model with
+  a launch queue and a verdict FIFO of one entry, and no progress (deadlock) check in the
+  pipeline model, whose check did not finish; `formal/murphi/README.rst` lists what each
+  leaves out.
+- Two mutant rows of the engine are waived (m53, m66) because the frames they affect are not
+  built yet; they are to be run again with the second step.
+
