@@ -310,7 +310,8 @@ the specification states.
   frame is still aborted at its last beat, so no wrong message reaches the venue.
 - The receive parser reads the MSS option of a SYN-ACK one option per cycle after at most
   three NOPs; an MSS it has not reached by the frame's fate cycle counts as absent (peer MSS
-  536).
+  536). After a reset that cuts a received frame, the parser takes the frame's remaining beats
+  as a new frame, which its checks then drop or hand to the host path.
 - Verification limits: the reference model holds the engine to the latest cycle at which
   receive-buffer room is freed but not to the earliest, so a segment kept although the buffer
   had no room would not be reported; where a dropped segment and its retransmission could both
@@ -325,4 +326,6 @@ the specification states.
   leaves out.
 - Two mutant rows of the engine are waived (m53, m66) because the frames they affect are not
   built yet; they are to be run again with the second step.
+- The AXI4-Lite assertions of the engine's register checker repeat those of the gate's, and
+  the engine's testbench top repeats the gate's port scaffolding; they were left as two copies.
 
