@@ -55,8 +55,11 @@ def main():
         print(f"ci: {problem}")
     if known:
         print(f"ci: {known} known failures, listed in the README")
-    # A missing runner counts as one failure, so the last line never reads clean on a miss.
-    failed += len(missing) + (1 if args.status and not failed and not missing else 0)
+    # A missing runner counts as a failure, and any other problem as one at least, so the last
+    # line never reads clean when the run failed.
+    failed += len(missing)
+    if problems and not failed:
+        failed = 1
     print(f"ci: {passed} passed, {failed} failed")
     return 1 if problems or failed else 0
 

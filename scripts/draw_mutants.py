@@ -2,7 +2,8 @@
 """Draw one-line RTL faults with shuf and write them to the mutant table.
 
 Every line of the chosen units (the gate's by default, or the order-entry engine's) on which an
-operator applies is a candidate, classified as control or datapath. shuf, fed a fixed random source, draws half of the rows from each class.
+operator applies is a candidate, classified as control or datapath. shuf, fed a fixed random
+source, draws half of the rows from each class.
 Each row's operator is drawn the same way from the operators that apply to its line. An
 existing table is kept as it is: a later draw only adds rows, on lines not yet drawn.
 """
@@ -342,10 +343,11 @@ def is_control_line(code, lhs):
 def pick_test(unit, statement):
     if unit in UNIT_SUITE:
         return UNIT_SUITE[unit]
-    for rule_unit, pattern, test in TEST_RULES:
-        if rule_unit == unit and re.search(pattern, statement, re.I):
-            return test if ":" in test else f"top:{test}"
     test = UNIT_DEFAULT_TEST[unit]
+    for rule_unit, pattern, rule_test in TEST_RULES:
+        if rule_unit == unit and re.search(pattern, statement, re.I):
+            test = rule_test
+            break
     return test if ":" in test else f"top:{test}"
 
 
