@@ -60,7 +60,8 @@ def main():
     failed += len(missing)
     if problems and not failed:
         failed = 1
-    print(f"ci: {passed} passed, {failed} failed")
+    # The closing line stands alone, in the plain form that CI services read.
+    print(f"{passed} passed, {failed} failed")
     return 1 if problems or failed else 0
 
 

@@ -138,7 +138,7 @@ It runs these targets, each of which can also be run alone:
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, the engine's rows included |
 
 `.ci/run` ends with one line that adds up every runner's summary, such as
-`ci: 1234 passed, 0 failed`, and fails when a runner did not report, when anything failed or
+`1234 passed, 0 failed`, and fails when a runner did not report, when anything failed or
 when nothing passed.
 
 `make model` runs the engine's two Murphi models with `rumur` from the distribution, outside
