@@ -670,7 +670,6 @@ module sptr_oe #(
 
   sptr_oe_ctl #(
       .SESS_AW(SESS_AW),
-      .DESC_AW(DESC_AW),
       .RBUF_AW(RBUF_AW)
   ) u_ctl (
       .clk             (clk),
@@ -700,10 +699,6 @@ module sptr_oe #(
       .frm_sent_kind   (frm_sent_kind),
       .frm_sent_ack    (frm_sent_ack),
       .frm_snd_nxt     (frm_snd_nxt),
-      .frm_res_count   (frm_res_count),
-      .rcl_fate_rd     (rcl_fate_rd),
-      .rcl_fate_addr   (rcl_fate_addr),
-      .fate_rd_data    (fate_rd_data),
       .ctl_state       (ctl_state),
       .ctl_data_ok     (ctl_data_ok),
       .ctl_send_ok     (ctl_send_ok),
@@ -718,9 +713,6 @@ module sptr_oe #(
       .ctl_req_rst     (ctl_req_rst),
       .ctl_req_probe   (ctl_req_probe),
       .ctl_rtx_req     (ctl_rtx_req),
-      .rcl_free        (rcl_free),
-      .rcl_free_sess   (rcl_free_sess),
-      .rcl_free_words  (rcl_free_words),
       .dlv_valid       (dlv_valid),
       .dlv_sess        (dlv_sess),
       .dlv_from        (dlv_from),
@@ -732,4 +724,19 @@ module sptr_oe #(
       .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
   );
 
+  sptr_oe_ctl_rcl #(
+      .SESS_AW(SESS_AW),
+      .DESC_AW(DESC_AW)
+  ) u_rcl (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .frm_res_count (frm_res_count),
+      .ctl_snd_una   (ctl_snd_una),
+      .rcl_fate_rd   (rcl_fate_rd),
+      .rcl_fate_addr (rcl_fate_addr),
+      .fate_rd_data  (fate_rd_data),
+      .rcl_free      (rcl_free),
+      .rcl_free_sess (rcl_free_sess),
+      .rcl_free_words(rcl_free_words)
+  );
 endmodule

@@ -1,7 +1,6 @@
 // Session control: every session's TCP variables in flops behind a two-stage event pipeline.
 module sptr_oe_ctl #(
     parameter SESS_AW = 4,
-    parameter DESC_AW = 6,
     parameter RBUF_AW = 10
 ) (
     input wire clk,
@@ -29,17 +28,12 @@ module sptr_oe_ctl #(
     input wire [RBUF_AW+3:0] seg_data,
     input wire [RBUF_AW-1:0] seg_end,
 
-    input wire                              frm_sent,
-    input wire [                       3:0] frm_sent_sess,
-    input wire [                       1:0] frm_sent_cls,
-    input wire [                       2:0] frm_sent_kind,
-    input wire [                      31:0] frm_sent_ack,
-    input wire [         (32<<SESS_AW)-1:0] frm_snd_nxt,
-    input wire [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
-
-    output wire                       rcl_fate_rd,
-    output wire [SESS_AW+DESC_AW-1:0] rcl_fate_addr,
-    input  wire [               42:0] fate_rd_data,
+    input wire                     frm_sent,
+    input wire [              3:0] frm_sent_sess,
+    input wire [              1:0] frm_sent_cls,
+    input wire [              2:0] frm_sent_kind,
+    input wire [             31:0] frm_sent_ack,
+    input wire [(32<<SESS_AW)-1:0] frm_snd_nxt,
 
     output wire [ (4<<SESS_AW)-1:0] ctl_state,
     output wire [ (1<<SESS_AW)-1:0] ctl_data_ok,
@@ -55,10 +49,6 @@ module sptr_oe_ctl #(
     output wire [ (1<<SESS_AW)-1:0] ctl_req_rst,
     output wire [ (1<<SESS_AW)-1:0] ctl_req_probe,
     output wire [ (1<<SESS_AW)-1:0] ctl_rtx_req,
-
-    output wire       rcl_free,
-    output wire [3:0] rcl_free_sess,
-    output wire [5:0] rcl_free_words,
 
     output reg               dlv_valid,
     output reg [        3:0] dlv_sess,
@@ -592,22 +582,5 @@ module sptr_oe_ctl #(
     ctl_ev_sess <= sess_port(wr_sess);
     ctl_ev_code <= OE_EV_OPENED;
   end
-
-  // RECLAIMER
-  sptr_oe_ctl_rcl #(
-      .SESS_AW(SESS_AW),
-      .DESC_AW(DESC_AW)
-  ) u_rcl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frm_res_count (frm_res_count),
-      .ctl_snd_una   (ctl_snd_una),
-      .rcl_fate_rd   (rcl_fate_rd),
-      .rcl_fate_addr (rcl_fate_addr),
-      .fate_rd_data  (fate_rd_data),
-      .rcl_free      (rcl_free),
-      .rcl_free_sess (rcl_free_sess),
-      .rcl_free_words(rcl_free_words)
-  );
 
 endmodule

@@ -87,7 +87,6 @@ module tb_sptr_oe_ctl #(
 
   sptr_oe_ctl #(
       .SESS_AW(SESS_AW),
-      .DESC_AW(DESC_AW),
       .RBUF_AW(RBUF_AW)
   ) dut (
       .clk             (clk),
@@ -117,10 +116,6 @@ module tb_sptr_oe_ctl #(
       .frm_sent_kind   (frm_sent_kind),
       .frm_sent_ack    (frm_sent_ack),
       .frm_snd_nxt     (frm_snd_nxt),
-      .frm_res_count   (frm_res_count),
-      .rcl_fate_rd     (rcl_fate_rd),
-      .rcl_fate_addr   (rcl_fate_addr),
-      .fate_rd_data    (fate_rd_data),
       .ctl_state       (ctl_state),
       .ctl_data_ok     (ctl_data_ok),
       .ctl_send_ok     (ctl_send_ok),
@@ -135,9 +130,6 @@ module tb_sptr_oe_ctl #(
       .ctl_req_rst     (ctl_req_rst),
       .ctl_req_probe   (ctl_req_probe),
       .ctl_rtx_req     (ctl_rtx_req),
-      .rcl_free        (rcl_free),
-      .rcl_free_sess   (rcl_free_sess),
-      .rcl_free_words  (rcl_free_words),
       .dlv_valid       (dlv_valid),
       .dlv_sess        (dlv_sess),
       .dlv_from        (dlv_from),
@@ -147,6 +139,22 @@ module tb_sptr_oe_ctl #(
       .ctl_ev_sess     (ctl_ev_sess),
       .ctl_ev_code     (ctl_ev_code),
       .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
+  );
+
+  sptr_oe_ctl_rcl #(
+      .SESS_AW(SESS_AW),
+      .DESC_AW(DESC_AW)
+  ) rcl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frm_res_count (frm_res_count),
+      .ctl_snd_una   (ctl_snd_una),
+      .rcl_fate_rd   (rcl_fate_rd),
+      .rcl_fate_addr (rcl_fate_addr),
+      .fate_rd_data  (fate_rd_data),
+      .rcl_free      (rcl_free),
+      .rcl_free_sess (rcl_free_sess),
+      .rcl_free_words(rcl_free_words)
   );
 
   // BENCH STATE
