@@ -61,6 +61,7 @@ port                         dir   width  description
 ``m_host_tdata``             out   64
 ``m_host_tkeep``             out   8
 ``m_host_tlast``             out   1
+``m_host_tuser``             out   1      on ``tlast``: the frame's data failed parity
 ``s_host_tvalid``            in    1      frames from software, without FCS
 ``s_host_tready``            out   1
 ``s_host_tdata``             in    64
@@ -84,7 +85,8 @@ parameter           default meaning
 ``SBUF_AW``         8       send buffer words per session, 2\ :sup:`SBUF_AW` of 16 bytes
 ``DESC_AW``         6       descriptors per session
 ``RBUF_AW``         10      receive buffer words, shared, 2\ :sup:`RBUF_AW` of 16 bytes
-``HOST_AW``         8       host FIFO words in each direction
+``HOST_AW``         8       host FIFO words in each direction, 2\ :sup:`HOST_AW` of 16 bytes,
+                            7 at least
 ``LQ_AW``           4       launch queue entries
 ``VRD_AW``          4       verdict FIFO entries
 =================== ======= =================================================================
@@ -391,10 +393,17 @@ MSS option, and moves to SYN_SENT with ``snd_una = ISS``; ``snd_nxt`` becomes ``
 the SYN frame has been sent, and SND_NXT reads its old value until then. A SYN-ACK
 whose ACK number is ``ISS + 1`` moves the session to ESTABLISHED with
 ``rcv_nxt = seq + 1``, ``snd_una = ISS + 1``, the peer's window and MSS (536 when the option
-is absent), sends an ACK at once and raises the OPENED event. The SYN is retried on the
-retransmission timer with backoff; after ``RETRY_MAX`` unanswered tries the session returns to
-CLOSED and raises OPEN_FAILED. A segment in SYN_SENT that is not such a SYN-ACK is dropped;
-an RST acknowledging the SYN closes the session with OPEN_FAILED.
+is absent), sends an ACK at once and raises the OPENED event. The SYN runs the
+retransmission timer from ``RTO_INIT``: each expiry sends the SYN again and doubles the
+timeout up to ``RTO_MAX``, and the expiry that brings the count of expiries to ``RETRY_MAX``
+sends nothing, returns the session to CLOSED and raises OPEN_FAILED (a ``RETRY_MAX`` of 0
+acts as 1). So ``RETRY_MAX`` SYNs are sent in all. A segment in SYN_SENT that is not such a
+SYN-ACK is dropped; an RST with the ACK flag whose ACK number is ``ISS + 1`` closes the
+session with OPEN_FAILED.
+
+Each open starts a new incarnation of the session. A message accepted before it and still
+queued resolves with CLOSED at launch, never on the new connection. An RST still owed from
+the previous incarnation is not sent after the open.
 
 Data
 ~~~~
@@ -434,30 +443,76 @@ taken as new, and the cross-connects hold no segment that long.
 Retransmission
 ~~~~~~~~~~~~~~
 
-On expiry of the retransmission timer the timeout doubles (up to ``RTO_MAX``) and every sent,
-unacknowledged segment of the session is sent again in order, each as first sent, with the
-current ACK number and window. After ``RETRY_MAX`` expiries in a row with no segment from the
-peer, the session sends RST, moves to CLOSED and raises RETRY_RESET. Any segment from the peer
-clears that count.
+One retransmission timer per session serves data, the FIN, the SYN and window probes. Its
+timeout ``RTO`` starts at ``RTO_INIT`` with each open. The timer starts when a message frame
+or the FIN commits while it is not running, restarts with ``RTO`` when an acceptable ACK
+advances ``snd_una`` while data or the FIN remain in flight, and stops when everything sent
+is acknowledged.
 
-A zero peer window arms the same timer for window probes, each a zero-length segment at
-``snd_una − 1``. Probe intervals back off to ``RTO_MAX`` and continue while the peer answers.
+Round-trip time is measured on one segment at a time, in ticks: the first message frame
+that commits while none is being timed is timed until an acceptable ACK covers its last
+byte. A measurement is dropped when the session retransmits anything (Karn's rule). A
+sample ``R`` updates ``SRTT`` and ``RTTVAR`` as RFC 6298 section 2 says (the first sample sets
+``SRTT = R``, ``RTTVAR = R/2``; later ones use alpha 1/8 and beta 1/4), and ``RTO`` becomes
+``SRTT + max(1, 4 × RTTVAR)`` held between ``RTO_MIN`` and ``RTO_MAX``.
+
+On an expiry with data or the FIN in flight the count of expiries goes up by one. The expiry
+that brings it to ``RETRY_MAX`` sends RST, moves the session to CLOSED and raises
+RETRY_RESET. Any other expiry doubles ``RTO`` (up to ``RTO_MAX``), restarts the timer, and
+sends again every sent, unacknowledged segment of the session, in order, each with the bytes
+and sequence number it was first sent with and the current ACK number and window, and then
+the FIN when it was sent and is unacknowledged. The segments resent are those below
+``snd_nxt`` as it stood at the expiry. Any segment of the session that passes every receive
+check clears the count.
+
+With data in flight, the third ACK in a row equal to ``snd_una`` without payload resends the
+oldest unacknowledged segment once, without touching the timer or ``RTO``; the count of
+duplicates then starts again. An ACK that advances ``snd_una`` clears it.
+
+When the peer's window is zero in ESTABLISHED or CLOSE_WAIT with nothing in flight, the
+timer runs for window probes: each expiry sends a probe, a zero-length segment at
+``snd_una − 1`` that the peer must answer, doubles ``RTO`` up to ``RTO_MAX`` and counts like
+any expiry, so probes go on while the peer answers and only silence reaches ``RETRY_MAX``.
+The probe timer stops when the window opens.
+
+Retransmitted data segments are counted per session (``CNT_SESSION`` + 4); SYNs, FINs and
+probes sent again are not.
 
 Close and reset
 ~~~~~~~~~~~~~~~
 
-The close command sends FIN once every message of the session already in the launch queue
-has resolved (FIN_WAIT_1, then FIN_WAIT_2 on its ACK, TIME_WAIT on the peer's FIN, CLOSED
-after ``TIME_WAIT`` ticks with the CLOSED event). A peer FIN in ESTABLISHED moves to
-CLOSE_WAIT with PEER_FIN; the close command then sends FIN (LAST_ACK, CLOSED on its ACK). A
-peer FIN in FIN_WAIT_1 moves to CLOSING, then TIME_WAIT on the ACK of our FIN.
+The close command in ESTABLISHED or CLOSE_WAIT stops the session taking messages at once
+(STATE at intake) and sends FIN once every message of the session already in the launch
+queue has resolved. The FIN carries sequence number ``snd_nxt`` and advances it by one; a FIN
+sent again carries ``snd_nxt − 1``. From ESTABLISHED the session goes to FIN_WAIT_1, then
+FIN_WAIT_2 on the ACK of the FIN, TIME_WAIT on the peer's FIN, and CLOSED after
+``TIME_WAIT`` ticks with the CLOSED event. FIN_WAIT_2 has no time limit. A peer FIN in
+ESTABLISHED moves to CLOSE_WAIT with PEER_FIN; the close command then sends FIN (LAST_ACK,
+CLOSED with the CLOSED event on its ACK). A peer FIN in FIN_WAIT_1 moves to CLOSING, or
+straight to TIME_WAIT when the same segment acknowledges our FIN; CLOSING moves to TIME_WAIT
+on the ACK of our FIN. The close command in SYN_SENT moves to CLOSED with the CLOSED event and
+sends nothing. In other states it is ignored.
 
-The abort command sends RST and moves to CLOSED at once with the ABORTED event. A message of
-the session still queued at that point resolves with CLOSED.
+A peer FIN is taken when the segment is acceptable and its payload, if any, ends at
+``rcv_nxt`` once taken; it advances ``rcv_nxt`` by one and is ACKed at once. A FIN the session
+has already taken (a retransmission of it) is ACKed again. In CLOSE_WAIT, LAST_ACK,
+CLOSING and TIME_WAIT a segment with new payload is dropped and ACKed.
+
+The abort command in any state but CLOSED moves the session to CLOSED at once with the
+ABORTED event, and sends RST (sequence number ``snd_nxt``) unless the state was SYN_SENT. A
+message of the session still queued at that point resolves with CLOSED, and so does one
+queued when the session leaves ESTABLISHED and CLOSE_WAIT by any other path.
 
 In a synchronized state an RST whose sequence number equals ``rcv_nxt`` closes the session
-with PEER_RST. An RST elsewhere in the window, and any SYN, get a challenge ACK (RFC 5961).
-Other RSTs are dropped.
+with PEER_RST and sends nothing. An RST elsewhere in the window (``rcv_nxt`` < seq <
+``rcv_nxt + RCV_WND``), and any SYN, get a challenge ACK at once (RFC 5961). Other RSTs are
+dropped. An RST in CLOSED is dropped.
+
+A session that a parity error resets (see Parity) moves to CLOSED, sends RST unless it was in
+SYN_SENT, and raises the PARITY event.
+
+Once CLOSED, every resolved message of the session gives back its buffer space whether or not
+it was acknowledged.
 
 Timers
 ~~~~~~
@@ -469,6 +524,49 @@ the cycle by which the register port has accepted both the address and the data 
 
 Timers count ticks of ``PRESCALE + 1`` cycles. Each session's timers are examined once every
 2\ :sup:`SESS_AW` cycles, so an expiry is seen up to that many cycles late.
+
+Host frames
+-----------
+
+A received frame whose fate is host (see Receive) goes to ``m_host`` whole, every byte as it
+arrived, padding included, in arrival order, and only once its last beat has arrived and its
+checks are done. The receive-side host FIFO holds 2\ :sup:`HOST_AW` words of 16 bytes; a
+frame takes ``ceil(bytes / 16)`` words, and one that finds no room for all of them beside the
+frames held is dropped whole and counted as ``DROP_HOST_FULL``. ``CNT_HOST_RX`` counts frames
+whose last beat ``m_host`` has taken.
+
+A frame from ``s_host`` is 14 to 1,514 bytes, Ethernet without the FCS, and is sent exactly as
+given, as the lowest launch class, once all of it is in the transmit-side host FIFO. The MAC
+pads it. ``s_host_tready`` is low in reset, in the first cycle after it, and while the FIFO has
+no word free. A frame longer than 1,514 bytes is taken to its end and dropped whole, and
+``CNT_HOST_TX_DROP`` counts it. ``CNT_HOST_TX`` counts frames whose last beat the MAC has
+taken.
+
+Parity
+------
+
+Every word of the send buffer, the receive buffer, the descriptor RAM and both host FIFOs
+carries parity, checked when it is read. A failure is recorded in PARITY and STATUS bit 2, and
+has this outcome:
+
+================================== ==========================================================
+word that failed                   outcome
+================================== ==========================================================
+send buffer, read for a message    the frame is aborted (bad FCS), status PARITY, PARITY
+                                   event for the session
+send buffer, read for a            the frame is aborted (bad FCS) and the session is reset
+retransmission
+descriptor RAM                     the session is reset; the descriptor's buffer words stay
+                                   taken until the engine is reset
+receive buffer                     the packet is delivered with ``m_rx_tuser`` set on its last
+                                   beat and the session is reset
+receive-side host FIFO             the frame is delivered with ``m_host_tuser`` set on its last
+                                   beat, PARITY event with session 0
+transmit-side host FIFO            the frame is sent with a bad FCS, PARITY event with session 0
+================================== ==========================================================
+
+A session reset by parity is closed as the abort command closes it, with the PARITY event
+instead of ABORTED. The delivery-command RAM of the receive path carries no parity.
 
 Where requests meet
 -------------------
@@ -497,8 +595,9 @@ Reset
 There is one reset domain. In reset no port accepts a transfer and every output ``tvalid`` is
 low. Reset clears every session to CLOSED, empties every buffer, queue and FIFO, zeroes the
 owed-verdict count and the counters, and returns every register to its reset value; nothing
-survives it. A frame half sent on ``m_mac`` stops with its ``tvalid`` low, and the MAC ends it
-as an underrun.
+survives it, not the configuration of the sessions nor a frame half received, which is lost
+uncounted. The first cycle after reset accepts no transfer either. A frame half sent on
+``m_mac`` stops with its ``tvalid`` low, and the MAC ends it as an underrun.
 
 Registers
 ---------
@@ -520,8 +619,9 @@ address      name             type description
                                    PARITY record, and reads zero
 0x008        STATUS           RO   bit 0 event waiting, bit 1 event lost, bit 2 parity error
 0x00C        PARITY           RO   last parity error: RAM 3:0 (1 send buffer, 2 receive buffer,
-                                   3 descriptors, 4 host FIFO), word address 31:8; when two RAMs
-                                   fail in one cycle the send buffer's error is kept
+                                   3 descriptors, 4 host FIFO), word address 31:8 (for the host
+                                   FIFOs bit 31 set on the transmit side); when RAMs fail in one
+                                   cycle the lowest RAM code is kept
 0x010        LOCAL_MAC_HI     RW   16 bits
 0x014        LOCAL_MAC_LO     RW
 0x018        LOCAL_IP         RW
@@ -543,6 +643,7 @@ address      name             type description
 0x180        CNT_HOST_RX      RO   frames delivered on ``m_host``
 0x184        CNT_HOST_TX      RO   frames sent from ``s_host``
 0x188        CNT_PAIRING      RO   verdict tag mismatches
+0x18C        CNT_HOST_TX_DROP RO   frames from ``s_host`` longer than 1,514 bytes, dropped
 0x200        CNT_SESSION      RO   per session at 0x200 + 16 × session: messages sent (+0),
                                    segments retransmitted (+4), segments received (+8), the
                                    last counting every frame that passed every receive check
@@ -603,18 +704,3 @@ code   event         raised when
 8      PARITY        a RAM word failed parity (see PARITY)
 9      ABORTED       software's abort closed the session
 ====== ============= =======================================================================
-
-Features not yet built
-----------------------
-
-The engine is being built in two steps. The first, which is built, carries the main path:
-open, data in both directions with delayed, piggybacked and immediate ACKs (for segments out
-of order, old duplicates and SYNs in a synchronized state), the window and the in-flight cap,
-verdicts and speculative transmit, every status outcome but CLOSED, and the OPENED and PAIRING
-events. The second adds retransmission and fast retransmit, zero-window probes, RST handling,
-the FIN and close paths and abort (with the CLOSED outcome), the SYN retries and the timers,
-the host path, parity on the descriptor RAM, the parity flag on ``m_rx`` and the PARITY event
-of the receive buffer, the session reset on a retransmission's parity error, and the counters
-and events that belong to those features. Until then RSTs from the peer are dropped, FIN flags are
-ignored, the close and abort commands are ignored, and ``m_host`` and ``s_host`` are idle. The
-README lists what is built.
