@@ -162,6 +162,8 @@ module sptr_oe_tb #(
   `include "sptr_oe_tests_verdict.svh"
   `include "sptr_oe_tests_targets.svh"
   `include "sptr_oe_tests_models.svh"
+  `include "sptr_oe_tests_session.svh"
+  `include "sptr_oe_tests_stress.svh"
 
   // TEST DISPATCH
 
@@ -183,6 +185,8 @@ module sptr_oe_tb #(
     if (!found) run_verdict(test_name, found);
     if (!found) run_targets(test_name, found);
     if (!found) run_models(test_name, found);
+    if (!found) run_session(test_name, found);
+    if (!found) run_stress(test_name, found);
     if (!found) begin
       $error("unknown test %s", test_name);
       n_err++;
