@@ -1,6 +1,353 @@
+// RESET IN MID-TRAFFIC
+
+localparam RC_MAC_TX = 0;  // a frame half sent on m_mac
+localparam RC_MAC_RX = 1;  // a frame half received on s_mac
+localparam RC_APP = 2;  // a message half taken on s_app
+localparam RC_REG_WRITE = 3;  // a write whose address was taken, its data not yet
+localparam RC_REG_READ = 4;  // a read taken, its data not yet taken
+localparam RC_STS = 5;  // records owed with m_sts held off
+localparam RC_RX = 6;  // a packet half given on m_rx
+localparam RC_COUNT = 7;
+
+function automatic string reset_case_name(int c);
+  case (c)
+    RC_MAC_TX: return "frame half sent on m_mac";
+    RC_MAC_RX: return "frame half received on s_mac";
+    RC_APP: return "message half taken on s_app";
+    RC_REG_WRITE: return "register write with its data held back";
+    RC_REG_READ: return "register read with its data not taken";
+    RC_STS: return "records owed with m_sts held off";
+    RC_RX: return "packet half given on m_rx";
+    default: return "unknown";
+  endcase
+endfunction
+
+int reset_case_hits[RC_COUNT];
+
+// Traffic on every port until the case's condition holds at a clock edge, or give up.
+task automatic reset_case_setup(int c, output bit reached);
+  longint start;
+  reached = 0;
+  start = cyc;
+  case (c)
+    RC_MAC_TX: begin
+      for (int i = 0; i < 8; i++) send_msg($urandom % SESSIONS, 0, 300 + $urandom % 200);
+      while (rst_n && cyc - start < 4000) begin
+        @(posedge clk);
+        if (mtx_in_frame && mtx_beat >= 4 && !m_mac_tlast) begin
+          reached = 1;
+          break;
+        end
+      end
+    end
+    RC_MAC_RX: begin
+      for (int s = 0; s < SESSIONS; s++) sptr_oe_v_send(s, 1000 + $urandom % 400, cyc);
+      while (rst_n && cyc - start < 4000) begin
+        @(posedge clk);
+        if (rxd_n > 0 && rxd_idx >= 6 && rxd_idx < rxd_n - 4) begin
+          reached = 1;
+          break;
+        end
+      end
+    end
+    RC_APP: begin
+      oe_msg m;
+      m = new_msg($urandom % SESSIONS, 1, 512);
+      build_beats(m, 30);
+      send(m);
+      give_verdict(m, 1, VM_FIXED, 48);
+      while (rst_n && cyc - start < 4000) begin
+        @(posedge clk);
+        if (app_acc_beat >= 8) begin
+          reached = 1;
+          break;
+        end
+      end
+    end
+    RC_REG_WRITE: begin
+      // The address of a write to SPEC_DELAY is taken and its data held back; the write
+      // must not land.
+      axil_lock();
+      s_axil_awaddr  <= OE_REG_SPEC_DELAY;
+      s_axil_awvalid <= 1;
+      s_axil_wdata   <= 77;
+      s_axil_wvalid  <= 0;
+      s_axil_bready  <= 1;
+      while (rst_n && cyc - start < 200) begin
+        @(posedge clk);
+        if (s_axil_awvalid && s_axil_awready) begin
+          s_axil_awvalid <= 0;
+          reached = 1;
+          break;
+        end
+      end
+      repeat (3) @(posedge clk);
+      axil_busy = 0;
+    end
+    RC_REG_READ: begin
+      axil_lock();
+      s_axil_araddr  <= OE_REG_ID;
+      s_axil_arvalid <= 1;
+      s_axil_rready  <= 0;
+      while (rst_n && cyc - start < 200) begin
+        @(posedge clk);
+        if (s_axil_arvalid && s_axil_arready) begin
+          s_axil_arvalid <= 0;
+          reached = 1;
+          break;
+        end
+      end
+      repeat (3) @(posedge clk);
+      axil_busy = 0;
+    end
+    RC_STS: begin
+      sts_mode = BP_HOLD;
+      for (int i = 0; i < 12; i++) send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 0, 1, VM_NOW, 0);
+      while (rst_n && cyc - start < 4000) begin
+        @(posedge clk);
+        if (m_sts_tvalid && acc_idx - sts_idx >= 4) begin
+          reached = 1;
+          break;
+        end
+      end
+    end
+    RC_RX: begin
+      rx_mode = BP_RANDOM;
+      rx_pct  = 70;
+      for (int s = 0; s < SESSIONS; s++) sptr_oe_v_send(s, 800 + $urandom % 600, cyc);
+      while (rst_n && cyc - start < 6000) begin
+        @(posedge clk);
+        if (rx_packet_open && m_rx_tvalid) begin
+          reached = 1;
+          break;
+        end
+      end
+    end
+    default: ;
+  endcase
+  if (reached) reset_case_hits[c]++;
+endtask
+
+// Ports from the first edge that samples rst_n high (e1). The synchronizer holds the engine in
+// reset through e2, so e3 is the first cycle after reset: nothing may be taken up to e3, the
+// stream inputs must be ready at e4 with their queues empty, and a register read and write
+// offered at e3 must both be taken by e5.
+task automatic first_cycle_probe(int c);
+  longint e1, ar_cyc, aw_cyc, w_cyc, r_cyc, b_cyc;
+  oe_msg m;
+  bit [31:0] rdata;
+  bit [1:0] rresp, bresp;
+  bit early;
+
+  // a plain and a speculative message and a verdict waiting from the first edge
+  m = new_msg(0, 1, 24);
+  build_beats(m);
+  send(m);
+  give_verdict(m, 1, VM_NOW, 0);
+  early = reset_case_hits[c] % 2;
+  @(posedge clk);
+  e1 = cyc;
+  ar_cyc = -1;
+  aw_cyc = -1;
+  w_cyc = -1;
+  r_cyc = -1;
+  b_cyc = -1;
+  axil_lock();
+  while (cyc < e1 + 12) begin
+    if (cyc <= e1 + 2) begin
+      if (s_app_tready !== 1'b0 || s_vrd_tready !== 1'b0 || s_host_tready !== 1'b0)
+        tb_fail($sformatf("reset (%s): ready at e1 + %0d (cycle %0d), in reset or the first cycle after it: s_app %b s_vrd %b s_host %b",
+                          reset_case_name(c), cyc - e1, cyc, s_app_tready, s_vrd_tready,
+                          s_host_tready));
+      if (s_axil_awvalid && s_axil_awready || s_axil_wvalid && s_axil_wready ||
+          s_axil_arvalid && s_axil_arready)
+        tb_fail($sformatf("reset (%s): register access taken at e1 + %0d (cycle %0d), in reset or the first cycle after it: aw %b w %b ar %b",
+                          reset_case_name(c), cyc - e1, cyc, s_axil_awvalid && s_axil_awready,
+                          s_axil_wvalid && s_axil_wready, s_axil_arvalid && s_axil_arready));
+      if (m_sts_tvalid !== 1'b0 || m_mac_tvalid !== 1'b0 || m_rx_tvalid !== 1'b0 ||
+          m_host_tvalid !== 1'b0 || s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0)
+        tb_fail($sformatf("reset (%s): an output is valid at e1 + %0d", reset_case_name(c),
+                          cyc - e1));
+    end
+    if (cyc == e1 + 3) begin
+      if (s_app_tready !== 1'b1)
+        tb_fail($sformatf("reset (%s): s_app_tready low in the second cycle after reset",
+                          reset_case_name(c)));
+      if (s_vrd_tready !== 1'b1)
+        tb_fail($sformatf("reset (%s): s_vrd_tready low in the second cycle after reset",
+                          reset_case_name(c)));
+      if (s_host_tready !== 1'b1)
+        tb_fail($sformatf("reset (%s): s_host_tready low in the second cycle after reset",
+                          reset_case_name(c)));
+    end
+    if (s_axil_arvalid && s_axil_arready && ar_cyc < 0) begin
+      ar_cyc = cyc;
+      s_axil_arvalid <= 0;
+    end
+    if (s_axil_awvalid && s_axil_awready && aw_cyc < 0) begin
+      aw_cyc = cyc;
+      s_axil_awvalid <= 0;
+    end
+    if (s_axil_wvalid && s_axil_wready && w_cyc < 0) begin
+      w_cyc = cyc;
+      s_axil_wvalid <= 0;
+    end
+    if (s_axil_rvalid && s_axil_rready && r_cyc < 0) begin
+      r_cyc = cyc;
+      rdata = s_axil_rdata;
+      rresp = s_axil_rresp;
+      s_axil_rready <= 0;
+    end
+    if (s_axil_bvalid && s_axil_bready && b_cyc < 0) begin
+      b_cyc = cyc;
+      bresp = s_axil_bresp;
+      s_axil_bready <= 0;
+    end
+
+    // A read of ID and a write of SPEC_DELAY, offered from the first cycle after reset, or in
+    // every other reset from e1, as soon as rst_n is seen high.
+    if (cyc == e1 + 1 && !early || cyc == e1 && early) begin
+      s_axil_araddr  <= OE_REG_ID;
+      s_axil_arvalid <= 1;
+      s_axil_rready  <= 1;
+      s_axil_awaddr  <= OE_REG_SPEC_DELAY;
+      s_axil_awvalid <= 1;
+      s_axil_wdata   <= 45;
+      s_axil_wstrb   <= 4'hF;
+      s_axil_wvalid  <= 1;
+      s_axil_bready  <= 1;
+    end
+    @(posedge clk);
+  end
+  while ((r_cyc < 0 || b_cyc < 0) && cyc < e1 + 200) begin
+    if (s_axil_arvalid && s_axil_arready && ar_cyc < 0) begin
+      ar_cyc = cyc;
+      s_axil_arvalid <= 0;
+    end
+    if (s_axil_awvalid && s_axil_awready && aw_cyc < 0) begin
+      aw_cyc = cyc;
+      s_axil_awvalid <= 0;
+    end
+    if (s_axil_wvalid && s_axil_wready && w_cyc < 0) begin
+      w_cyc = cyc;
+      s_axil_wvalid <= 0;
+    end
+    if (s_axil_rvalid && s_axil_rready && r_cyc < 0) begin
+      r_cyc = cyc;
+      rdata = s_axil_rdata;
+      rresp = s_axil_rresp;
+      s_axil_rready <= 0;
+    end
+    if (s_axil_bvalid && s_axil_bready && b_cyc < 0) begin
+      b_cyc = cyc;
+      bresp = s_axil_bresp;
+      s_axil_bready <= 0;
+    end
+    @(posedge clk);
+  end
+  s_axil_arvalid <= 0;
+  s_axil_awvalid <= 0;
+  s_axil_wvalid  <= 0;
+  s_axil_rready  <= 0;
+  s_axil_bready  <= 0;
+  @(posedge clk);
+  axil_busy = 0;
+  $display("reset (%s): e1 at cycle %0d, register access offered from e1 + %0d; from e1, s_app taken at +%0d, s_vrd at +%0d, read address at +%0d, write address at +%0d, write data at +%0d",
+           reset_case_name(c), e1, early ? 0 : 1, m.f_acc - e1, vrd_acc_cyc.size() > 0 ? vrd_acc_cyc[0] - e1 : -1,
+           ar_cyc - e1, aw_cyc - e1, w_cyc - e1);
+  if (m.f_acc < 0 || m.f_acc > e1 + 3)
+    tb_fail($sformatf("reset (%s): message offered from e1 + 1 taken at e1 + %0d",
+                      reset_case_name(c), m.f_acc - e1));
+  if (vrd_acc_cyc.size() == 0 || vrd_acc_cyc[0] > e1 + 3)
+    tb_fail($sformatf("reset (%s): verdict offered from e1 + 1 not taken by e1 + 3",
+                      reset_case_name(c)));
+  if (ar_cyc < 0 || ar_cyc > e1 + 4 || aw_cyc < 0 || aw_cyc > e1 + 4 || w_cyc < 0 ||
+      w_cyc > e1 + 4)
+    tb_fail($sformatf("reset (%s): register accesses offered by e1 + 2 taken at read +%0d, write address +%0d, write data +%0d (by +4 required)",
+                      reset_case_name(c), ar_cyc - e1, aw_cyc - e1, w_cyc - e1));
+  else cover_hit("c_register_first_cycle_both");
+  if (r_cyc < 0 || rdata !== OE_ID_VALUE || rresp !== 2'b00)
+    tb_fail($sformatf("reset (%s): first read of ID returned %h response %b", reset_case_name(c),
+                      rdata, rresp));
+  if (b_cyc < 0 || bresp !== 2'b00)
+    tb_fail($sformatf("reset (%s): first write got no OKAY response", reset_case_name(c)));
+  spec_delay = 45;
+endtask
+
+// After a reset every session is CLOSED, the configuration and counters are back at their
+// reset values, and the register write cut by the reset did not land.
+task automatic after_reset_checks(int c);
+  int unsigned d;
+  reg_check(OE_REG_SPEC_DELAY, 32'hFF, 45, $sformatf("reset (%s): SPEC_DELAY written in the first cycle", reset_case_name(c)));
+  reg_check(OE_REG_CONTROL, 32'h3, 0, $sformatf("reset (%s): CONTROL", reset_case_name(c)));
+  reg_check(OE_REG_STATUS, 32'h7, 0, $sformatf("reset (%s): STATUS", reset_case_name(c)));
+  reg_check(OE_REG_EVENT, 32'h8000_0000, 0, $sformatf("reset (%s): EVENT", reset_case_name(c)));
+  for (int s = 0; s < SESSIONS; s++) begin
+    reg_check(sreg(s, OE_SR_STATE), 32'hF, OE_ST_CLOSED, $sformatf("reset (%s): session %0d state", reset_case_name(c), s));
+    reg_check(sreg(s, OE_SR_REMOTE_IP), 32'hFFFF_FFFF, 0, $sformatf("reset (%s): session %0d REMOTE_IP", reset_case_name(c), s));
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_RCVD, 32'hFFFF_FFFF, 0,
+              $sformatf("reset (%s): session %0d segments received", reset_case_name(c), s));
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_SENT, 32'hFFFF_FFFF, 0,
+              $sformatf("reset (%s): session %0d messages sent", reset_case_name(c), s));
+  end
+
+  // the first message was refused with STATE, everything else is at zero
+  for (int o = 0; o < OE_OUT_COUNT; o++)
+    reg_check(OE_REG_CNT_OUTCOME + 4 * o, 32'hFFFF_FFFF, o == OE_OUT_STATE ? 1 : 0,
+              $sformatf("reset (%s): CNT_OUTCOME %s", reset_case_name(c), outcome_name(o)));
+  for (int o = 0; o < OE_DROP_COUNT; o++)
+    reg_check(OE_REG_CNT_DROP + 4 * o, 32'hFFFF_FFFF, 0,
+              $sformatf("reset (%s): CNT_DROP %0d", reset_case_name(c), o));
+  for (int a = OE_REG_CNT_HOST_RX; a <= OE_REG_CNT_PAIRING + 4; a += 4)
+    reg_check(a, 32'hFFFF_FFFF, 0, $sformatf("reset (%s): counter %03h", reset_case_name(c), a));
+  if (msgs.size() == 0 || !msgs[0].has_rec || msgs[0].outcome != OE_OUT_STATE)
+    tb_fail($sformatf("reset (%s): the message offered at the end of reset was not refused with STATE",
+                      reset_case_name(c)));
+endtask
+
+task automatic t_reset_ports();
+  int order[$];
+  int rounds;
+  longint first;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
+  open_sessions(SESSIONS);
+  for (int r = 0; r < rounds; r++) for (int c = 0; c < RC_COUNT; c++) order.push_back(c);
+  order.shuffle();
+  foreach (order[i]) begin
+    int c;
+    bit reached;
+    c = order[i];
+
+    // ordinary traffic under way, then the case's own
+    for (int k = 0; k < 40; k++) send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, ($urandom % 4) != 0, VM_FIXED, 20 + $urandom % 60);
+    venue_reports(8, 1460);
+    wait_cycles(200 + $urandom % 800);
+    reset_case_setup(c, reached);
+    if (!reached) tb_fail($sformatf("reset: the case '%s' was never reached", reset_case_name(c)));
+    $display("reset at cycle %0d: %s (messages %0d, records %0d, frame on m_mac %0d, s_mac beat %0d of %0d)",
+             cyc, reset_case_name(c), msgs.size(), sts_idx, mtx_in_frame, rxd_idx, rxd_n);
+    pulse_reset(2 + $urandom % 6, first);
+    sts_mode = BP_READY;
+    rx_mode  = BP_READY;
+    first_cycle_probe(c);
+    wait_records();
+    after_reset_checks(c);
+    open_sessions(SESSIONS);
+  end
+  for (int c = 0; c < RC_COUNT; c++) $display("reset case '%s': %0d resets", reset_case_name(c), reset_case_hits[c]);
+
+  // ordinary traffic against the model after the last reset
+  for (int i = 0; i < 300; i++) begin
+    send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, ($urandom % 5) != 0, VM_FIXED, 10 + $urandom % 80);
+    if (i % 3 == 0) venue_reports(1, 1460);
+    while (msgs.size() - sts_idx > 40) @(posedge clk);
+  end
+endtask
+
 task automatic run_stress(input string name, output bit found);
   found = 1;
   case (name)
+    "reset_ports": t_reset_ports();
     default: found = 0;
   endcase
 endtask
