@@ -222,6 +222,22 @@ module sptr_oe #(
   wire [                3:0] frm_cnt_outcome;
   wire [                3:0] frm_cnt_sess;
   wire                       frm_cnt_pairing;
+  // Framer outputs whose consumers land with retransmission, close and the host path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               31:0] frm_sent_end;
+  wire                       frm_cnt_rtx;
+  wire [                3:0] frm_cnt_rtx_sess;
+  wire                       frm_cnt_host;
+  wire                       frm_rtx_perr;
+  wire [                3:0] frm_rtx_perr_sess;
+  wire                       frm_rtx_done;
+  wire [                3:0] frm_rtx_done_sess;
+  wire                       htx_ready;
+  wire                       fate_rd_perr;
+  wire [               15:0] fate_rd_sum;
+  wire [               58:0] rtx_fate_data;
+  wire                       rtx_fate_perr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // RECEIVE
   wire                       seg_valid;
@@ -516,6 +532,7 @@ module sptr_oe #(
       .sched_desc       (sched_desc),
       .sched_start      (sched_start),
       .sched_sum        (sched_sum),
+      .sched_seq        (32'd0),                         // until txsched drives it
       .sched_res        (sched_res),
       .sched_res_outcome(sched_res_outcome),
       .frm_ready        (frm_ready),
@@ -550,6 +567,12 @@ module sptr_oe #(
       .sbuf_rd_perr     (sbuf_rd_perr),
       .frm_perr_valid   (frm_perr_valid),
       .frm_perr_addr    (frm_perr_addr),
+      .htx_valid        (1'b0),                          // until hosttx drives it
+      .htx_data         (64'd0),                         // until hosttx drives it
+      .htx_keep         (8'd0),                          // until hosttx drives it
+      .htx_last         (1'b0),                          // until hosttx drives it
+      .htx_perr         (1'b0),                          // until hosttx drives it
+      .htx_ready        (htx_ready),
       .m_mac_tvalid     (m_mac_tvalid),
       .m_mac_tready     (m_mac_tready),
       .m_mac_tdata      (m_mac_tdata),
@@ -564,17 +587,30 @@ module sptr_oe #(
       .frm_sent_cls     (frm_sent_cls),
       .frm_sent_kind    (frm_sent_kind),
       .frm_sent_ack     (frm_sent_ack),
+      .frm_sent_end     (frm_sent_end),
       .frm_res_count    (frm_res_count),
       .rcl_fate_rd      (rcl_fate_rd),
       .rcl_fate_addr    (rcl_fate_addr),
-      .fate_rd_data     (fate_rd_data),
+      .fate_rd_data     ({fate_rd_sum, fate_rd_data}),   // until the reclaimer takes 59 bits
+      .fate_rd_perr     (fate_rd_perr),
+      .rtx_fate_rd      (1'b0),                          // until the walker drives it
+      .rtx_fate_addr    ({(SESS_AW + DESC_AW) {1'b0}}),  // until the walker drives it
+      .rtx_fate_data    (rtx_fate_data),
+      .rtx_fate_perr    (rtx_fate_perr),
       .frm_ev_valid     (frm_ev_valid),
       .frm_ev_sess      (frm_ev_sess),
       .frm_ev_code      (frm_ev_code),
       .frm_cnt_valid    (frm_cnt_valid),
       .frm_cnt_outcome  (frm_cnt_outcome),
       .frm_cnt_sess     (frm_cnt_sess),
-      .frm_cnt_pairing  (frm_cnt_pairing)
+      .frm_cnt_pairing  (frm_cnt_pairing),
+      .frm_cnt_rtx      (frm_cnt_rtx),
+      .frm_cnt_rtx_sess (frm_cnt_rtx_sess),
+      .frm_cnt_host     (frm_cnt_host),
+      .frm_rtx_perr     (frm_rtx_perr),
+      .frm_rtx_perr_sess(frm_rtx_perr_sess),
+      .frm_rtx_done     (frm_rtx_done),
+      .frm_rtx_done_sess(frm_rtx_done_sess)
   );
 
   sptr_oe_rx #(

@@ -17,6 +17,7 @@ module sptr_oe_txfrm #(
     input wire [DESC_AW-1:0] sched_desc,
     input wire [SBUF_AW-1:0] sched_start,
     input wire [       15:0] sched_sum,
+    input wire [       31:0] sched_seq,
     input wire               sched_res,
     input wire [        3:0] sched_res_outcome,
 
@@ -57,6 +58,13 @@ module sptr_oe_txfrm #(
     output wire                       frm_perr_valid,
     output wire [SESS_AW+SBUF_AW-1:0] frm_perr_addr,
 
+    input  wire        htx_valid,
+    input  wire [63:0] htx_data,
+    input  wire [ 7:0] htx_keep,
+    input  wire        htx_last,
+    input  wire        htx_perr,
+    output wire        htx_ready,
+
     output reg         m_mac_tvalid,
     input  wire        m_mac_tready,
     output reg  [63:0] m_mac_tdata,
@@ -73,12 +81,18 @@ module sptr_oe_txfrm #(
     output wire [ 1:0] frm_sent_cls,
     output wire [ 2:0] frm_sent_kind,
     output wire [31:0] frm_sent_ack,
+    output wire [31:0] frm_sent_end,
 
     output wire [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
 
     input  wire                       rcl_fate_rd,
     input  wire [SESS_AW+DESC_AW-1:0] rcl_fate_addr,
-    output wire [               42:0] fate_rd_data,
+    output wire [               58:0] fate_rd_data,
+    output wire                       fate_rd_perr,
+    input  wire                       rtx_fate_rd,
+    input  wire [SESS_AW+DESC_AW-1:0] rtx_fate_addr,
+    output wire [               58:0] rtx_fate_data,
+    output wire                       rtx_fate_perr,
 
     output wire       frm_ev_valid,
     output wire [3:0] frm_ev_sess,
@@ -87,7 +101,15 @@ module sptr_oe_txfrm #(
     output wire       frm_cnt_valid,
     output wire [3:0] frm_cnt_outcome,
     output wire [3:0] frm_cnt_sess,
-    output wire       frm_cnt_pairing
+    output wire       frm_cnt_pairing,
+    output wire       frm_cnt_rtx,
+    output wire [3:0] frm_cnt_rtx_sess,
+    output wire       frm_cnt_host,
+
+    output wire       frm_rtx_perr,
+    output wire [3:0] frm_rtx_perr_sess,
+    output wire       frm_rtx_done,
+    output wire [3:0] frm_rtx_done_sess
 );
 
   `include "sptr_oe_defs.vh"
@@ -121,15 +143,16 @@ module sptr_oe_txfrm #(
   endfunction
 
   // SESSION VIEWS
-  wire [47:0] remote_mac_arr [0:NS-1];
-  wire [31:0] remote_ip_arr  [0:NS-1];
-  wire [15:0] local_port_arr [0:NS-1];
-  wire [15:0] remote_port_arr[0:NS-1];
-  wire [15:0] rcv_wnd_arr    [0:NS-1];
-  wire [31:0] iss_arr        [0:NS-1];
-  wire [31:0] snd_una_arr    [0:NS-1];
-  wire [31:0] rcv_nxt_arr    [0:NS-1];
-  wire [31:0] snd_nxt_arr    [0:NS-1];
+  wire [  47:0] remote_mac_arr [0:NS-1];
+  wire [  31:0] remote_ip_arr  [0:NS-1];
+  wire [  15:0] local_port_arr [0:NS-1];
+  wire [  15:0] remote_port_arr[0:NS-1];
+  wire [  15:0] rcv_wnd_arr    [0:NS-1];
+  wire [  31:0] iss_arr        [0:NS-1];
+  wire [  31:0] snd_una_arr    [0:NS-1];
+  wire [  31:0] rcv_nxt_arr    [0:NS-1];
+  wire [  31:0] snd_nxt_arr    [0:NS-1];
+  wire [NS-1:0] fin_sent;
 
   genvar sess_index;
   generate
@@ -147,11 +170,19 @@ module sptr_oe_txfrm #(
   endgenerate
 
   // GO CAPTURE
-  // Two frame slots, used in go order: the frame on the wire and the next one. Retransmission
-  // and host frames are not built yet, so only message and control goes take a slot.
+  // Two frame slots, used in go order: the frame on the wire and the next one.
   wire               go_take;
   wire               go_msg;
+  wire               go_ctl;
+  wire               go_rtx;
+  wire               go_host;
+  wire               go_pay;
   wire               go_syn;
+  wire               go_fin;
+  wire               go_probe;
+  wire               go_fin_again;
+  wire               go_alt_seq;
+  reg  [       31:0] go_seq_base;
   wire [SESS_AW-1:0] go_sess;
   wire [        9:0] go_paylen;
   wire [        9:0] go_hdr_last;
@@ -167,18 +198,26 @@ module sptr_oe_txfrm #(
   wire [        1:0] slot_free;
   reg  [       15:0] ip_id_q;
 
-  assign go_take = sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL);
+  assign go_take = sched_go;
   assign go_msg = sched_cls == OE_CLS_MSG;
-  assign go_syn = sched_cls == OE_CLS_CTL && sched_kind == OE_CTL_SYN;
+  assign go_ctl = sched_cls == OE_CLS_CTL;
+  assign go_rtx = sched_cls == OE_CLS_RTX;
+  assign go_host = sched_cls == OE_CLS_HOST;
+  assign go_pay = go_msg || go_rtx;
+  assign go_syn = go_ctl && sched_kind == OE_CTL_SYN;
+  assign go_fin = go_ctl && sched_kind == OE_CTL_FIN;
+  assign go_probe = go_ctl && sched_kind == OE_CTL_PROBE;
   assign go_sess = sched_sess[SESS_AW-1:0];
-  assign go_paylen = go_msg ? sched_len : 10'd0;
+  assign go_fin_again = go_fin && fin_sent[go_sess];
+  assign go_alt_seq = go_syn || go_probe || go_rtx || go_fin_again;
+  assign go_paylen = go_pay ? sched_len : 10'd0;
   assign go_hdr_last = go_syn ? SYN_HDR_LAST : HDR_LAST;
   assign go_last_byte = go_paylen + go_hdr_last;
   assign go_chunks = go_paylen[9:3] + {6'd0, go_paylen[2:0] != 3'd0};
   assign slot_new = go_take ? (2'b01 << tail_q) : 2'b00;
 
   always @(*) begin
-    if (go_msg) begin
+    if (go_pay) begin
       go_flags = FLAGS_DATA;
     end else begin
       case (sched_kind)
@@ -187,6 +226,20 @@ module sptr_oe_txfrm #(
         OE_CTL_RST: go_flags = FLAGS_RST;
         default:    go_flags = FLAGS_ACK;
       endcase
+    end
+  end
+
+  // Sequence numbers that are not the live snd_nxt are fixed at the go. A FIN sent again
+  // takes snd_nxt here because nothing of its session commits once the first FIN has.
+  always @(*) begin
+    if (go_syn) begin
+      go_seq_base = iss_arr[go_sess];
+    end else if (go_rtx) begin
+      go_seq_base = sched_seq;
+    end else if (go_fin_again) begin
+      go_seq_base = snd_nxt_arr[go_sess];
+    end else begin
+      go_seq_base = snd_una_arr[go_sess];
     end
   end
 
@@ -202,16 +255,18 @@ module sptr_oe_txfrm #(
   reg [DESC_AW-1:0] s_desc     [0:1];
   reg [SBUF_AW-1:0] s_start    [0:1];
   reg [       15:0] s_sum      [0:1];
-  reg               s_msg      [0:1];
+  reg               s_pay      [0:1];
+  reg               s_host     [0:1];
   reg               s_syn      [0:1];
-  reg               s_probe    [0:1];
+  reg               s_alt_seq  [0:1];
+  reg               s_seq_dec  [0:1];
+  reg               s_fin_first[0:1];
   reg [       47:0] s_rmac     [0:1];
   reg [       31:0] s_rip      [0:1];
   reg [       15:0] s_lport    [0:1];
   reg [       15:0] s_rport    [0:1];
   reg [       15:0] s_wnd      [0:1];
-  reg [       31:0] s_iss      [0:1];
-  reg [       31:0] s_una      [0:1];
+  reg [       31:0] s_seq_base [0:1];
   reg [       15:0] s_id       [0:1];
   reg [       31:0] s_lip      [0:1];
   reg [        7:0] s_ttl      [0:1];
@@ -236,17 +291,19 @@ module sptr_oe_txfrm #(
       s_len[tail_q] <= go_paylen;
       s_desc[tail_q] <= sched_desc;
       s_start[tail_q] <= sched_start;
-      s_sum[tail_q] <= go_msg ? sched_sum : 16'd0;
-      s_msg[tail_q] <= go_msg;
+      s_sum[tail_q] <= go_pay ? sched_sum : 16'd0;
+      s_pay[tail_q] <= go_pay;
+      s_host[tail_q] <= go_host;
       s_syn[tail_q] <= go_syn;
-      s_probe[tail_q] <= !go_msg && sched_kind == OE_CTL_PROBE;
+      s_alt_seq[tail_q] <= go_alt_seq;
+      s_seq_dec[tail_q] <= go_probe || go_fin_again;
+      s_fin_first[tail_q] <= go_fin && !fin_sent[go_sess];
       s_rmac[tail_q] <= remote_mac_arr[go_sess];
       s_rip[tail_q] <= remote_ip_arr[go_sess];
       s_lport[tail_q] <= local_port_arr[go_sess];
       s_rport[tail_q] <= remote_port_arr[go_sess];
       s_wnd[tail_q] <= rcv_wnd_arr[go_sess];
-      s_iss[tail_q] <= iss_arr[go_sess];
-      s_una[tail_q] <= snd_una_arr[go_sess];
+      s_seq_base[tail_q] <= go_seq_base;
       s_id[tail_q] <= ip_id_q;
       s_lip[tail_q] <= csr_local_ip;
       s_ttl[tail_q] <= csr_ttl;
@@ -289,8 +346,8 @@ module sptr_oe_txfrm #(
           .slot_offset_flags(s_off_flags[slot_index]),
           .slot_window      (s_wnd[slot_index]),
           .slot_sum         (s_sum[slot_index]),
-          .slot_iss         (s_iss[slot_index]),
-          .slot_snd_una     (s_una[slot_index]),
+          .slot_seq_base    (s_seq_base[slot_index]),
+          .slot_seq_dec     (s_seq_dec[slot_index]),
           .hdr_ip_fold      (slot_ip_fold[slot_index]),
           .hdr_tcp_pre      (slot_tcp_pre[slot_index]),
           .hdr_seq_alt      (slot_seq_alt[slot_index]),
@@ -300,7 +357,7 @@ module sptr_oe_txfrm #(
   endgenerate
 
   // PAYLOAD FETCH
-  wire [          1:0] slot_msg_flat;
+  wire [          1:0] slot_pay_flat;
   wire [2*SESS_AW-1:0] slot_sess_flat;
   wire [2*SBUF_AW-1:0] slot_start_flat;
   wire [2*WORDS_W-1:0] slot_words_flat;
@@ -310,7 +367,7 @@ module sptr_oe_txfrm #(
   wire [        127:0] pay_word;
   wire                 pay_pop;
 
-  assign slot_msg_flat   = {s_msg[1], s_msg[0]};
+  assign slot_pay_flat   = {s_pay[1], s_pay[0]};
   assign slot_sess_flat  = {s_sess[1], s_sess[0]};
   assign slot_start_flat = {s_start[1], s_start[0]};
   assign slot_words_flat = {s_words[1], s_words[0]};
@@ -324,7 +381,7 @@ module sptr_oe_txfrm #(
       .rst_n         (rst_n),
       .slot_new      (slot_new),
       .slot_ready    (slot_ready_q),
-      .slot_msg      (slot_msg_flat),
+      .slot_pay      (slot_pay_flat),
       .slot_sess     (slot_sess_flat),
       .slot_start    (slot_start_flat),
       .slot_words    (slot_words_flat),
@@ -345,20 +402,23 @@ module sptr_oe_txfrm #(
 
   // HEAD FRAME
   wire               head_valid;
-  wire               head_msg;
+  wire               head_pay;
+  wire               head_host;
   wire               head_syn;
   wire [SESS_AW-1:0] head_sess;
   wire [ BEAT_W-1:0] head_chunk_end;
 
   assign head_valid     = slot_valid_q[head_q];
-  assign head_msg       = s_msg[head_q];
+  assign head_pay       = s_pay[head_q];
+  assign head_host      = s_host[head_q];
   assign head_syn       = s_syn[head_q];
   assign head_sess      = s_sess[head_q];
   assign head_chunk_end = s_chunk_end[head_q];
 
   // BEAT SEQUENCE
   // The output register takes a beat whenever it is empty or its beat leaves. Payload words
-  // are fetched far enough ahead that a chunk beat always finds its word.
+  // are fetched far enough ahead that a chunk beat always finds its word. A host frame waits
+  // only for its first beat, and its beat count stays at one because it may run past 127.
   reg  [BEAT_W-1:0] beat_q;
   reg               started_q;
   reg               first_q;
@@ -369,14 +429,15 @@ module sptr_oe_txfrm #(
   wire              load_last;
 
   assign out_free = !m_mac_tvalid || m_mac_tready;
-  assign chunk_beat = head_msg && beat_q >= PAY_BEAT && beat_q <= head_chunk_end;
+  assign chunk_beat = head_pay && beat_q >= PAY_BEAT && beat_q <= head_chunk_end;
 
   // With transmit disabled a frame that has not started waits in its slot.
-  assign beat_ready = head_valid && (!chunk_beat || pay_valid) &&
-      (csr_tx_en || beat_q != {BEAT_W{1'b0}});
+  assign beat_ready = head_valid && (head_host ? htx_valid : (!chunk_beat || pay_valid)) &&
+      (csr_tx_en || started_q);
 
   assign load = out_free && beat_ready;
-  assign load_last = load && beat_q == s_last_beat[head_q];
+  assign load_last = load && (head_host ? htx_last : beat_q == s_last_beat[head_q]);
+  assign htx_ready = load && head_host;
   assign pay_pop = load && chunk_beat && (beat_q[0] || beat_q == head_chunk_end);
   assign slot_free = load_last ? (2'b01 << head_q) : 2'b00;
 
@@ -398,7 +459,9 @@ module sptr_oe_txfrm #(
       slot_ready_q <= (slot_ready_q & ~slot_free) | slot_elig_q;
       first_q      <= load && beat_q == {BEAT_W{1'b0}};
       if (go_take) begin
-        tail_q  <= !tail_q;
+        tail_q <= !tail_q;
+      end
+      if (go_take && !go_host) begin
         ip_id_q <= ip_id_q + 16'd1;
       end
       if (load_last) begin
@@ -406,7 +469,7 @@ module sptr_oe_txfrm #(
         beat_q    <= {BEAT_W{1'b0}};
         started_q <= 1'b0;
       end else if (load) begin
-        beat_q    <= beat_q + BEAT_ONE;
+        beat_q    <= head_host ? BEAT_ONE : beat_q + BEAT_ONE;
         started_q <= 1'b1;
       end
     end
@@ -428,7 +491,7 @@ module sptr_oe_txfrm #(
 
   always @(posedge clk) begin
     if (first_q) begin
-      seq_q <= (head_syn || s_probe[head_q]) ? slot_seq_alt[head_q] : snd_nxt_arr[head_sess];
+      seq_q <= s_alt_seq[head_q] ? slot_seq_alt[head_q] : snd_nxt_arr[head_sess];
       ack_q <= head_syn ? 32'd0 : rcv_nxt_arr[head_sess];
     end
     ack_half_q  <= {1'b0, ack_q[31:16]} + {1'b0, ack_q[15:0]};
@@ -453,7 +516,7 @@ module sptr_oe_txfrm #(
       .csr_ttl          (s_ttl[head_q]),
       .csr_dscp         (s_dscp[head_q]),
       .csr_local_mss    (s_mss[head_q]),
-      .frame_msg        (head_msg),
+      .frame_pay        (head_pay),
       .frame_syn        (head_syn),
       .frame_remote_mac (s_rmac[head_q]),
       .frame_remote_ip  (s_rip[head_q]),
@@ -517,12 +580,32 @@ module sptr_oe_txfrm #(
     end
   end
 
+  // A host beat that failed parity marks its frame, which then ends with a bad FCS.
+  reg  host_perr_q;
+  wire host_bad;
+
+  assign host_bad = host_perr_q || htx_perr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_perr_q <= 1'b0;
+    end else if (load && head_host) begin
+      host_perr_q <= !load_last && host_bad;
+    end
+  end
+
   always @(posedge clk) begin
     if (load) begin
-      m_mac_tdata <= beat_data;
-      m_mac_tkeep <= load_last ? s_last_keep[head_q] : 8'hFF;
+      if (head_host) begin
+        m_mac_tdata <= htx_data;
+        m_mac_tkeep <= htx_keep;
+        m_mac_tuser <= load_last && host_bad;
+      end else begin
+        m_mac_tdata <= beat_data;
+        m_mac_tkeep <= load_last ? s_last_keep[head_q] : 8'hFF;
+        m_mac_tuser <= load_last && head_pay && !fate_commit;
+      end
       m_mac_tlast <= load_last;
-      m_mac_tuser <= load_last && head_msg && !fate_commit;
     end
   end
 
@@ -544,6 +627,8 @@ module sptr_oe_txfrm #(
       .fin_seq          (seq_q),
       .fin_ack          (ack_q),
       .fin_syn_next     (slot_syn_next[head_q]),
+      .fin_sum          (s_sum[head_q]),
+      .fin_first_fin    (s_fin_first[head_q]),
       .fin_commit       (fate_commit),
       .fin_outcome      (fate_outcome),
       .sched_go         (sched_go),
@@ -553,6 +638,7 @@ module sptr_oe_txfrm #(
       .sched_tag        (sched_tag),
       .sched_len        (sched_len),
       .sched_desc       (sched_desc),
+      .sched_sum        (sched_sum),
       .sched_res        (sched_res),
       .sched_res_outcome(sched_res_outcome),
       .frm_msg_open     (frm_msg_open),
@@ -569,17 +655,31 @@ module sptr_oe_txfrm #(
       .frm_sent_cls     (frm_sent_cls),
       .frm_sent_kind    (frm_sent_kind),
       .frm_sent_ack     (frm_sent_ack),
+      .frm_sent_end     (frm_sent_end),
+      .frm_fin_sent     (fin_sent),
       .frm_res_count    (frm_res_count),
       .rcl_fate_rd      (rcl_fate_rd),
       .rcl_fate_addr    (rcl_fate_addr),
       .fate_rd_data     (fate_rd_data),
+      .fate_rd_perr     (fate_rd_perr),
+      .rtx_fate_rd      (rtx_fate_rd),
+      .rtx_fate_addr    (rtx_fate_addr),
+      .rtx_fate_data    (rtx_fate_data),
+      .rtx_fate_perr    (rtx_fate_perr),
       .frm_ev_valid     (frm_ev_valid),
       .frm_ev_sess      (frm_ev_sess),
       .frm_ev_code      (frm_ev_code),
       .frm_cnt_valid    (frm_cnt_valid),
       .frm_cnt_outcome  (frm_cnt_outcome),
       .frm_cnt_sess     (frm_cnt_sess),
-      .frm_cnt_pairing  (frm_cnt_pairing)
+      .frm_cnt_pairing  (frm_cnt_pairing),
+      .frm_cnt_rtx      (frm_cnt_rtx),
+      .frm_cnt_rtx_sess (frm_cnt_rtx_sess),
+      .frm_cnt_host     (frm_cnt_host),
+      .frm_rtx_perr     (frm_rtx_perr),
+      .frm_rtx_perr_sess(frm_rtx_perr_sess),
+      .frm_rtx_done     (frm_rtx_done),
+      .frm_rtx_done_sess(frm_rtx_done_sess)
   );
 
 endmodule

@@ -7,7 +7,7 @@ module sptr_oe_txfrm_beat (
     input wire [ 5:0] csr_dscp,
     input wire [15:0] csr_local_mss,
 
-    input wire        frame_msg,
+    input wire        frame_pay,
     input wire        frame_syn,
     input wire [47:0] frame_remote_mac,
     input wire [31:0] frame_remote_ip,
@@ -79,7 +79,7 @@ module sptr_oe_txfrm_beat (
   assign remote_port = frame_remote_port;
   assign off_flags = frame_off_flags;
   assign window = frame_window;
-  assign beat6_tail = frame_msg ? chunk_low : frame_syn ? {MSS_LEN, MSS_KIND} : 16'd0;
+  assign beat6_tail = frame_pay ? chunk_low : frame_syn ? {MSS_LEN, MSS_KIND} : 16'd0;
 
   // BEATS
   always @(*) begin

@@ -17,8 +17,8 @@ module sptr_oe_txfrm_hdr (
     input wire [15:0] slot_offset_flags,
     input wire [15:0] slot_window,
     input wire [15:0] slot_sum,
-    input wire [31:0] slot_iss,
-    input wire [31:0] slot_snd_una,
+    input wire [31:0] slot_seq_base,
+    input wire        slot_seq_dec,
 
     output reg [16:0] hdr_ip_fold,
     output reg [19:0] hdr_tcp_pre,
@@ -80,10 +80,10 @@ module sptr_oe_txfrm_hdr (
   end
 
   // SEQUENCE NUMBERS OTHER THAN SND_NXT
-  // The probe's snd_una - 1 is formed for every slot but a SYN and used only by a probe.
+  // A probe and a FIN sent again take one less than their base, and a SYN's base is the ISS.
   always @(posedge clk) begin
-    hdr_seq_alt  <= slot_syn ? slot_iss : slot_snd_una - 32'd1;
-    hdr_syn_next <= slot_iss + 32'd1;
+    hdr_seq_alt  <= slot_seq_base - {31'd0, slot_seq_dec};
+    hdr_syn_next <= slot_seq_base + 32'd1;
   end
 
 endmodule

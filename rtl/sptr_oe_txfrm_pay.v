@@ -8,7 +8,7 @@ module sptr_oe_txfrm_pay #(
 
     input  wire [          1:0] slot_new,
     input  wire [          1:0] slot_ready,
-    input  wire [          1:0] slot_msg,
+    input  wire [          1:0] slot_pay,
     input  wire [2*SESS_AW-1:0] slot_sess,
     input  wire [2*SBUF_AW-1:0] slot_start,
     input  wire [         11:0] slot_words,  // 6 bits a slot
@@ -47,7 +47,7 @@ module sptr_oe_txfrm_pay #(
   reg  [        1:0] pending_q;
   reg  [WORDS_W-1:0] issued_q;
   wire               fetch_live;
-  wire               fetch_msg;
+  wire               fetch_pay;
   wire [WORDS_W-1:0] fetch_words;
   wire [SESS_AW-1:0] fetch_sess;
   wire [SBUF_AW-1:0] fetch_start;
@@ -61,7 +61,7 @@ module sptr_oe_txfrm_pay #(
   wire [        1:0] in_flight;
 
   assign fetch_live = slot_ready[fetch_slot_q] && pending_q[fetch_slot_q];
-  assign fetch_msg = slot_msg[fetch_slot_q];
+  assign fetch_pay = slot_pay[fetch_slot_q];
   assign fetch_words = fetch_slot_q ? slot_words[2*WORDS_W-1:WORDS_W] : slot_words[WORDS_W-1:0];
   assign fetch_sess = fetch_slot_q ? slot_sess[2*SESS_AW-1:SESS_AW] : slot_sess[SESS_AW-1:0];
   assign fetch_start = fetch_slot_q ? slot_start[2*SBUF_AW-1:SBUF_AW] : slot_start[SBUF_AW-1:0];
@@ -69,12 +69,12 @@ module sptr_oe_txfrm_pay #(
 
   // The fetch moves on only in a read phase, so the slot and word count hold through the
   // write phase in which the next read address is registered.
-  assign fetch_done = fetch_live && (!fetch_msg || issued_q == fetch_words) && !sbuf_wr_phase;
+  assign fetch_done = fetch_live && (!fetch_pay || issued_q == fetch_words) && !sbuf_wr_phase;
 
   // A read is issued only when the queue has room for it and every read already in flight.
   assign in_flight = {1'b0, read1_q} + {1'b0, read2_q};
   assign credit_ok = queue_count_q + {1'b0, in_flight} < QUEUE_FULL;
-  assign issue = fetch_live && fetch_msg && issued_q != fetch_words && !sbuf_wr_phase && credit_ok;
+  assign issue = fetch_live && fetch_pay && issued_q != fetch_words && !sbuf_wr_phase && credit_ok;
 
   assign frm_sbuf_re = issue;
 

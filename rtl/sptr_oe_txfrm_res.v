@@ -17,6 +17,8 @@ module sptr_oe_txfrm_res #(
     input wire [       31:0] fin_seq,
     input wire [       31:0] fin_ack,
     input wire [       31:0] fin_syn_next,
+    input wire [       15:0] fin_sum,
+    input wire               fin_first_fin,
     input wire               fin_commit,
     input wire [        3:0] fin_outcome,
 
@@ -27,6 +29,7 @@ module sptr_oe_txfrm_res #(
     input wire [       15:0] sched_tag,
     input wire [        9:0] sched_len,
     input wire [DESC_AW-1:0] sched_desc,
+    input wire [       15:0] sched_sum,
     input wire               sched_res,
     input wire [        3:0] sched_res_outcome,
 
@@ -42,17 +45,24 @@ module sptr_oe_txfrm_res #(
     input  wire        m_sts_tready,
     output wire [63:0] m_sts_tdata,
 
-    output wire        frm_sent,
-    output wire [ 3:0] frm_sent_sess,
-    output wire [ 1:0] frm_sent_cls,
-    output wire [ 2:0] frm_sent_kind,
-    output wire [31:0] frm_sent_ack,
+    output wire                    frm_sent,
+    output wire [             3:0] frm_sent_sess,
+    output wire [             1:0] frm_sent_cls,
+    output wire [             2:0] frm_sent_kind,
+    output wire [            31:0] frm_sent_ack,
+    output wire [            31:0] frm_sent_end,
+    output reg  [(1<<SESS_AW)-1:0] frm_fin_sent,
 
     output reg [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
 
     input  wire                       rcl_fate_rd,
     input  wire [SESS_AW+DESC_AW-1:0] rcl_fate_addr,
-    output wire [               42:0] fate_rd_data,
+    output wire [               58:0] fate_rd_data,
+    output wire                       fate_rd_perr,
+    input  wire                       rtx_fate_rd,
+    input  wire [SESS_AW+DESC_AW-1:0] rtx_fate_addr,
+    output wire [               58:0] rtx_fate_data,
+    output wire                       rtx_fate_perr,
 
     output wire       frm_ev_valid,
     output wire [3:0] frm_ev_sess,
@@ -61,7 +71,15 @@ module sptr_oe_txfrm_res #(
     output wire       frm_cnt_valid,
     output wire [3:0] frm_cnt_outcome,
     output wire [3:0] frm_cnt_sess,
-    output wire       frm_cnt_pairing
+    output wire       frm_cnt_pairing,
+    output wire       frm_cnt_rtx,
+    output wire [3:0] frm_cnt_rtx_sess,
+    output wire       frm_cnt_host,
+
+    output wire       frm_rtx_perr,
+    output wire [3:0] frm_rtx_perr_sess,
+    output wire       frm_rtx_done,
+    output wire [3:0] frm_rtx_done_sess
 );
 
   `include "sptr_oe_defs.vh"
@@ -71,7 +89,7 @@ module sptr_oe_txfrm_res #(
   localparam CNT_W = DESC_AW + 1;
   localparam STS_AW = 2;
   localparam STS_DEPTH = 1 << STS_AW;
-  localparam FATE_W = 1 + OE_LEN_W + OE_SEQ_W;
+  localparam FATE_W = OE_SUM_W + 1 + OE_LEN_W + OE_SEQ_W;  // without the parity bit
   localparam [STS_AW:0] STS_FULL = STS_DEPTH;
   localparam [CNT_W-1:0] CNT_ONE = 1;
 
@@ -97,6 +115,9 @@ module sptr_oe_txfrm_res #(
   reg [       31:0] t_ack_q;
   reg [       31:0] t_next_q;
   reg [       31:0] t_syn_next_q;
+  reg [       31:0] t_snd_nxt_q;
+  reg [       15:0] t_sum_q;
+  reg               t_fin_first_q;
   reg               t_commit_q;
   reg [        3:0] t_outcome_q;
 
@@ -110,29 +131,40 @@ module sptr_oe_txfrm_res #(
 
   always @(posedge clk) begin
     if (fin_valid) begin
-      t_cls_q      <= fin_cls;
-      t_kind_q     <= fin_kind;
-      t_sess_q     <= fin_sess;
-      t_spec_q     <= fin_spec;
-      t_tag_q      <= fin_tag;
-      t_len_q      <= fin_len;
-      t_desc_q     <= fin_desc;
-      t_seq_q      <= fin_seq;
-      t_ack_q      <= fin_ack;
-      t_next_q     <= fin_seq + {22'd0, fin_len};
-      t_syn_next_q <= fin_syn_next;
-      t_commit_q   <= fin_commit;
-      t_outcome_q  <= fin_outcome;
+      t_cls_q       <= fin_cls;
+      t_kind_q      <= fin_kind;
+      t_sess_q      <= fin_sess;
+      t_spec_q      <= fin_spec;
+      t_tag_q       <= fin_tag;
+      t_len_q       <= fin_len;
+      t_desc_q      <= fin_desc;
+      t_seq_q       <= fin_seq;
+      t_ack_q       <= fin_ack;
+      t_next_q      <= fin_seq + {22'd0, fin_len} + {31'd0, fin_first_fin};
+      t_syn_next_q  <= fin_syn_next;
+      t_snd_nxt_q   <= frm_snd_nxt[{fin_sess, 5'd0}+:32];
+      t_sum_q       <= fin_sum;
+      t_fin_first_q <= fin_first_fin;
+      t_commit_q    <= fin_commit;
+      t_outcome_q   <= fin_outcome;
     end
   end
 
   wire t_msg;
   wire t_ctl;
+  wire t_rtx;
+  wire t_host;
   wire t_syn;
+  wire t_fin;
+  wire t_fin_first;
 
   assign t_msg = t_valid_q && t_cls_q == OE_CLS_MSG;
   assign t_ctl = t_valid_q && t_cls_q == OE_CLS_CTL;
+  assign t_rtx = t_valid_q && t_cls_q == OE_CLS_RTX;
+  assign t_host = t_valid_q && t_cls_q == OE_CLS_HOST;
   assign t_syn = t_ctl && t_kind_q == OE_CTL_SYN;
+  assign t_fin = t_ctl && t_kind_q == OE_CTL_FIN;
+  assign t_fin_first = t_fin && t_fin_first_q;
 
   assign frm_fate_valid = t_msg;
   assign frm_fate_commit = t_commit_q;
@@ -147,6 +179,7 @@ module sptr_oe_txfrm_res #(
   wire                rec_spec;
   wire [         9:0] rec_len;
   wire [ DESC_AW-1:0] rec_desc;
+  wire [        15:0] rec_sum;
   wire                rec_sent;
   wire [        31:0] rec_seq;
   wire                rec_refused;
@@ -159,6 +192,7 @@ module sptr_oe_txfrm_res #(
   assign rec_spec = t_msg ? t_spec_q : sched_spec;
   assign rec_len = t_msg ? t_len_q : sched_len;
   assign rec_desc = t_msg ? t_desc_q : sched_desc;
+  assign rec_sum = t_msg ? t_sum_q : sched_sum;
   assign rec_sent = t_msg && t_commit_q;
   assign rec_seq = rec_sent ? t_seq_q : 32'd0;
   assign rec_refused = rec_outcome == OE_OUT_STATE || rec_outcome == OE_OUT_LENGTH ||
@@ -168,24 +202,47 @@ module sptr_oe_txfrm_res #(
   assign vrd_take = rec_valid && rec_spec;
 
   // DESCRIPTOR FATES
+  // Two copies written together, one read port each for the reclaimer and the walker.
   wire [SESS_AW+DESC_AW-1:0] fate_wr_addr;
-  wire [         FATE_W-1:0] fate_wr_data;
+  wire [         FATE_W-1:0] fate_wr_fields;
+  wire [           FATE_W:0] fate_wr_data;
+  wire [           FATE_W:0] fate_rcl_word;
+  wire [           FATE_W:0] fate_rtx_word;
 
-  assign fate_wr_addr = {rec_sess, rec_desc};
-  assign fate_wr_data = {rec_sent, rec_len, rec_seq};
+  assign fate_wr_addr   = {rec_sess, rec_desc};
+  assign fate_wr_fields = {rec_sum, rec_sent, rec_len, rec_seq};
+  assign fate_wr_data   = {^fate_wr_fields, fate_wr_fields};
 
   sptr_ram_2p #(
       .DEPTH(1 << (SESS_AW + DESC_AW)),
-      .WIDTH(FATE_W)
-  ) u_fate (
+      .WIDTH(FATE_W + 1)
+  ) u_fate_rcl (
       .clk    (clk),
       .wr_en  (rec_has_desc),
       .wr_addr(fate_wr_addr),
       .wr_data(fate_wr_data),
       .rd_en  (rcl_fate_rd),
       .rd_addr(rcl_fate_addr),
-      .rd_data(fate_rd_data)
+      .rd_data(fate_rcl_word)
   );
+
+  sptr_ram_2p #(
+      .DEPTH(1 << (SESS_AW + DESC_AW)),
+      .WIDTH(FATE_W + 1)
+  ) u_fate_rtx (
+      .clk    (clk),
+      .wr_en  (rec_has_desc),
+      .wr_addr(fate_wr_addr),
+      .wr_data(fate_wr_data),
+      .rd_en  (rtx_fate_rd),
+      .rd_addr(rtx_fate_addr),
+      .rd_data(fate_rtx_word)
+  );
+
+  assign fate_rd_data  = fate_rcl_word[FATE_W-1:0];
+  assign fate_rd_perr  = ^fate_rcl_word;
+  assign rtx_fate_data = fate_rtx_word[FATE_W-1:0];
+  assign rtx_fate_perr = ^fate_rtx_word;
 
   genvar sess_index;
   generate
@@ -206,10 +263,23 @@ module sptr_oe_txfrm_res #(
         if (!rst_n) begin
           frm_snd_nxt[32*sess_index+:32] <= 32'd0;
         end else if (t_sess_q == SESS_ID) begin
-          if (rec_sent) begin
+          if (rec_sent || t_fin_first) begin
             frm_snd_nxt[32*sess_index+:32] <= t_next_q;
           end else if (t_syn) begin
             frm_snd_nxt[32*sess_index+:32] <= t_syn_next_q;
+          end
+        end
+      end
+
+      // FIN SENT SINCE THE SYN
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          frm_fin_sent[sess_index] <= 1'b0;
+        end else if (t_sess_q == SESS_ID) begin
+          if (t_fin) begin
+            frm_fin_sent[sess_index] <= 1'b1;
+          end else if (t_syn) begin
+            frm_fin_sent[sess_index] <= 1'b0;
           end
         end
       end
@@ -275,6 +345,7 @@ module sptr_oe_txfrm_res #(
   assign frm_sent_cls = t_cls_q;
   assign frm_sent_kind = t_kind_q;
   assign frm_sent_ack = t_ack_q;
+  assign frm_sent_end = (t_msg || t_fin_first) ? t_next_q : t_syn ? t_syn_next_q : t_snd_nxt_q;
 
   // EVENTS AND COUNTERS
   wire rec_pairing;
@@ -291,5 +362,16 @@ module sptr_oe_txfrm_res #(
   assign frm_cnt_outcome = rec_outcome;
   assign frm_cnt_sess = sess_port(rec_sess);
   assign frm_cnt_pairing = rec_pairing;
+
+  // RETRANSMISSIONS AND HOST FRAMES
+  // Every retransmission is reported done at its T. One that read a bad word went out with a
+  // bad FCS, so it is not counted as sent and asks for the session reset instead.
+  assign frm_cnt_rtx = t_rtx && t_commit_q;
+  assign frm_cnt_rtx_sess = sess_port(t_sess_q);
+  assign frm_cnt_host = t_host;
+  assign frm_rtx_perr = t_rtx && !t_commit_q;
+  assign frm_rtx_perr_sess = sess_port(t_sess_q);
+  assign frm_rtx_done = t_rtx;
+  assign frm_rtx_done_sess = sess_port(t_sess_q);
 
 endmodule

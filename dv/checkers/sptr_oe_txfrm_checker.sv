@@ -5,6 +5,8 @@ module sptr_oe_txfrm_checker (
 
     input logic       sched_go,
     input logic [1:0] sched_cls,
+    input logic [2:0] sched_kind,
+    input logic [3:0] sched_sess,
 
     input logic        frm_ready,
     input logic        csr_tx_en,
@@ -15,19 +17,26 @@ module sptr_oe_txfrm_checker (
     input logic        m_mac_tlast,
     input logic        m_mac_tuser,
 
-    input logic       go_take,
-    input logic       head_q,
-    input logic       tail_q,
-    input logic [1:0] slot_valid_q,
-    input logic [1:0] slot_new,
-    input logic       head_msg,
-    input logic       chunk_beat,
-    input logic       pay_valid,
-    input logic       out_free,
-    input logic       load,
-    input logic       load_last,
-    input logic       first_q,
-    input logic [6:0] beat_q
+    input logic        go_take,
+    input logic        head_q,
+    input logic        tail_q,
+    input logic [ 1:0] slot_valid_q,
+    input logic [ 1:0] slot_new,
+    input logic        head_pay,
+    input logic        head_host,
+    input logic        started_q,
+    input logic        htx_valid,
+    input logic        htx_ready,
+    input logic        htx_last,
+    input logic        htx_perr,
+    input logic [15:0] ip_id_q,
+    input logic        chunk_beat,
+    input logic        pay_valid,
+    input logic        out_free,
+    input logic        load,
+    input logic        load_last,
+    input logic        first_q,
+    input logic [ 6:0] beat_q
 );
 
   `include "sptr_oe_defs.vh"
@@ -60,8 +69,6 @@ module sptr_oe_txfrm_checker (
   assert property (m_mac_tvalid && m_mac_tuser |-> m_mac_tlast);
 
   // SLOTS
-  a_go_kind_built :
-  assert property (sched_go |-> sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL);
   a_go_when_ready :
   assert property (sched_go |-> $past(frm_ready));
   a_go_slot_free :
@@ -76,8 +83,45 @@ module sptr_oe_txfrm_checker (
   // PAYLOAD
   a_no_underrun :
   assert property (slot_valid_q[head_q] && chunk_beat && out_free |-> pay_valid);
-  a_chunk_of_message :
-  assert property (chunk_beat |-> head_msg && beat_q >= 7'd6);
+  a_chunk_of_payload :
+  assert property (chunk_beat |-> head_pay && beat_q >= 7'd6);
+
+  // HOST FRAMES
+  // Once a host frame has started, hosttx has a beat whenever the MAC can take one.
+  a_host_contiguous :
+  assert property (slot_valid_q[head_q] && head_host && started_q && out_free |-> htx_valid);
+  a_host_ready_taken :
+  assert property (htx_ready |-> htx_valid && head_host && load);
+  a_host_last_ends :
+  assert property (htx_ready && htx_last |-> load_last);
+  a_host_perr_flag :
+  assert property (htx_ready && htx_last && htx_perr |=> m_mac_tuser && m_mac_tlast);
+  a_host_no_ip_id :
+  assert property (sched_go && sched_cls == OE_CLS_HOST |=> $stable(ip_id_q));
+  a_other_ip_id :
+  assert property (sched_go && sched_cls != OE_CLS_HOST |=> ip_id_q == $past(ip_id_q) + 16'd1);
+
+  // CONTROL FRAMES
+  // A FIN is never launched while another FIN of its session waits in a slot, so the flag
+  // read at the go tells the first FIN from one sent again.
+  logic [1:0] fin_slot_q;
+  logic [3:0] fin_sess_q [0:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_slot_q <= 2'b00;
+    end else begin
+      if (load_last) fin_slot_q[head_q] <= 1'b0;
+      if (go_take) begin
+        fin_slot_q[tail_q] <= sched_cls == OE_CLS_CTL && sched_kind == OE_CTL_FIN;
+        fin_sess_q[tail_q] <= sched_sess;
+      end
+    end
+  end
+
+  a_fin_one_at_a_time :
+  assert property (sched_go && sched_cls == OE_CLS_CTL && sched_kind == OE_CTL_FIN &&
+      slot_valid_q[!tail_q] && fin_slot_q[!tail_q] |-> fin_sess_q[!tail_q] != sched_sess);
 
   // TIMING OF THE SUMS
   // The slot sums settle four cycles after capture and the TCP checksum five cycles after
@@ -109,7 +153,8 @@ module sptr_oe_txfrm_checker (
 
   // LATENCY AND BACK TO BACK
   a_idle_go_two_cycles :
-  assert property (go_take && slot_valid_q == 2'b00 && !m_mac_tvalid ##1 csr_tx_en |->
+  assert property (go_take && sched_cls != OE_CLS_HOST && slot_valid_q == 2'b00 &&
+      !m_mac_tvalid ##1 csr_tx_en |->
       ##1 first_q && m_mac_tvalid);
   a_back_to_back :
   assert property (m_mac_tvalid && m_mac_tready && m_mac_tlast && slot_valid_q[head_q] &&
