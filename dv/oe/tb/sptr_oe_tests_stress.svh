@@ -344,10 +344,180 @@ task automatic t_reset_ports();
   end
 endtask
 
+// EVENTS DURING LONG RUNS
+
+int ev_seen[16][16];  // popped events by session and code
+int ev_words;
+
+// Pop the event FIFO until it reads empty
+task automatic drain_events();
+  int unsigned d;
+  for (int i = 0; i < 32; i++) begin
+    reg_rd(OE_REG_EVENT, d);
+    if (!d[OE_EVW_VALID]) break;
+    ev_words++;
+    ev_seen[d[OE_EVW_SESS_LSB+:4]][d[OE_EVW_CODE_LSB+:4]]++;
+  end
+endtask
+
+// Every PAIRING record raised one PAIRING event of its session, and no other event came,
+// because the venues of a long run never close, reset or go silent.
+task automatic check_run_events();
+  int pairing[16];
+  drain_events();
+  for (int s = 0; s < 16; s++) pairing[s] = 0;
+  foreach (msgs[i]) if (msgs[i].has_rec && msgs[i].outcome == OE_OUT_PAIRING) pairing[msgs[i].session]++;
+  for (int s = 0; s < 16; s++)
+    for (int code = 0; code < 16; code++) begin
+      int expected;
+      expected = (code == OE_EV_PAIRING) ? pairing[s] : 0;
+      if (ev_seen[s][code] != expected)
+        tb_fail($sformatf("events: session %0d code %0d popped %0d times, expected %0d", s, code,
+                          ev_seen[s][code], expected));
+    end
+  reg_check(OE_REG_STATUS, 32'h6, 0, "STATUS after the run: no event lost, no parity error");
+endtask
+
+// Counters that the ports show exactly: outcomes, pairing, messages sent per session
+task automatic check_port_counters();
+  int sent[16];
+  for (int o = 0; o < OE_OUT_COUNT; o++)
+    reg_check(OE_REG_CNT_OUTCOME + 4 * o, 32'hFFFF_FFFF, outcome_count[o],
+              $sformatf("CNT_OUTCOME %s", outcome_name(o)));
+  reg_check(OE_REG_CNT_PAIRING, 32'hFFFF_FFFF, outcome_count[OE_OUT_PAIRING], "CNT_PAIRING");
+  for (int s = 0; s < SESSIONS; s++) sent[s] = 0;
+  foreach (msgs[i]) if (msgs[i].has_rec && msgs[i].outcome == OE_OUT_SENT) sent[msgs[i].session]++;
+  for (int s = 0; s < SESSIONS; s++)
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_SENT, 32'hFFFF_FFFF, sent[s],
+              $sformatf("session %0d messages sent", s));
+endtask
+
+// LONG RANDOM RUN
+
+// A speculative message's verdict: at once, at the gate's 48 cycles, at random, around the
+// deadline, or after the message's record; some drops and a few wrong tags.
+task automatic stress_verdict(oe_msg m);
+  int mode, param;
+  case ($urandom % 8)
+    0: begin
+      mode = VM_NOW;
+      param = 0;
+    end
+    1, 2: begin
+      mode = VM_FIXED;
+      param = 48;
+    end
+    3, 4: begin
+      mode = VM_FIXED;
+      param = $urandom % 120;
+    end
+    5: begin
+      mode = VM_DEADLINE;
+      param = -5 + $urandom % 8;
+    end
+    6: begin
+      mode = VM_AFTER;
+      param = $urandom % 30;
+    end
+    default: begin
+      mode = VM_FIXED;
+      param = $urandom % 24;
+    end
+  endcase
+  give_verdict(m, ($urandom % 5) != 0, mode, param, ($urandom % 40) == 0);
+endtask
+
+// Venue behaviour of one session: ACK delay, segment sizes, window changes
+task automatic stress_venue(int s);
+  sptr_oe_v_set_ack_delay(s, ($urandom % 3 == 0) ? 0 : $urandom % 1500);
+  sptr_oe_v_set_segment_max(s, 1 + $urandom % 1460);
+  sptr_oe_v_set_rto(s, 3000 + $urandom % 3000, 30000);
+endtask
+
+int zero_until[16];
+
+task automatic t_stress_random();
+  int n, mac_errors, zero_windows, holds;
+  if (!$value$plusargs("messages=%d", n)) n = 4000;
+  space_check = 0;  // receive drops hide which venue ACKs the engine took
+  open_sessions(SESSIONS);
+  ev_words = 0;
+  foreach (ev_seen[s, code]) ev_seen[s][code] = 0;
+  for (int s = 0; s < SESSIONS; s++) begin
+    stress_venue(s);
+    zero_until[s] = -1;
+  end
+  sts_mode = BP_RANDOM;
+  sts_pct  = 20;
+  rx_mode  = BP_RANDOM;
+  rx_pct   = 25;
+  mac_errors = 0;
+  zero_windows = 0;
+  holds = 0;
+  for (int i = 0; i < n; i++) begin
+    oe_msg m;
+    int s;
+    s = $urandom % SESSIONS;
+    m = new_msg(s, $urandom % 2, rand_length());
+    if ($urandom % 60 == 0) m.stated = ($urandom % 2) ? 0 : m.stated + 1;
+    build_beats(m, 10, ($urandom % 50 == 0) ? 1 + $urandom % 8 : -1, 50 + $urandom % 300);
+    send(m);
+    if (m.spec) stress_verdict(m);
+
+    // the venues' reports and their settings
+    if ($urandom % 3 == 0) venue_reports(1, 1460);
+    if ($urandom % 200 == 0) stress_venue($urandom % SESSIONS);
+    if ($urandom % 40 == 0) begin
+      sptr_oe_v_rx_error_next($urandom % SESSIONS);
+      mac_errors++;
+    end
+
+    // a zero window for a while, then open again
+    if ($urandom % 150 == 0) begin
+      int z;
+      z = $urandom % SESSIONS;
+      if (zero_until[z] < 0) begin
+        sptr_oe_v_set_rcv_window(z, 0, cyc);
+        zero_until[z] = cyc + 500 + $urandom % 3000;
+        zero_windows++;
+      end
+    end
+    for (int z = 0; z < SESSIONS; z++)
+      if (zero_until[z] >= 0 && cyc >= zero_until[z]) begin
+        sptr_oe_v_set_rcv_window(z, venue_window[z], cyc);
+        zero_until[z] = -1;
+      end
+
+    // status and payload held off now and then
+    if ($urandom % 400 == 0) begin
+      sts_mode = BP_HOLD;
+      rx_mode  = BP_HOLD;
+      wait_cycles(100 + $urandom % 400);
+      sts_mode = BP_RANDOM;
+      rx_mode  = BP_RANDOM;
+      holds++;
+    end
+    if (i % 500 == 499) drain_events();
+    while (msgs.size() - sts_idx > 48) @(posedge clk);
+  end
+  for (int z = 0; z < SESSIONS; z++)
+    if (zero_until[z] >= 0) sptr_oe_v_set_rcv_window(z, venue_window[z], cyc);
+  wait_records();
+  sts_mode = BP_READY;
+  rx_mode  = BP_READY;
+  wait_quiet();
+  $display("long run: %0d messages, %0d MAC errors marked (%0d driven), %0d zero windows, %0d hold-offs, %0d events popped",
+           n, mac_errors, rxd_error_frames, zero_windows, holds, ev_words);
+  check_run_events();
+  check_port_counters();
+  reg_check(OE_REG_CNT_DROP + 4 * OE_DROP_MAC_ERROR, 32'hFFFF_FFFF, rxd_error_frames, "CNT_DROP MAC_ERROR");
+endtask
+
 task automatic run_stress(input string name, output bit found);
   found = 1;
   case (name)
     "reset_ports": t_reset_ports();
+    "stress_random": t_stress_random();
     default: found = 0;
   endcase
 endtask
