@@ -255,6 +255,33 @@ builds.
        ``E + 4``, and a drop verdict DROPPED with no frame. Fails unless both kinds ran ahead
        of their messages.
      -
+   * - reset_ports
+     - Fourteen resets in traffic, two of each kind in random order: a frame half sent on
+       ``m_mac`` (``tvalid`` low from the first edge of reset), a frame half received on
+       ``s_mac``, a message half taken on ``s_app``, a register write whose address was taken
+       and its data not, a read whose data was not taken, records owed with ``m_sts`` held
+       off, and a packet half given on ``m_rx``. After each, a message and a verdict wait
+       from the first edge that samples ``rst_n`` high, and a read and a write from that edge
+       or the next: none may be taken before the third edge (the first cycle after reset,
+       behind the two-stage synchronizer), ``s_app``, ``s_vrd`` and ``s_host`` must be ready
+       at the fourth, and both register accesses must be taken by the fifth. Then every
+       session CLOSED, ``CONTROL``, ``STATUS``, ``EVENT``, a session's configuration and every
+       counter at reset values (the message refused with STATE counted once), all sessions
+       reopened, and random traffic against the model reset with the engine.
+     -
+   * - stress_random
+     - 4,000 messages on all sessions: plain and speculative, verdicts at once, at 48 cycles,
+       at random, from ``T − 5`` to ``T + 2`` or after the record, a fifth of them drop and
+       one in 40 with a wrong tag, stated lengths of 0 or one byte long, long stalls inside
+       messages. The venues send reports, change their ACK delay, segment size and
+       retransmission timeout, close their window to zero for 500 to 3,500 cycles, and end
+       frames with the MAC error flag. ``m_sts`` and ``m_rx`` are randomly ready with
+       hold-offs of up to 500 cycles. At the end every popped event is a PAIRING event of a
+       PAIRING record's session (no other), STATUS shows no lost event and no parity error,
+       and the outcome, pairing, sent and MAC-error counters equal what the ports showed. Run
+       at full size, at 4 sessions with 64-word buffers and 8 descriptors, and with 4-entry
+       launch queue and verdict FIFO.
+     -
 
 Targets
 -------
@@ -341,10 +368,14 @@ No make target reads them yet, so a point that no test hits is seen only in the 
      - rx_mac_error
    * - ``c_reset_mid_message``, ``c_reset_mid_frame``, ``c_reset_records_owed``
      - reset falls inside a message, inside a frame, or with records owed
-     - reset_mid
+     - reset_mid, reset_ports
    * - ``c_register_first_cycle``
      - a register read offered in the first cycle after reset and taken by the third
      - reset_mid
+   * - ``c_register_first_cycle_both``
+     - a register read and write offered together from the first cycle after reset, both
+       taken by the third
+     - reset_ports
    * - ``c_session_opened``
      - an OPENED event read
      - all
