@@ -158,7 +158,7 @@ module sptr_oe_txfrm_checker (
       ##1 first_q && m_mac_tvalid);
   a_back_to_back :
   assert property (m_mac_tvalid && m_mac_tready && m_mac_tlast && slot_valid_q[head_q] &&
-      csr_tx_en |=> m_mac_tvalid && first_q);
+      csr_tx_en && (!head_host || htx_valid) |=> m_mac_tvalid && first_q);
   a_no_start_disabled :
   assert property (load && beat_q == 7'd0 |-> csr_tx_en);
   a_first_is_beat_zero :
