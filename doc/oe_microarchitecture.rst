@@ -30,16 +30,16 @@ module                  instantiated in   job
 ``sptr_oe_txsched``     ``sptr_oe``       frame choice, launch cycle, wire-time count,
                                           launch checks, no-frame resolutions
 ``sptr_oe_txfrm``       ``sptr_oe``       two frame slots, beat sequence, fate, IP
-                                          identification
+                                          identification, host frame stream
 ``sptr_oe_txfrm_hdr``   ``sptr_oe_txfrm`` IP header sum and TCP sum short of the sequence
                                           and ACK numbers, one instance per slot
 ``sptr_oe_txfrm_beat``  ``sptr_oe_txfrm`` header bytes of a beat, payload shifted by the
                                           54-byte header
 ``sptr_oe_txfrm_pay``   ``sptr_oe_txfrm`` send buffer reads into a four-word queue, parity
                                           check
-``sptr_oe_txfrm_res``   ``sptr_oe_txfrm`` status FIFO, descriptor fate RAM, ``snd_nxt``,
-                                          resolution counts, verdict take, events and
-                                          counter pulses
+``sptr_oe_txfrm_res``   ``sptr_oe_txfrm`` status FIFO, both copies of the descriptor fate
+                                          RAM, ``snd_nxt`` and the FIN flags, resolution
+                                          counts, verdict take, events and counter pulses
 ``sptr_oe_rx``          ``sptr_oe``       frame parser and checks, session match, receive
                                           buffer writes, segment events
 ``sptr_oe_rx_opt``      ``sptr_oe_rx``    MSS option walker
@@ -109,14 +109,15 @@ Buffers and RAMs
 RAM               words × bits                    wrapper      instantiated in   ports
 ================= =============================== ============ ================= =========================
 send buffer       2\ :sup:`SESS_AW+SBUF_AW` × 144 sptr_ram_sp  sptr_oe_sbuf      txin writes, txfrm reads
-descriptor fates  2\ :sup:`SESS_AW+DESC_AW` × 43  sptr_ram_2p  sptr_oe_txfrm_res txfrm writes, ctl reads
+descriptor fates  2\ :sup:`SESS_AW+DESC_AW` × 60  sptr_ram_2p  sptr_oe_txfrm_res txfrm writes, reclaimer
+                  (two copies)                                                   and walker read
 receive buffer    2\ :sup:`RBUF_AW` × 144         sptr_ram_sp  sptr_oe_rbuf      rx writes, rxdel reads
 delivery commands 2\ :sup:`RBUF_AW−2` ×           sptr_ram_2p  sptr_oe_rxdel     ctl writes, rxdel reads
                   (2 × RBUF_AW + 19)
 ================= =============================== ============ ================= =========================
 
 The send and receive buffer words hold 128 data bits and one parity bit per byte above them.
-The fate and command RAMs carry no parity.
+A fate word carries one parity bit. The command RAM carries none.
 
 Send buffer
 ~~~~~~~~~~~
@@ -144,13 +145,29 @@ as in the timeline.
 Descriptor fates
 ~~~~~~~~~~~~~~~~
 
-The fate RAM is inside the framer's resolver, and the top instantiates no other. The entry of
-descriptor ``d`` of session ``s`` is at ``{s, d}`` and holds ``{sent, length[9:0], seq[31:0]}``.
-It is written once, when the message resolves at its ``T`` or with ``sched_res``. ``sent`` and
-``seq`` are set only for SENT, and messages refused at intake (STATE, LENGTH, SPACE) have no
-descriptor and write nothing. Descriptors of a session resolve in order, and ``frm_res_count``
-counts them modulo 2\ :sup:`DESC_AW+1`. The extra lap bit tells a ring whose descriptors are
-all resolved and unreclaimed from one with none resolved.
+The fate RAM is inside the framer's resolver, and the top instantiates no other. It is kept
+twice (``u_fate_rcl`` read by the reclaimer, ``u_fate_rtx`` read by the walker), and both
+copies are written in the same cycle from the same data. The entry of descriptor ``d`` of
+session ``s`` is at ``{s, d}``.
+
+========= ====== ================================================================
+bits      field  meaning
+========= ====== ================================================================
+31:0      seq    sequence number of the segment's first byte, SENT only
+41:32     length message length
+42        sent   the message was committed
+58:43     sum    ones' complement payload sum, ``sched_sum`` of its go
+59        parity even parity over bits 58:0
+========= ====== ================================================================
+
+An entry is written once, when the message resolves at its ``T`` or with ``sched_res``.
+``sent`` and ``seq`` are set only for SENT, and messages refused at intake (STATE, LENGTH,
+SPACE) have no descriptor and write nothing. Each reader gets bits 58:0 and a parity flag
+the cycle after its read, the flag formed from the wrapper's registered read data. The
+walker takes a retransmission's sequence number, length and sum from the entry, so a
+retransmitted frame needs no pass over its payload. Descriptors of a session resolve in
+order, and ``frm_res_count`` counts them modulo 2\ :sup:`DESC_AW+1`. The extra lap bit
+tells a ring whose descriptors are all resolved and unreclaimed from one with none resolved.
 
 Receive buffer
 ~~~~~~~~~~~~~~
@@ -269,19 +286,48 @@ Framer
 ------
 
 The framer has two slots, used in go order: the frame on the wire and the next one. A go of
-class MSG or CTL takes a slot, and ``ip_id`` advances with it. At the go the slot takes the
-session's fields and the global fields that enter a checksum (local IP, TTL, DSCP and local
-MSS), so a register write while a frame is built cannot split a header from its checksum.
-``LOCAL_MAC`` is read as each beat is built. The header sums of a slot settle three cycles
-after the go. The sequence and ACK numbers are taken in the cycle the first beat is offered
-(``frm_snd_nxt`` and ``ctl_rcv_nxt``, ISS and zero on a SYN, ``snd_una − 1`` taken at the go
-on a probe) and are in the TCP sum by beat 6, where the checksum is sent. Payload byte 0 is at
-frame byte 54 (beat 6, lane 6), and each payload beat joins six carried bytes to two new ones.
+any class takes a slot, and ``ip_id`` advances with every go but a host frame's. At the go
+the slot takes the session's fields and the global fields that enter a checksum (local IP,
+TTL, DSCP and local MSS), so a register write while a frame is built cannot split a header
+from its checksum. ``LOCAL_MAC`` is read as each beat is built. The header sums of a slot
+settle three cycles after the go.
 
-Payload words are read from ``sched_go + 2`` on, in go order, only in read phases and only
-while the four-word queue has room for the read and every read in flight. The read address is
-registered in the write phase before. A word that fails parity in a byte of the message marks
-its slot, and bytes past the message's end are not checked.
+The sequence and ACK numbers of a frame come from these sources:
+
+============ =================================== ===============================================
+frame        sequence number                     taken
+============ =================================== ===============================================
+message      ``frm_snd_nxt``                     in the cycle the first beat is offered
+ACK, RST     ``frm_snd_nxt``                     in the cycle the first beat is offered
+first FIN    ``frm_snd_nxt``                     in the cycle the first beat is offered
+FIN again    ``frm_snd_nxt − 1``                 at the go
+SYN          ISS                                 at the go
+probe        ``ctl_snd_una − 1``                 at the go
+RTX          ``sched_seq``                       at the go
+============ =================================== ===============================================
+
+The ACK number is ``ctl_rcv_nxt`` in the cycle the first beat is offered (zero on a SYN), and
+both numbers are in the TCP sum by beat 6, where the checksum is sent. A value fixed at the
+go is formed in the slot's header unit as a base less zero or one, in the two cycles before
+the first beat can be offered. A FIN is a first FIN when its session has had no FIN at ``T``
+since its last SYN at ``T``. The resolver keeps that flag per session and the go reads it. A
+FIN sent again may take ``frm_snd_nxt`` at its go because nothing of its session commits once
+the first FIN has, and ctl raises the FIN request again only after the first FIN's
+``frm_sent``.
+
+Message and retransmission frames carry payload. Payload byte 0 is at frame byte 54 (beat 6,
+lane 6), and each payload beat joins six carried bytes to two new ones. Payload words are
+read from ``sched_go + 2`` on, in go order, only in read phases and only while the four-word
+queue has room for the read and every read in flight. The read address is registered in the
+write phase before. A word that fails parity in a byte of the segment marks its slot, and
+bytes past the segment's end are not checked. A retransmission is built like a message from
+``sched_start``, ``sched_len`` and ``sched_sum``, with the flags ACK and PSH.
+
+A host frame takes a slot but has no header and reads no payload. It streams the ``htx_*``
+beats into the output register unchanged. Its first beat waits for ``htx_valid``, and from
+then on hosttx has a beat in every cycle in which the output register is free, so
+``m_mac_tvalid`` does not fall inside the frame. ``htx_ready`` is high when a beat is loaded.
+The beat count of a host frame stays at one, since a frame of 1,514 bytes has 190 beats.
 
 The output register takes a beat whenever it is empty or its beat leaves. While ``csr_tx_en``
 is low a frame whose first beat has not been offered waits in its slot, and a frame already
@@ -295,12 +341,23 @@ verdict FIFO head as it stands then. The first rule that applies decides:
 #. DROPPED for a drop verdict;
 #. SENT otherwise.
 
-``m_mac_tuser`` is set with the last beat of a message frame that does not commit. The
-resolver registers the fate and acts on it in ``T``, or in the cycle of ``sched_res`` for a
-message without a frame. It writes the status record, the fate RAM (messages with a
-descriptor) and the resolution count, takes the verdict of a speculative message, and pulses
-``frm_cnt_*`` and, for PAIRING and PARITY, ``frm_ev_*``. ``frm_snd_nxt`` takes
-``seq + length`` at the end of ``T`` of a commit and ``ISS + 1`` at the end of ``T`` of a SYN.
+A retransmission is never speculative, so only the first two rules reach it. ``m_mac_tuser``
+is set with the last beat of a message or retransmission frame that does not commit, and of
+a host frame in which any beat had ``htx_perr``.
+
+The resolver registers the fate and acts on it in ``T``, or in the cycle of ``sched_res`` for
+a message without a frame:
+
+* A message writes the status record, the fate RAM (messages with a descriptor) and the
+  resolution count, takes the verdict of a speculative message, and pulses ``frm_cnt_*`` and,
+  for PAIRING and PARITY, ``frm_ev_*``.
+* A committed message and every control frame pulse ``frm_sent`` with ``frm_sent_end``.
+  ``frm_snd_nxt`` takes ``seq + length`` at the end of ``T`` of a commit, ``seq + 1`` at the
+  end of ``T`` of a first FIN and ``ISS + 1`` at the end of ``T`` of a SYN.
+* A retransmission pulses ``frm_rtx_done``, and then either ``frm_cnt_rtx`` or, when it read
+  a word that failed parity, ``frm_rtx_perr``. It writes no status record or fate and leaves
+  ``snd_nxt`` alone.
+* A host frame pulses ``frm_cnt_host``.
 
 Session control
 ---------------
@@ -459,9 +516,9 @@ signal                   width    from     meaning
 ``frm_cnt_outcome``      4        txfrm    its outcome (SENT pulses also count per session)
 ``frm_cnt_sess``         4        txfrm
 ``frm_cnt_pairing``      1        txfrm    a verdict tag mismatch
-``frm_cnt_rtx``          1        top      tied low
-``frm_cnt_rtx_sess``     4        top      tied to zero
-``frm_cnt_host``         1        top      tied low
+``frm_cnt_rtx``          1        txfrm    at ``T`` of a retransmission that was not aborted
+``frm_cnt_rtx_sess``     4        txfrm
+``frm_cnt_host``         1        txfrm    at ``T`` of a host frame
 ``rx_cnt_drop``          1        rx       a dropped frame, at ``t + 3``
 ``rx_cnt_drop_cause``    4        rx       its cause, MAC_ERROR (0) to NO_ROOM (6)
 ``rx_cnt_seg``           1        rx       a frame passed every receive check, at ``t + 3``
@@ -572,8 +629,9 @@ signal                width                  from → to     meaning
 ===================== ====================== ============= ==============================================
 ``rcl_fate_rd``       1                      ctl → txfrm   read of the fate RAM
 ``rcl_fate_addr``     SESS_AW + DESC_AW      ctl → txfrm   ``{session, descriptor}``
-``fate_rd_data``      43                     txfrm → ctl   ``{sent, length[9:0], seq[31:0]}``, the cycle
-                                                           after the read
+``fate_rd_data``      59                     txfrm → ctl   fate word without parity, the cycle after the
+                                                           read
+``fate_rd_perr``      1                      txfrm → ctl   its parity failed
 ``frm_res_count``     NS × (DESC_AW + 1)     txfrm → ctl   resolutions per session with a lap bit
 ``rcl_free``          1                      ctl → txin    one descriptor freed
 ``rcl_free_sess``     4                      ctl → txin
@@ -595,7 +653,8 @@ signal                 width    direction     meaning
 ``sched_len``          10       to txfrm      message length, ``rtx_len`` for RTX
 ``sched_desc``         DESC_AW  to txfrm
 ``sched_start``        SBUF_AW  to txfrm
-``sched_sum``          16       to txfrm
+``sched_sum``          16       to txfrm      payload sum, ``rtx_sum`` for RTX
+``sched_seq``          32       to txfrm      sequence number of an RTX
 ``sched_res``          1        to txfrm      resolve the head message without a frame
 ``sched_res_outcome``  4        to txfrm
 ``frm_ready``          1        from txfrm    ``csr_tx_en`` and either no slot held or one held
@@ -611,8 +670,7 @@ signal                 width    direction     meaning
 txsched has two more outputs that the top leaves open, ``sched_ctl_sent`` (a go of class CTL)
 and ``sched_cyc`` (a free-running 16-bit cycle count). Its inputs ``rtx_len`` (10),
 ``host_valid`` (1) and ``host_bytes`` (11) are tied to zero until retransmission and the host
-path are built. txfrm ignores a go of class RTX or HOST, and its checker asserts that none
-arrives.
+path are built.
 
 txfrm to ctl: commits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -621,19 +679,24 @@ txfrm to ctl: commits
 signal                 width    meaning
 ====================== ======== ==============================================================
 ``frm_sent``           1        in ``T`` of every committed message frame and of every control
-                                frame, SYN included
+                                frame, SYN included, never of a retransmission or host frame
 ``frm_sent_sess``      4
 ``frm_sent_cls``       2        MSG or CTL
 ``frm_sent_kind``      3        control kind, for CTL only
 ``frm_sent_ack``       32       the ACK number the frame carried
+``frm_sent_end``       32       the sequence number after the frame: ``seq + length`` of a
+                                message, ``seq + 1`` of a first FIN, ``ISS + 1`` of a SYN,
+                                otherwise the session's ``frm_snd_nxt``
 ====================== ======== ==============================================================
 
 txfrm to the top: parity
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``frm_perr_valid`` (1) and ``frm_perr_addr`` (``SESS_AW + SBUF_AW``) report a send buffer word
-read for a message that failed parity in a byte of the message, with its ``{session, word}``
-address. The top merges them into ``perr_*`` with RAM code 1.
+read for a message or a retransmission that failed parity in a byte of the segment, with its
+``{session, word}`` address, two cycles after the read. The top merges them into ``perr_*``
+with RAM code 1. ``frm_rtx_perr`` (1) and ``frm_rtx_perr_sess`` (4) pulse once at ``T`` of a
+retransmission that read such a word, and the top turns them into a session reset.
 
 rx to ctl: segment events
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -735,7 +798,11 @@ txfrm relies on txsched and txin:
 * ``sched_res`` comes only while no message frame is open, so a resolution and a frame's
   ``T`` never write a status record in the same cycle.
 * Every word of a message is in the send buffer by its ``sched_go`` + 2.
-* No go of class RTX or HOST arrives.
+* A FIN go never finds a FIN of its session in the other slot, so the first-FIN flag read at
+  the go is final.
+
+txfrm relies on hosttx: after the first beat of a host frame is taken, ``htx_valid`` is high
+in every cycle until the last beat is taken.
 
 txin relies on txsched and txfrm for the verdict view: ``lq_pop`` of a speculative head
 counts a launched frame, and its ``vrd_take`` comes as stated above.
