@@ -56,6 +56,7 @@ module sptr_oe_tb #(
   logic [63:0] m_host_tdata;
   logic [7:0]  m_host_tkeep;
   logic        m_host_tlast;
+  logic        m_host_tuser;
   logic        s_host_tvalid;
   logic        s_host_tready;
   logic [63:0] s_host_tdata;

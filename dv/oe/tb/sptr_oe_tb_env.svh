@@ -73,6 +73,23 @@ class oe_vrd;
   endfunction
 endclass
 
+// A frame of bytes for s_mac, s_host or the host comparison
+class oe_frame;
+  int       id;
+  bit [7:0] bytes[$];
+  bit       error;                // s_mac: MAC error flag on the last beat
+  bit       to_host;              // s_mac: its fate is host, so it must come out on m_host
+  bit       bad_fcs;              // s_host: sent with a bad FCS (parity)
+  int       gap;                  // idle cycles before its first beat
+  longint   first_cyc;
+  longint   last_cyc;
+
+  function new();
+    first_cyc = -1;
+    last_cyc  = -1;
+  endfunction
+endclass
+
 // frame classes returned by the model
 localparam TX_MESSAGE = 1;
 localparam TX_CONTROL = 2;
@@ -176,7 +193,7 @@ int          sess_lport[16];
 int          sess_rport[16];
 int unsigned sess_rip[16];
 bit [47:0]   sess_rmac[16];
-int          sess_known[16];    // 1 open and enabled, 2 closed, 0 changing
+int          sess_known[16];    // 1 open and enabled, 2 closed, 0 changing, 3 reset in the test
 int unsigned sent_seq_next[16];
 int unsigned frame_seq_next[16];  // snd_nxt as the committed message frames give it
 int          sess_rcv_wnd[16];
@@ -216,6 +233,47 @@ int unsigned rx_next[16];
 longint      rx_delivered[16];
 int          rx_packets[16];
 int          rx_session_frames[16];  // venue frames without the MAC error flag
+
+// host path and frames the testbench puts on s_mac itself
+int          host_mode;         // m_host backpressure
+int          host_pct;
+bit [7:0]    hrx_bytes[$];      // bytes of the m_host frame being taken
+bit          hrx_parity_ok;     // m_host_tuser may be set (parity injected)
+bit          host_drop_ok;      // an expected m_host frame may be dropped for room
+oe_frame     host_exp[$];       // frames whose fate is host, in arrival order
+int          host_rx_frames;    // last beats taken on m_host
+int          host_rx_flagged;   // of them with m_host_tuser
+int          host_rx_missing;   // expected frames skipped, dropped for room
+oe_frame     rxi_q[$];          // frames to inject on s_mac between venue frames
+oe_frame     rxi_cur;
+int          rxi_frames;
+oe_frame     shost_q[$];        // frames to drive on s_host
+oe_frame     shost_cur;
+int          shost_beat;
+int          shost_gap;
+int          shost_acc_bytes;
+bit [7:0]    shost_acc[$];      // bytes of the s_host frame being taken
+oe_frame     shost_exp[$];      // s_host frames taken whole and within 1,514 bytes
+int          shost_taken;
+int          shost_long;        // frames over 1,514 bytes taken, to be dropped
+int          host_tx_frames;    // s_host frames whose last beat the MAC took
+int          host_tx_bad;       // of them ended with a bad FCS
+bit          host_tx_bad_ok;    // a bad FCS on an s_host frame is allowed (parity)
+bit          nx_shost_valid;
+bit [63:0]   nx_shost_data;
+bit [7:0]    nx_shost_keep;
+bit          nx_shost_last;
+bit          tx_enabled;        // CONTROL bit 0 as last written
+
+// parity outcomes allowed by a test that injects faults
+bit          rx_parity_ok;      // m_rx packets may end with m_rx_tuser
+string       rx_packet_errors[$];  // byte mismatches of the packet being taken
+int          rx_parity_packets;
+
+// expected events, by session in the order they must come; sessions interleave freely
+int          ev_exp_session[$];
+int          ev_exp_code[$];
+int          ev_popped;
 
 // statistics
 int          n_records;
@@ -481,7 +539,8 @@ task automatic check_record(oe_msg m, bit [63:0] r);
   if (sess_known[m.session] == 2 && out != OE_OUT_STATE)
     tb_fail($sformatf("message %0d on closed session %0d: %s, expected STATE", m.id, m.session,
                       outcome_name(out)));
-  if (sess_known[m.session] == 1 && m.length_bad() && out != OE_OUT_LENGTH)
+  if (sess_known[m.session] == 1 && m.length_bad() && out != OE_OUT_LENGTH &&
+      !(out == OE_OUT_SPACE && m.stated >= 1 && m.stated <= OE_MSG_MAX))
     tb_fail($sformatf("message %0d stated %0d, actual %0d bytes: %s, expected LENGTH", m.id,
                       m.stated, m.payload.size(), outcome_name(out)));
 
@@ -866,7 +925,21 @@ task automatic mon_mac_tx();
     if (b2b_check && mtx_last_end >= 0) b2b_samples++;
     mtx_last_end = cyc;
     if (cls < 0 || cls > 7) cls = 0;
-    frame_done(cls, m_mac_tuser);
+    if (host_tx_match()) begin
+      void'(shost_exp.pop_front());
+      mtx_frames++;
+      mtx_class_count[cls]++;
+      host_tx_frames++;
+      if (m_mac_tuser) begin
+        host_tx_bad++;
+        mtx_aborted++;
+        if (!host_tx_bad_ok)
+          tb_fail($sformatf("m_mac: s_host frame ends with a bad FCS at cycle %0d", cyc));
+      end
+      if (cls != TX_OTHER)
+        tb_fail($sformatf("m_mac: s_host frame at cycle %0d taken by the model as class %0d", cyc,
+                          cls));
+    end else frame_done(cls, m_mac_tuser);
   end
 endtask
 
@@ -977,7 +1050,12 @@ task automatic drive_mac_rx();
   if (rxd_idx >= rxd_n) begin
     rxd_n = 0;
     rxd_idx = 0;
-    if (rxd_enable && ($urandom % 100) >= rxd_gap_pct) rxd_n = sptr_oe_mac_rx_poll(next);
+    rxi_cur = null;
+    if (rxi_q.size() > 0 && ($urandom % 100) >= rxd_gap_pct) begin
+      rxi_cur = rxi_q.pop_front();
+      rxd_n = (rxi_cur.bytes.size() + 7) / 8;
+    end else if (rxd_enable && ($urandom % 100) >= rxd_gap_pct)
+      rxd_n = sptr_oe_mac_rx_poll(next);
     if (rxd_n > 0) begin
       rxd_first_cyc = next;
       rxd_bytes.delete();
@@ -993,7 +1071,18 @@ task automatic drive_mac_rx();
   nx_mac_data  = s_mac_tdata;
   nx_mac_keep  = s_mac_tkeep;
   if (rxd_idx >= rxd_n) return;
-  d = sptr_oe_mac_rx_beat(rxd_idx, next, keep, last, error);
+  if (rxi_cur != null) begin
+    d = 0;
+    keep = 0;
+    for (int i = 0; i < 8; i++)
+      if (8 * rxd_idx + i < rxi_cur.bytes.size()) begin
+        d[8*i+:8] = rxi_cur.bytes[8*rxd_idx+i];
+        keep[i] = 1;
+      end
+    last = rxd_idx == rxd_n - 1;
+    error = last && rxi_cur.error;
+    if (rxd_idx == 0) rxi_cur.first_cyc = next;
+  end else d = sptr_oe_mac_rx_beat(rxd_idx, next, keep, last, error);
   nx_mac_valid = 1'b1;
   nx_mac_data  = d;
   nx_mac_keep  = keep[7:0];
@@ -1009,7 +1098,12 @@ task automatic drive_mac_rx();
     if (rxd_error) rxd_error_frames++;
     rxd_n = rxd_idx;
     rxd_last_cyc = next;
-    rx_frame_done();
+    if (rxi_cur != null) begin
+      rxi_cur.last_cyc = next;
+      rxi_frames++;
+      if (rxi_cur.to_host) host_exp.push_back(rxi_cur);
+      rxi_cur = null;
+    end else rx_frame_done();
   end else if (rxd_idx >= rxd_n) tb_fail("model: frame without its last beat");
 endtask
 
@@ -1096,7 +1190,8 @@ task automatic mon_rx();
   last_progress = cyc;
   sptr_oe_rx_beat(m_rx_tdata, m_rx_tkeep, m_rx_tlast, m_rx_tdest, m_rx_tuser, cyc);
   s = m_rx_tdest;
-  if (m_rx_tlast && m_rx_tuser) tb_fail($sformatf("m_rx: parity flag at cycle %0d", cyc));
+  if (m_rx_tlast && m_rx_tuser && !rx_parity_ok)
+    tb_fail($sformatf("m_rx: parity flag at cycle %0d", cyc));
   if (s >= SESSIONS || !rx_base_known[s]) begin
     tb_fail($sformatf("m_rx: payload for session %0d before its SYN-ACK at cycle %0d", s, cyc));
     return;
@@ -1116,22 +1211,124 @@ task automatic mon_rx();
     if (!m_rx_tkeep[i]) continue;
     key = (longint'(s) << 32) | longint'(rx_next[s]);
     if (!rx_seen.exists(key))
-      tb_fail($sformatf("m_rx: session %0d byte at sequence %h was never sent by the venue",
-                        s, rx_next[s]));
+      rx_packet_errors.push_back($sformatf("m_rx: session %0d byte at sequence %h was never sent by the venue",
+                                           s, rx_next[s]));
     else if (rx_seen[key] !== m_rx_tdata[8*i+:8])
-      tb_fail($sformatf("m_rx: session %0d byte at sequence %h is %h, the venue sent %h", s,
-                        rx_next[s], m_rx_tdata[8*i+:8], rx_seen[key]));
-    else rx_seen.delete(key);
+      rx_packet_errors.push_back($sformatf("m_rx: session %0d byte at sequence %h is %h, the venue sent %h",
+                                           s, rx_next[s], m_rx_tdata[8*i+:8], rx_seen[key]));
+    if (rx_seen.exists(key)) rx_seen.delete(key);
     rx_next[s]++;
     if (rx_next[s] == 0) cover_hit("c_rx_across_sequence_wrap");
     rx_delivered[s]++;
   end
+  // A packet flagged with a parity failure may carry wrong bytes, and its session is reset.
+  if (m_rx_tlast && m_rx_tuser && rx_parity_ok) begin
+    rx_parity_packets++;
+    sess_reset_seen(s);
+    rx_packet_errors.delete();
+  end
+  if (m_rx_tlast || !rx_parity_ok) begin
+    foreach (rx_packet_errors[i]) tb_fail(rx_packet_errors[i]);
+    rx_packet_errors.delete();
+  end
   if (m_rx_tlast) rx_packets[s]++;
 endtask
 
+// HOST PORTS
+
+// Every m_host frame must be the oldest frame still expected whose fate was host, byte for
+// byte and padding included; frames ahead of it may be missing only where drops are allowed.
 task automatic mon_host();
-  if (m_host_tvalid && m_host_tready && m_host_tlast) n_host_frames++;
+  int k;
+  if (m_host_tvalid && !keep_ok(m_host_tkeep, m_host_tlast))
+    tb_fail($sformatf("m_host: tkeep %b with tlast %b at cycle %0d", m_host_tkeep, m_host_tlast,
+                      cyc));
+  if (!(m_host_tvalid && m_host_tready)) return;
+  last_progress = cyc;
+  for (int i = 0; i < 8; i++) if (m_host_tkeep[i]) hrx_bytes.push_back(m_host_tdata[8*i+:8]);
+  if (!m_host_tlast) return;
+  n_host_frames++;
+  host_rx_frames++;
+  if (m_host_tuser === 1'b1) begin
+    host_rx_flagged++;
+    if (!hrx_parity_ok) tb_fail($sformatf("m_host: parity flag at cycle %0d", cyc));
+  end
+  k = -1;
+  foreach (host_exp[i]) begin
+    bit same;
+    same = host_exp[i].bytes.size() == hrx_bytes.size();
+    for (int b = 0; b < hrx_bytes.size() && same; b++) same = host_exp[i].bytes[b] == hrx_bytes[b];
+    if (same) begin
+      k = i;
+      break;
+    end
+    if (!host_drop_ok) break;
+  end
+  if (k < 0)
+    tb_fail($sformatf("m_host: frame of %0d bytes at cycle %0d is not the next frame for the host (%0d waiting)",
+                      hrx_bytes.size(), cyc, host_exp.size()));
+  else begin
+    host_rx_missing += k;
+    for (int i = 0; i <= k; i++) void'(host_exp.pop_front());
+  end
+  hrx_bytes.delete();
 endtask
+
+task automatic mon_shost();
+  if (!(s_host_tvalid && s_host_tready)) return;
+  last_progress = cyc;
+  for (int i = 0; i < 8; i++) if (s_host_tkeep[i]) shost_acc.push_back(s_host_tdata[8*i+:8]);
+  if (!s_host_tlast) return;
+  shost_taken++;
+  if (shost_acc.size() > 1514) shost_long++;
+  else begin
+    oe_frame f;
+    f = new();
+    f.bytes = shost_acc;
+    f.last_cyc = cyc;
+    shost_exp.push_back(f);
+  end
+  shost_acc.delete();
+endtask
+
+task automatic drive_shost();
+  nx_shost_valid = s_host_tvalid;
+  nx_shost_data  = s_host_tdata;
+  nx_shost_keep  = s_host_tkeep;
+  nx_shost_last  = s_host_tlast;
+  if (s_host_tvalid && !s_host_tready) return;
+  if (shost_cur != null && s_host_tvalid && s_host_tready) begin
+    shost_beat++;
+    if (8 * shost_beat >= shost_cur.bytes.size()) shost_cur = null;
+  end
+  if (shost_cur == null && shost_q.size() > 0) begin
+    shost_cur  = shost_q.pop_front();
+    shost_beat = 0;
+    shost_gap  = shost_cur.gap;
+  end
+  if (shost_cur == null || shost_gap > 0) begin
+    if (shost_gap > 0) shost_gap--;
+    nx_shost_valid = 1'b0;
+    return;
+  end
+  nx_shost_valid = 1'b1;
+  nx_shost_data  = 0;
+  nx_shost_keep  = 0;
+  for (int i = 0; i < 8; i++)
+    if (8 * shost_beat + i < shost_cur.bytes.size()) begin
+      nx_shost_data[8*i+:8] = shost_cur.bytes[8*shost_beat+i];
+      nx_shost_keep[i] = 1'b1;
+    end
+  nx_shost_last = 8 * (shost_beat + 1) >= shost_cur.bytes.size();
+endtask
+
+// An m_mac frame that is the oldest s_host frame not yet sent, byte for byte, is that frame.
+// s_host frames leave in the order they were taken, so only the oldest can match.
+function automatic bit host_tx_match();
+  if (shost_exp.size() == 0 || shost_exp[0].bytes.size() != mtx_bytes.size()) return 0;
+  foreach (mtx_bytes[i]) if (mtx_bytes[i] !== shost_exp[0].bytes[i]) return 0;
+  return 1;
+endfunction
 
 // REGISTER WRITE MONITOR
 
@@ -1206,6 +1403,29 @@ task automatic flush_tb_state();
   all_start.delete();
   all_end.delete();
   rx_packet_open = 0;
+  hrx_bytes.delete();
+  host_exp.delete();
+  rxi_q.delete();
+  rxi_cur = null;
+  shost_q.delete();
+  shost_cur = null;
+  shost_beat = 0;
+  shost_gap = 0;
+  shost_acc.delete();
+  shost_exp.delete();
+  tx_enabled = 0;
+  ev_exp_session.delete();
+  ev_exp_code.delete();
+  rx_packet_errors.delete();
+  rx_parity_packets = 0;
+  host_rx_frames = 0;
+  host_rx_flagged = 0;
+  host_rx_missing = 0;
+  rxi_frames = 0;
+  shost_taken = 0;
+  shost_long = 0;
+  host_tx_frames = 0;
+  host_tx_bad = 0;
   wmon_aw = 0;
   wmon_w = 0;
   for (int p = 0; p < 8; p++) begin
@@ -1273,7 +1493,7 @@ always @(posedge clk) begin
     stream_rule(P_RX, "m_rx", m_rx_tvalid, m_rx_tready,
                 {m_rx_tuser, m_rx_tdest, m_rx_tlast, m_rx_tkeep, m_rx_tdata});
     stream_rule(P_HOST, "m_host", m_host_tvalid, m_host_tready,
-                {m_host_tlast, m_host_tkeep, m_host_tdata});
+                {m_host_tuser, m_host_tlast, m_host_tkeep, m_host_tdata});
 
     // port covers
     if (s_app_tvalid && !s_app_tready) cover_hit("c_app_tready_low");
@@ -1295,12 +1515,14 @@ always @(posedge clk) begin
     mon_sts();
     mon_rx();
     mon_host();
+    mon_shost();
     model_errors_step();
     if (cyc % 256 == 0) prune_frame_pending();
 
     // watchdog
     if (drv_idx >= msgs.size() && sts_idx >= msgs.size() && vrd_q.size() == 0 && !axil_busy &&
-        !mtx_in_frame && rxd_n == 0)
+        !mtx_in_frame && rxd_n == 0 && shost_cur == null && shost_q.size() == 0 &&
+        (host_exp.size() == 0 || host_drop_ok) && (shost_exp.size() == 0 || !tx_enabled))
       last_progress = cyc;
     if (cyc - last_progress > wd_limit) begin
       tb_fail($sformatf("watchdog: no progress for %0d cycles at cycle %0d (messages %0d, driven %0d, records %0d, verdicts waiting %0d)",
@@ -1320,6 +1542,11 @@ always @(posedge clk) begin
     drive_app();
     drive_vrd();
     drive_mac_rx();
+    drive_shost();
+    s_host_tvalid <= nx_shost_valid;
+    s_host_tdata  <= nx_shost_data;
+    s_host_tkeep  <= nx_shost_keep;
+    s_host_tlast  <= nx_shost_last;
     s_app_tvalid  <= nx_app_valid;
     s_app_tdata   <= nx_app_data;
     s_app_tkeep   <= nx_app_keep;
@@ -1335,6 +1562,6 @@ always @(posedge clk) begin
     m_sts_tready  <= bp_ready(sts_mode, sts_pct);
     m_rx_tready   <= bp_ready(rx_mode, rx_pct);
     m_mac_tready  <= mac_ready_next();
-    m_host_tready <= 1'b1;
+    m_host_tready <= bp_ready(host_mode, host_pct);
   end
 end

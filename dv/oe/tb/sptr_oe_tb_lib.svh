@@ -19,9 +19,9 @@ task automatic tb_init();
   s_mac_tlast    <= 1'b0;
   s_mac_tuser    <= 1'b0;
   s_host_tvalid  <= 1'b0;
-  s_host_tdata   = '0;
-  s_host_tkeep   = '0;
-  s_host_tlast   = 1'b0;
+  s_host_tdata   <= '0;
+  s_host_tkeep   <= '0;
+  s_host_tlast   <= 1'b0;
   m_sts_tready   <= 1'b0;
   m_mac_tready   <= 1'b0;
   m_rx_tready    <= 1'b0;
@@ -41,6 +41,12 @@ task automatic tb_init();
   sts_pct        = 0;
   rx_pct         = 0;
   mac_pace_off   = 0;
+  host_mode      = BP_READY;
+  host_pct       = 0;
+  hrx_parity_ok  = 0;
+  host_drop_ok   = 0;
+  host_tx_bad_ok = 0;
+  rx_parity_ok   = 0;
   rxd_enable     = 1;
   rxd_gap_pct    = 0;
   rxd_run_max    = 0;
@@ -172,6 +178,7 @@ task automatic reg_wr(bit [11:0] addr, int unsigned data);
   if (addr == OE_REG_SPEC_DELAY) spec_delay = data & 8'hFF;
   if (addr == OE_REG_ACK_DELAY) ack_delay = data & 16'hFFFF;
   if (addr == OE_REG_MAC_RATE) tb_mac_rate = data & 16'hFFFF;
+  if (addr == OE_REG_CONTROL) tx_enabled = data[OE_CTRL_TX_EN];
 endtask
 
 task automatic reg_rd(bit [11:0] addr, output int unsigned data);
@@ -439,7 +446,7 @@ endtask
 task automatic venue_compare();
   for (int s = 0; s < SESSIONS; s++) begin
     int offset, vlen;
-    if (sess_known[s] != 1) continue;
+    if (sess_known[s] != 1 && sess_known[s] != 3) continue;
     vlen = sptr_oe_v_rx_length(s);
     offset = 0;
     for (int i = 0; i < sent_list[s].size(); i++) begin
@@ -456,6 +463,7 @@ task automatic venue_compare();
       end
       if (!m.framed) tb_fail($sformatf("message %0d SENT with no frame seen", m.id));
     end
+    if (sess_known[s] == 3) continue;
     if (offset != vlen)
       tb_fail($sformatf("venue: session %0d received %0d bytes, its SENT messages hold %0d", s,
                         vlen, offset));
@@ -521,4 +529,432 @@ task automatic end_test();
   model_errors_step();
   if (e != 0 && n_err == 0) tb_fail($sformatf("model: %0d errors at the end", e));
   finish_test();
+endtask
+
+// SESSION COMMANDS
+
+task automatic cmd(int s, int command);
+  reg_wr(sreg(s, OE_SR_COMMAND), command);
+endtask
+
+// The session stops taking messages at once, so the intake checks of the records no longer
+// assume it open.
+task automatic cmd_close(int s);
+  sess_known[s] = 0;
+  cmd(s, OE_CMD_CLOSE);
+endtask
+
+task automatic cmd_abort(int s);
+  sess_known[s] = 0;
+  cmd(s, OE_CMD_ABORT);
+endtask
+
+task automatic cmd_open(int s);
+  sess_known[s] = 0;
+  cmd(s, OE_CMD_OPEN);
+endtask
+
+// Open one closed session with the given initial sequence numbers of both sides, and wait for
+// its OPENED event. A new incarnation starts the venue's stream and the testbench's record of
+// the session afresh.
+task automatic open_one(int s, int unsigned iss, int unsigned viss, int rcv_wnd = 65535);
+  config_session(s, iss, rcv_wnd, sess_inflight[s]);
+  sptr_oe_v_config(s, sess_rmac[s], sess_rip[s], sess_rport[s], viss, venue_mss[s],
+                   venue_window[s]);
+  sent_list[s].delete();
+  rx_base_known[s] = 0;
+  rx_delivered[s] = 0;
+  ev_expect(s, OE_EV_OPENED);
+  cmd_open(s);
+  ev_wait(s, OE_EV_OPENED, 20000, $sformatf("open of session %0d", s));
+  state_check(s, OE_ST_ESTABLISHED, "after OPENED");
+  reg_check(sreg(s, OE_SR_SND_UNA), 32'hFFFF_FFFF, iss + 1, $sformatf("session %0d SND_UNA", s));
+  reg_check(sreg(s, OE_SR_SND_NXT), 32'hFFFF_FFFF, iss + 1, $sformatf("session %0d SND_NXT", s));
+  if (rx_base_known[s])
+    reg_check(sreg(s, OE_SR_RCV_NXT), 32'hFFFF_FFFF, viss + 1,
+              $sformatf("session %0d RCV_NXT", s));
+  sent_seq_next[s] = iss + 1;
+  frame_seq_next[s] = iss + 1;
+  sess_known[s] = 1;
+endtask
+
+// EVENTS
+
+function automatic string event_name(int code);
+  case (code)
+    OE_EV_OPENED: return "OPENED";
+    OE_EV_OPEN_FAILED: return "OPEN_FAILED";
+    OE_EV_PEER_FIN: return "PEER_FIN";
+    OE_EV_CLOSED: return "CLOSED";
+    OE_EV_PEER_RST: return "PEER_RST";
+    OE_EV_RETRY_RESET: return "RETRY_RESET";
+    OE_EV_PAIRING: return "PAIRING";
+    OE_EV_PARITY: return "PARITY";
+    OE_EV_ABORTED: return "ABORTED";
+    default: return $sformatf("code %0d", code);
+  endcase
+endfunction
+
+task automatic ev_expect(int s, int code);
+  ev_exp_session.push_back(s);
+  ev_exp_code.push_back(code);
+endtask
+
+// One read of EVENT. A valid event must be the next one expected of its session.
+task automatic ev_pop(output bit valid, output int s, output int code, input string what);
+  int unsigned d;
+  reg_rd(OE_REG_EVENT, d);
+  valid = d[OE_EVW_VALID];
+  s = d[OE_EVW_SESS_LSB+:4];
+  code = d[OE_EVW_CODE_LSB+:4];
+  if (!valid) begin
+    if (d != 0) tb_fail($sformatf("%s: EVENT reads %h without its valid bit", what, d));
+    return;
+  end
+  ev_popped++;
+  cover_hit($sformatf("cp_event_%s", event_name(code)));
+  if ($test$plusargs("trace"))
+    $display("trace: event session %0d %s at %0d", s, event_name(code), cyc);
+  if (d[30:12] != 0 || d[7:4] != 0) tb_fail($sformatf("%s: EVENT %h has reserved bits set", what, d));
+  foreach (ev_exp_session[i]) begin
+    if (ev_exp_session[i] != s) continue;
+    if (ev_exp_code[i] != code) break;
+    ev_exp_session.delete(i);
+    ev_exp_code.delete(i);
+    return;
+  end
+  tb_fail($sformatf("%s: event %s of session %0d at cycle %0d was not expected", what,
+                    event_name(code), s, cyc));
+endtask
+
+// Read events deadline the given one has come or the time is up
+task automatic ev_wait(int s, int code, int limit, string what);
+  longint deadline;
+  bit valid, seen;
+  int es, ec;
+  deadline = cyc + limit;
+  seen = 0;
+  while (rst_n && !seen && cyc < deadline) begin
+    ev_pop(valid, es, ec, what);
+    if (valid && es == s && ec == code) seen = 1;
+    else if (!valid) repeat (8) @(posedge clk);
+  end
+  if (!seen)
+    tb_fail($sformatf("%s: no %s event of session %0d within %0d cycles", what, event_name(code), s,
+                      limit));
+endtask
+
+// Empty the event FIFO; every expected event must have come, and irq must fall.
+task automatic ev_drain(string what);
+  bit valid;
+  int es, ec;
+  valid = 1;
+  while (rst_n && valid) ev_pop(valid, es, ec, what);
+  foreach (ev_exp_session[i])
+    tb_fail($sformatf("%s: expected event %s of session %0d never came", what,
+                      event_name(ev_exp_code[i]), ev_exp_session[i]));
+  ev_exp_session.delete();
+  ev_exp_code.delete();
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b0) begin
+    int unsigned d;
+    reg_rd(OE_REG_STATUS, d);
+    if (d[OE_STAT_EVENT] == 0) tb_fail($sformatf("%s: irq high with the event FIFO empty", what));
+  end
+endtask
+
+// STATE AND SEQUENCE READ-BACK
+
+function automatic string state_name(int st);
+  case (st)
+    OE_ST_CLOSED: return "CLOSED";
+    OE_ST_SYN_SENT: return "SYN_SENT";
+    OE_ST_ESTABLISHED: return "ESTABLISHED";
+    OE_ST_FIN_WAIT_1: return "FIN_WAIT_1";
+    OE_ST_FIN_WAIT_2: return "FIN_WAIT_2";
+    OE_ST_CLOSING: return "CLOSING";
+    OE_ST_TIME_WAIT: return "TIME_WAIT";
+    OE_ST_CLOSE_WAIT: return "CLOSE_WAIT";
+    OE_ST_LAST_ACK: return "LAST_ACK";
+    default: return $sformatf("state %0d", st);
+  endcase
+endfunction
+
+task automatic state_read(int s, output int st);
+  int unsigned d;
+  reg_rd(sreg(s, OE_SR_STATE), d);
+  st = d[3:0];
+  if (d[31:4] != 0) tb_fail($sformatf("session %0d: STATE %h has bits above 3:0", s, d));
+endtask
+
+// STATE against the expected value and against the model
+task automatic state_check(int s, int expected, string what);
+  int st;
+  state_read(s, st);
+  if (st != expected)
+    tb_fail($sformatf("%s: session %0d is %s, expected %s at cycle %0d", what, s, state_name(st),
+                      state_name(expected), cyc));
+  if (sptr_oe_m_state(s) != st)
+    tb_fail($sformatf("%s: session %0d STATE %s, model %s at cycle %0d", what, s, state_name(st),
+                      state_name(sptr_oe_m_state(s)), cyc));
+endtask
+
+// Wait deadline STATE reads the given state, reading it every 32 cycles
+task automatic state_wait(int s, int expected, int limit, string what);
+  longint deadline;
+  int st;
+  deadline = cyc + limit;
+  state_read(s, st);
+  while (rst_n && st != expected && cyc < deadline) begin
+    repeat (32) @(posedge clk);
+    state_read(s, st);
+  end
+  if (st != expected)
+    tb_fail($sformatf("%s: session %0d still %s after %0d cycles, expected %s", what, s,
+                      state_name(st), limit, state_name(expected)));
+endtask
+
+// SND_UNA, SND_NXT and RCV_NXT against the model, with traffic stopped
+task automatic seq_check(int s, string what);
+  reg_check(sreg(s, OE_SR_SND_UNA), 32'hFFFF_FFFF, sptr_oe_m_snd_una(s),
+            $sformatf("%s: session %0d SND_UNA against the model", what, s));
+  reg_check(sreg(s, OE_SR_SND_NXT), 32'hFFFF_FFFF, sptr_oe_m_snd_nxt(s),
+            $sformatf("%s: session %0d SND_NXT against the model", what, s));
+  reg_check(sreg(s, OE_SR_RCV_NXT), 32'hFFFF_FFFF, sptr_oe_m_rcv_nxt(s),
+            $sformatf("%s: session %0d RCV_NXT against the model", what, s));
+endtask
+
+// COUNTERS
+
+// Every counter of the map against the records, frames and host traffic seen at the ports and
+// the model's receive drops. Traffic must be stopped.
+task automatic counters_check(string what);
+  int unsigned d, least, most;
+  int sent[16];
+  for (int o = 0; o < OE_OUT_COUNT; o++)
+    reg_check(OE_REG_CNT_OUTCOME + 4 * o, 32'hFFFF_FFFF, outcome_count[o],
+              $sformatf("%s: CNT_OUTCOME %s", what, outcome_name(o)));
+  reg_check(OE_REG_CNT_PAIRING, 32'hFFFF_FFFF, outcome_count[OE_OUT_PAIRING],
+            $sformatf("%s: CNT_PAIRING", what));
+  for (int c = 0; c < OE_DROP_COUNT; c++) begin
+    sptr_oe_m_drops(c, least, most);
+    reg_rd(OE_REG_CNT_DROP + 4 * c, d);
+    if (d < least || d > most)
+      tb_fail($sformatf("%s: CNT_DROP cause %0d reads %0d, the model allows %0d to %0d", what, c,
+                        d, least, most));
+  end
+  reg_check(OE_REG_CNT_HOST_RX, 32'hFFFF_FFFF, host_rx_frames, $sformatf("%s: CNT_HOST_RX", what));
+  reg_check(OE_REG_CNT_HOST_TX, 32'hFFFF_FFFF, host_tx_frames, $sformatf("%s: CNT_HOST_TX", what));
+  reg_check(OE_REG_CNT_HOST_TX + 8, 32'hFFFF_FFFF, shost_long,
+            $sformatf("%s: CNT_HOST_TX_DROP", what));
+  for (int s = 0; s < SESSIONS; s++) sent[s] = 0;
+  foreach (msgs[i]) if (msgs[i].has_rec && msgs[i].outcome == OE_OUT_SENT) sent[msgs[i].session]++;
+  for (int s = 0; s < SESSIONS; s++) begin
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_SENT, 32'hFFFF_FFFF, sent[s],
+              $sformatf("%s: session %0d messages sent", what, s));
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_RTX, 32'hFFFF_FFFF,
+              sptr_oe_m_retransmits(s), $sformatf("%s: session %0d segments retransmitted", what, s));
+    reg_check(OE_REG_CNT_SESSION + 16 * s + OE_CNT_SESS_RCVD, 32'hFFFF_FFFF,
+              rx_session_frames[s], $sformatf("%s: session %0d segments received", what, s));
+  end
+endtask
+
+// FRAMES OF THE HOST PATH
+
+function automatic oe_frame frame_of(int length, bit [47:0] dst, bit [47:0] src,
+                                     bit [15:0] ethertype);
+  oe_frame f;
+  f = new();
+  for (int i = 0; i < 6; i++) f.bytes.push_back(dst[47-8*i-:8]);
+  for (int i = 0; i < 6; i++) f.bytes.push_back(src[47-8*i-:8]);
+  f.bytes.push_back(ethertype[15:8]);
+  f.bytes.push_back(ethertype[7:0]);
+  while (f.bytes.size() < length) f.bytes.push_back($urandom);
+  return f;
+endfunction
+
+function automatic void put16(oe_frame f, int at, int value);
+  f.bytes[at] = value[15:8];
+  f.bytes[at+1] = value[7:0];
+endfunction
+
+function automatic void put32(oe_frame f, int at, int unsigned value);
+  for (int i = 0; i < 4; i++) f.bytes[at+i] = value[31-8*i-:8];
+endfunction
+
+function automatic bit [15:0] bytes_sum(oe_frame f, int start, int length, bit [31:0] sum);
+  for (int i = 0; i < length; i += 2)
+    sum += {f.bytes[start+i], (i + 1 < length) ? f.bytes[start+i+1] : 8'h00};
+  while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
+  return sum[15:0];
+endfunction
+
+// An IPv4 frame to our address, valid up to its protocol, with a TCP header and checksum when
+// the protocol is TCP; padding bytes may follow the IP total length.
+function automatic oe_frame ip_frame(int protocol, int payload, int pad, int unsigned src_ip,
+                                     int sport, int dport);
+  oe_frame f;
+  int total, l4;
+  l4 = (protocol == OE_IP_PROTO_TCP) ? 20 : 8;
+  total = 20 + l4 + payload;
+  f = frame_of(14 + total + pad, local_mac, 48'h02_48_4F_53_54_01, OE_ETYPE_IPV4);
+  f.bytes[14] = OE_IP_VER_IHL;
+  f.bytes[15] = 0;
+  put16(f, 16, total);
+  put16(f, 18, $urandom);
+  put16(f, 20, OE_IP_FLAGS_DF);
+  f.bytes[22] = 64;
+  f.bytes[23] = protocol;
+  put16(f, 24, 0);
+  put32(f, 26, src_ip);
+  put32(f, 30, local_ip);
+  put16(f, 24, ~bytes_sum(f, 14, 20, 0));
+  put16(f, 34, sport);
+  put16(f, 36, dport);
+  if (protocol == OE_IP_PROTO_TCP) begin
+    bit [31:0] pseudo;
+    f.bytes[46] = 8'h50;
+    f.bytes[47] = 1 << OE_TCP_ACK;
+    put16(f, 50, 0);
+    put16(f, 52, 0);
+    pseudo = src_ip[31:16] + src_ip[15:0] + local_ip[31:16] + local_ip[15:0] + OE_IP_PROTO_TCP +
+             (total - 20);
+    put16(f, 50, ~bytes_sum(f, 34, total - 20, pseudo));
+  end else begin
+    put16(f, 38, 8 + payload);
+    put16(f, 40, 0);
+  end
+  return f;
+endfunction
+
+// A received frame whose fate is host: 0 an ARP-like frame to broadcast, 1 UDP to our
+// address, 2 TCP to a port of no session
+function automatic oe_frame host_rx_frame(int kind, int length);
+  oe_frame f;
+  if (length < 60) length = 60;
+  case (kind)
+    0: f = frame_of(length, 48'hFFFF_FFFF_FFFF, 48'h02_48_4F_53_54_02, 16'h0806);
+    1: f = ip_frame(17, length - 42, 0, 32'h0A00_0200, 5000, 6000);
+    default: f = ip_frame(OE_IP_PROTO_TCP, (length > 54) ? length - 54 : 0, 0, 32'h0A00_0201,
+                          7000, 39999);
+  endcase
+  f.to_host = 1;
+  return f;
+endfunction
+
+// A frame on s_mac that the testbench builds itself
+task automatic inject_rx(oe_frame f);
+  f.id = rxi_frames + rxi_q.size();
+  rxi_q.push_back(f);
+endtask
+
+// A frame for s_host, 14 bytes or more, of an EtherType that no session uses
+function automatic oe_frame host_tx_frame(int length);
+  oe_frame f;
+  if (length < 14) length = 14;
+  f = frame_of(length, 48'h02_48_4F_53_54_10, local_mac, 16'h88B5);
+  return f;
+endfunction
+
+task automatic shost_send(oe_frame f, int gap = 0);
+  f.gap = gap;
+  shost_q.push_back(f);
+endtask
+
+// Host traffic settled: every frame driven, every frame for the host taken
+task automatic wait_host_quiet(int limit = 100000);
+  longint deadline;
+  deadline = cyc + limit;
+  while (rst_n && cyc < deadline && (shost_cur != null || shost_q.size() > 0 || rxi_q.size() > 0 ||
+         rxi_cur != null || (shost_exp.size() > 0 && tx_enabled) ||
+         (host_exp.size() > 0 && !host_drop_ok) || m_host_tvalid))
+    @(posedge clk);
+  if (cyc >= deadline)
+    tb_fail($sformatf("host traffic not settled: %0d s_host frames unsent, %0d frames for the host not seen",
+                      shost_exp.size(), host_exp.size()));
+endtask
+
+// PARITY INJECTION
+
+// RAMs by the PARITY register's codes; the descriptor RAM is held twice, once for the
+// reclaimer and once for the retransmission walker.
+localparam PAR_SBUF = 1;
+localparam PAR_RBUF = 2;
+localparam PAR_DESC = 3;      // both copies
+localparam PAR_DESC_RCL = 6;  // the reclaimer's copy alone
+localparam PAR_DESC_RTX = 7;  // the walker's copy alone
+
+// Flip one stored bit of a RAM word, data or parity. The send buffer is addressed
+// {session, word}, the descriptor RAMs {session, descriptor} and the receive buffer by word.
+task automatic par_flip(int ram, int address, int bit_index);
+  case (ram)
+    PAR_SBUF: dut.u_sbuf.u_ram.mem[address][bit_index] = ~dut.u_sbuf.u_ram.mem[address][bit_index];
+    PAR_RBUF: dut.u_rbuf.u_ram.mem[address][bit_index] = ~dut.u_rbuf.u_ram.mem[address][bit_index];
+    PAR_DESC: begin
+      par_flip(PAR_DESC_RCL, address, bit_index);
+      par_flip(PAR_DESC_RTX, address, bit_index);
+    end
+    PAR_DESC_RCL:
+    dut.u_txfrm.u_res.u_fate_rcl.mem[address][bit_index] =
+        ~dut.u_txfrm.u_res.u_fate_rcl.mem[address][bit_index];
+    PAR_DESC_RTX:
+    dut.u_txfrm.u_res.u_fate_rtx.mem[address][bit_index] =
+        ~dut.u_txfrm.u_res.u_fate_rtx.mem[address][bit_index];
+    default: tb_fail($sformatf("parity injection: no RAM %0d", ram));
+  endcase
+  cover_hit($sformatf("c_parity_flip_ram_%0d", ram));
+endtask
+
+// Stored bits of a RAM word, parity included, so a test can find the word that holds known data
+function automatic bit [143:0] par_peek(int ram, int address);
+  case (ram)
+    PAR_SBUF: return dut.u_sbuf.u_ram.mem[address];
+    PAR_RBUF: return dut.u_rbuf.u_ram.mem[address];
+    PAR_DESC, PAR_DESC_RCL: return dut.u_txfrm.u_res.u_fate_rcl.mem[address];
+    PAR_DESC_RTX: return dut.u_txfrm.u_res.u_fate_rtx.mem[address];
+    default: return 0;
+  endcase
+endfunction
+
+// A session that the engine reset in mid-test (parity, RETRY_RESET, PEER_RST, abort): its
+// records are no longer judged as open, and at the end the venue's stream must be a prefix of
+// its SENT messages.
+task automatic sess_reset_seen(int s);
+  sess_known[s] = 3;
+endtask
+
+// REGISTER WRITE WITH ITS DATA HELD BACK
+
+task automatic axil_write_split(input bit [11:0] addr, input bit [31:0] data, input int gap);
+  bit aw_done, w_done;
+  axil_lock();
+  s_axil_awaddr  <= addr;
+  s_axil_awvalid <= 1;
+  s_axil_bready  <= 1;
+  aw_done = 0;
+  w_done  = 0;
+  while (!aw_done && rst_n) begin
+    @(posedge clk);
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw_done = 1;
+      s_axil_awvalid <= 0;
+    end
+  end
+  repeat (gap) if (rst_n) @(posedge clk);
+  s_axil_wdata  <= data;
+  s_axil_wstrb  <= 4'hF;
+  s_axil_wvalid <= rst_n;
+  while (!w_done && rst_n) begin
+    @(posedge clk);
+    if (s_axil_wvalid && s_axil_wready) begin
+      w_done = 1;
+      s_axil_wvalid <= 0;
+    end
+  end
+  while (rst_n && !(s_axil_bvalid && s_axil_bready)) @(posedge clk);
+  if (rst_n) @(posedge clk);
+  s_axil_awvalid <= 0;
+  s_axil_wvalid  <= 0;
+  s_axil_bready  <= 0;
+  axil_busy = 0;
 endtask
