@@ -357,7 +357,9 @@ a message without a frame:
 * A retransmission pulses ``frm_rtx_done``, and then either ``frm_cnt_rtx`` or, when it read
   a word that failed parity, ``frm_rtx_perr``. It writes no status record or fate and leaves
   ``snd_nxt`` alone.
-* A host frame pulses ``frm_cnt_host``.
+
+``frm_cnt_host`` pulses in the cycle in which the MAC takes the last beat of a host frame, so
+CNT_HOST_TX never counts a frame whose end the MAC has not taken.
 
 Session control
 ---------------
@@ -518,7 +520,7 @@ signal                   width    from     meaning
 ``frm_cnt_pairing``      1        txfrm    a verdict tag mismatch
 ``frm_cnt_rtx``          1        txfrm    at ``T`` of a retransmission that was not aborted
 ``frm_cnt_rtx_sess``     4        txfrm
-``frm_cnt_host``         1        txfrm    at ``T`` of a host frame
+``frm_cnt_host``         1        txfrm    the MAC takes the last beat of a host frame
 ``rx_cnt_drop``          1        rx       a dropped frame, at ``t + 3``
 ``rx_cnt_drop_cause``    4        rx       its cause, MAC_ERROR (0) to NO_ROOM (6)
 ``rx_cnt_seg``           1        rx       a frame passed every receive check, at ``t + 3``
@@ -952,9 +954,9 @@ signal                 width        from → to         meaning
 ``htx_perr``           1            hosttx → txfrm    the beat's word failed parity; the frame ends
                                                       with ``m_mac_tuser``
 ``htx_ready``          1            txfrm → hosttx    the beat is taken
-``frm_cnt_rtx``        1            txfrm → csr       at ``T`` of a retransmission
+``frm_cnt_rtx``        1            txfrm → csr       at ``T`` of a retransmission not aborted
 ``frm_cnt_rtx_sess``   4            txfrm → csr
-``frm_cnt_host``       1            txfrm → csr       at ``T`` of a host frame
+``frm_cnt_host``       1            txfrm → csr       the MAC takes a host frame's last beat
 ``frm_rtx_perr``       1            txfrm → top       a retransmission read a word that failed
                                                       parity, with ``frm_rtx_perr_sess`` (4); the
                                                       word is reported on ``frm_perr_*`` too

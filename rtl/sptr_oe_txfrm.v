@@ -580,17 +580,24 @@ module sptr_oe_txfrm #(
     end
   end
 
-  // A host beat that failed parity marks its frame, which then ends with a bad FCS.
+  // A host beat that failed parity marks its frame, which then ends with a bad FCS. A host
+  // frame is counted when the MAC takes its last beat.
   reg  host_perr_q;
+  reg  out_host_q;
   wire host_bad;
 
   assign host_bad = host_perr_q || htx_perr;
+  assign frm_cnt_host = m_mac_tvalid && m_mac_tready && m_mac_tlast && out_host_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_perr_q <= 1'b0;
-    end else if (load && head_host) begin
-      host_perr_q <= !load_last && host_bad;
+      out_host_q  <= 1'b0;
+    end else if (load) begin
+      out_host_q <= head_host;
+      if (head_host) begin
+        host_perr_q <= !load_last && host_bad;
+      end
     end
   end
 
@@ -675,7 +682,6 @@ module sptr_oe_txfrm #(
       .frm_cnt_pairing  (frm_cnt_pairing),
       .frm_cnt_rtx      (frm_cnt_rtx),
       .frm_cnt_rtx_sess (frm_cnt_rtx_sess),
-      .frm_cnt_host     (frm_cnt_host),
       .frm_rtx_perr     (frm_rtx_perr),
       .frm_rtx_perr_sess(frm_rtx_perr_sess),
       .frm_rtx_done     (frm_rtx_done),

@@ -74,7 +74,6 @@ module sptr_oe_txfrm_res #(
     output wire       frm_cnt_pairing,
     output wire       frm_cnt_rtx,
     output wire [3:0] frm_cnt_rtx_sess,
-    output wire       frm_cnt_host,
 
     output wire       frm_rtx_perr,
     output wire [3:0] frm_rtx_perr_sess,
@@ -153,7 +152,6 @@ module sptr_oe_txfrm_res #(
   wire t_msg;
   wire t_ctl;
   wire t_rtx;
-  wire t_host;
   wire t_syn;
   wire t_fin;
   wire t_fin_first;
@@ -161,7 +159,6 @@ module sptr_oe_txfrm_res #(
   assign t_msg = t_valid_q && t_cls_q == OE_CLS_MSG;
   assign t_ctl = t_valid_q && t_cls_q == OE_CLS_CTL;
   assign t_rtx = t_valid_q && t_cls_q == OE_CLS_RTX;
-  assign t_host = t_valid_q && t_cls_q == OE_CLS_HOST;
   assign t_syn = t_ctl && t_kind_q == OE_CTL_SYN;
   assign t_fin = t_ctl && t_kind_q == OE_CTL_FIN;
   assign t_fin_first = t_fin && t_fin_first_q;
@@ -368,7 +365,6 @@ module sptr_oe_txfrm_res #(
   // bad FCS, so it is not counted as sent and asks for the session reset instead.
   assign frm_cnt_rtx = t_rtx && t_commit_q;
   assign frm_cnt_rtx_sess = sess_port(t_sess_q);
-  assign frm_cnt_host = t_host;
   assign frm_rtx_perr = t_rtx && !t_commit_q;
   assign frm_rtx_perr_sess = sess_port(t_sess_q);
   assign frm_rtx_done = t_rtx;

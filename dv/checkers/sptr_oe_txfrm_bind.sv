@@ -27,6 +27,8 @@ bind sptr_oe_txfrm sptr_oe_txfrm_checker u_txfrm_checker (
     .htx_last    (htx_last),
     .htx_perr    (htx_perr),
     .ip_id_q     (ip_id_q),
+    .out_host_q  (out_host_q),
+    .frm_cnt_host(frm_cnt_host),
     .chunk_beat  (chunk_beat),
     .pay_valid   (pay_valid),
     .out_free    (out_free),
@@ -63,7 +65,6 @@ bind sptr_oe_txfrm_res sptr_oe_txfrm_res_checker #(
     .t_msg         (t_msg),
     .t_ctl         (t_ctl),
     .t_rtx         (t_rtx),
-    .t_host        (t_host),
     .t_syn         (t_syn),
     .t_fin         (t_fin),
     .t_fin_first   (t_fin_first),
@@ -93,7 +94,6 @@ bind sptr_oe_txfrm_res sptr_oe_txfrm_res_checker #(
     .frm_rtx_done  (frm_rtx_done),
     .frm_rtx_perr  (frm_rtx_perr),
     .frm_cnt_rtx   (frm_cnt_rtx),
-    .frm_cnt_host  (frm_cnt_host),
     .frm_snd_nxt   (frm_snd_nxt),
     .frm_fin_sent  (frm_fin_sent)
 );

@@ -30,6 +30,8 @@ module sptr_oe_txfrm_checker (
     input logic        htx_last,
     input logic        htx_perr,
     input logic [15:0] ip_id_q,
+    input logic        out_host_q,
+    input logic        frm_cnt_host,
     input logic        chunk_beat,
     input logic        pay_valid,
     input logic        out_free,
@@ -96,6 +98,10 @@ module sptr_oe_txfrm_checker (
   assert property (htx_ready && htx_last |-> load_last);
   a_host_perr_flag :
   assert property (htx_ready && htx_last && htx_perr |=> m_mac_tuser && m_mac_tlast);
+  a_host_last_marked :
+  assert property (htx_ready && htx_last |=> m_mac_tvalid && m_mac_tlast && out_host_q);
+  a_host_counted_once :
+  assert property (frm_cnt_host |=> !frm_cnt_host);
   a_host_no_ip_id :
   assert property (sched_go && sched_cls == OE_CLS_HOST |=> $stable(ip_id_q));
   a_other_ip_id :

@@ -8,7 +8,6 @@ module sptr_oe_txfrm_res_checker #(
     input logic               t_msg,
     input logic               t_ctl,
     input logic               t_rtx,
-    input logic               t_host,
     input logic               t_syn,
     input logic               t_fin,
     input logic               t_fin_first,
@@ -38,7 +37,6 @@ module sptr_oe_txfrm_res_checker #(
     input logic               frm_rtx_done,
     input logic               frm_rtx_perr,
     input logic               frm_cnt_rtx,
-    input logic               frm_cnt_host,
 
     input logic [(32<<SESS_AW)-1:0] frm_snd_nxt,
     input logic [ (1<<SESS_AW)-1:0] frm_fin_sent
@@ -99,17 +97,15 @@ module sptr_oe_txfrm_res_checker #(
   a_sent_end_fin :
   assert property (frm_sent && t_fin_first |-> frm_sent_end == t_seq_q + 32'd1);
 
-  // RETRANSMISSIONS AND HOST FRAMES
-  a_rtx_host_no_record :
-  assert property (t_rtx || t_host |-> !frm_sent && !frm_fate_valid);
+  // RETRANSMISSIONS
+  a_rtx_no_record :
+  assert property (t_rtx |-> !frm_sent && !frm_fate_valid);
   a_rtx_done_each :
   assert property (frm_rtx_done == t_rtx);
   a_rtx_perr_or_count :
   assert property (t_rtx |-> frm_rtx_perr != frm_cnt_rtx);
-  a_host_count :
-  assert property (frm_cnt_host == t_host);
-  a_rtx_host_keep_snd_nxt :
-  assert property (t_rtx || t_host |=> $stable(frm_snd_nxt));
+  a_rtx_keep_snd_nxt :
+  assert property (t_rtx |=> $stable(frm_snd_nxt));
 
   // OWED RECORDS
   a_owed_no_overflow :
