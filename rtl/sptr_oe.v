@@ -109,6 +109,11 @@ module sptr_oe #(
   wire [                7:0] csr_spec_delay;
   wire [               15:0] csr_ack_delay;
   wire [               15:0] csr_rto_init;
+  wire [               15:0] csr_prescale;
+  wire [               15:0] csr_rto_min;
+  wire [               15:0] csr_rto_max;
+  wire [                3:0] csr_retry_max;
+  wire [               15:0] csr_time_wait;
   wire [               15:0] csr_mac_rate;
   wire [               15:0] csr_local_mss;
   wire [             NS-1:0] csr_send_en;
@@ -139,6 +144,14 @@ module sptr_oe #(
   wire [             NS-1:0] ctl_req_rst;
   wire [             NS-1:0] ctl_req_probe;
   wire [             NS-1:0] ctl_rtx_req;
+  // Consumers of these land with the retransmission walker and the launch queue's epochs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NS-1:0] ctl_epoch;
+  wire                       ctl_rtx_valid;
+  wire [                3:0] ctl_rtx_sess;
+  wire [               31:0] ctl_rtx_limit;
+  wire                       ctl_rtx_one;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       ctl_ev_valid;
   wire [                3:0] ctl_ev_sess;
   wire [                3:0] ctl_ev_code;
@@ -323,14 +336,11 @@ module sptr_oe #(
       .csr_dscp         (csr_dscp),
       .csr_spec_delay   (csr_spec_delay),
       .csr_ack_delay    (csr_ack_delay),
-      // Timers of retransmission and close come with those features.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .csr_prescale     (),
-      .csr_rto_min      (),
-      .csr_rto_max      (),
-      .csr_retry_max    (),
-      .csr_time_wait    (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .csr_prescale     (csr_prescale),
+      .csr_rto_min      (csr_rto_min),
+      .csr_rto_max      (csr_rto_max),
+      .csr_retry_max    (csr_retry_max),
+      .csr_time_wait    (csr_time_wait),
       .csr_rto_init     (csr_rto_init),
       .csr_mac_rate     (csr_mac_rate),
       .csr_local_mss    (csr_local_mss),
@@ -711,13 +721,22 @@ module sptr_oe #(
       .clk             (clk),
       .rst_n           (rst_n_sync),
       .csr_ack_delay   (csr_ack_delay),
+      .csr_prescale    (csr_prescale),
       .csr_rto_init    (csr_rto_init),
+      .csr_rto_min     (csr_rto_min),
+      .csr_rto_max     (csr_rto_max),
+      .csr_retry_max   (csr_retry_max),
+      .csr_time_wait   (csr_time_wait),
       .csr_send_en     (csr_send_en),
       .csr_iss         (csr_iss),
+      .csr_rcv_wnd     (csr_rcv_wnd),
       .cmd_valid       (cmd_valid),
       .cmd_sess        (cmd_sess),
       .cmd_code        (cmd_code),
       .cmd_ready       (cmd_ready),
+      .sess_rst        ({NS{1'b0}}),     // until the parity merge drives it
+      .txin_busy       ({NS{1'b0}}),     // until txin drives it
+      .rtx_hold        ({NS{1'b0}}),     // until the walker drives it
       .seg_valid       (seg_valid),
       .seg_sess        (seg_sess),
       .seg_flags       (seg_flags),
@@ -734,6 +753,7 @@ module sptr_oe #(
       .frm_sent_cls    (frm_sent_cls),
       .frm_sent_kind   (frm_sent_kind),
       .frm_sent_ack    (frm_sent_ack),
+      .frm_sent_end    (frm_sent_end),
       .frm_snd_nxt     (frm_snd_nxt),
       .ctl_state       (ctl_state),
       .ctl_data_ok     (ctl_data_ok),
@@ -748,7 +768,11 @@ module sptr_oe #(
       .ctl_req_fin     (ctl_req_fin),
       .ctl_req_rst     (ctl_req_rst),
       .ctl_req_probe   (ctl_req_probe),
-      .ctl_rtx_req     (ctl_rtx_req),
+      .ctl_epoch       (ctl_epoch),
+      .ctl_rtx_valid   (ctl_rtx_valid),
+      .ctl_rtx_sess    (ctl_rtx_sess),
+      .ctl_rtx_limit   (ctl_rtx_limit),
+      .ctl_rtx_one     (ctl_rtx_one),
       .dlv_valid       (dlv_valid),
       .dlv_sess        (dlv_sess),
       .dlv_from        (dlv_from),
@@ -759,6 +783,9 @@ module sptr_oe #(
       .ctl_ev_code     (ctl_ev_code),
       .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
   );
+
+  // The walker replaces the scheduler's retransmission request.
+  assign ctl_rtx_req = {NS{1'b0}};
 
   sptr_oe_ctl_rcl #(
       .SESS_AW(SESS_AW),

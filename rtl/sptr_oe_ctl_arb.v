@@ -6,10 +6,12 @@ module sptr_oe_ctl_arb #(
     input wire clk,
     input wire rst_n,
 
+    input wire [(16<<SESS_AW)-1:0] csr_rcv_wnd,
+
     input wire               seg_valid,
     input wire [        3:0] seg_sess,
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [        7:0] seg_flags,  // FIN, PSH and URG are not acted on yet
+    input wire [        7:0] seg_flags,  // PSH and URG change nothing
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [       31:0] seg_seq,
     input wire [       31:0] seg_ack,
@@ -25,6 +27,7 @@ module sptr_oe_ctl_arb #(
     input wire [ 1:0] frm_sent_cls,
     input wire [ 2:0] frm_sent_kind,
     input wire [31:0] frm_sent_ack,
+    input wire [31:0] frm_sent_end,
 
     input  wire       cmd_valid,
     input  wire [3:0] cmd_sess,
@@ -33,7 +36,12 @@ module sptr_oe_ctl_arb #(
 
     input  wire               tmr_valid,
     input  wire [SESS_AW-1:0] tmr_sess,
+    input  wire [        3:0] tmr_gen,
     output wire               tmr_ready,
+
+    input  wire               prst_valid,  // parity reset pending
+    input  wire [SESS_AW-1:0] prst_sess,
+    output wire               prst_ready,
 
     input wire               busy_valid,  // event in stage 2
     input wire [SESS_AW-1:0] busy_sess,
@@ -44,9 +52,12 @@ module sptr_oe_ctl_arb #(
     output wire               arb_syn,
     output wire               arb_rst,
     output wire               arb_ackf,
+    output wire               arb_fin,
     output wire [       31:0] arb_seq,
     output wire [       31:0] arb_seq_end,
     output wire [       31:0] arb_seq_next,
+    output wire [       31:0] arb_seq_fin,
+    output wire [       31:0] arb_seq_wnd,
     output reg  [       31:0] arb_ack,
     output wire [       15:0] arb_wnd,
     output wire [       10:0] arb_len,
@@ -56,10 +67,15 @@ module sptr_oe_ctl_arb #(
     output wire [RBUF_AW-1:0] arb_end,
     output wire [        1:0] arb_cls,
     output wire [        2:0] arb_ctl_kind,
+    output wire [       31:0] arb_sent_end,
+    output wire [        3:0] arb_gen,
     output wire [        1:0] arb_code
 );
 
   `include "sptr_oe_defs.vh"
+  `include "sptr_oe_ctl_rec.vh"
+
+  localparam NS = 1 << SESS_AW;
 
   // SEGMENT STAGE
   // A segment is registered before it issues, so the arbiter sees it one cycle ahead and keeps
@@ -71,9 +87,12 @@ module sptr_oe_ctl_arb #(
   reg                sq_syn;
   reg                sq_rst;
   reg                sq_ackf;
+  reg                sq_fin;
   reg  [       31:0] sq_seq;
   reg  [       31:0] sq_seq_end;
   reg  [       31:0] sq_seq_next;
+  reg  [       31:0] sq_seq_fin;
+  reg  [       15:0] sq_rcv_wnd;
   reg  [       31:0] sq_ack;
   reg  [       15:0] sq_wnd;
   reg  [       10:0] sq_len;
@@ -82,7 +101,16 @@ module sptr_oe_ctl_arb #(
   reg  [RBUF_AW+3:0] sq_data;
   reg  [RBUF_AW-1:0] sq_end;
 
+  wire [       15:0] rcv_wnd_arr  [0:NS-1];
+
   assign seg_sess_low = seg_sess[SESS_AW-1:0];
+
+  genvar sess_index;
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_wnd
+      assign rcv_wnd_arr[sess_index] = csr_rcv_wnd[16*sess_index+:16];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,9 +126,12 @@ module sptr_oe_ctl_arb #(
       sq_syn      <= seg_flags[OE_TCP_SYN];
       sq_rst      <= seg_flags[OE_TCP_RST];
       sq_ackf     <= seg_flags[OE_TCP_ACK];
+      sq_fin      <= seg_flags[OE_TCP_FIN];
       sq_seq      <= seg_seq;
       sq_seq_end  <= seg_seq + {21'd0, seg_len};
       sq_seq_next <= seg_seq + 32'd1;
+      sq_seq_fin  <= seg_seq + {21'd0, seg_len} + 32'd1;
+      sq_rcv_wnd  <= rcv_wnd_arr[seg_sess_low];
       sq_ack      <= seg_ack;
       sq_wnd      <= seg_wnd;
       sq_len      <= seg_len;
@@ -119,6 +150,7 @@ module sptr_oe_ctl_arb #(
   reg  [        1:0] hold_cls;
   reg  [        2:0] hold_kind;
   reg  [       31:0] hold_ack;
+  reg  [       31:0] hold_end;
   wire               hold_go;
 
   always @(posedge clk or negedge rst_n) begin
@@ -137,6 +169,7 @@ module sptr_oe_ctl_arb #(
       hold_cls  <= frm_sent_cls;
       hold_kind <= frm_sent_kind;
       hold_ack  <= frm_sent_ack;
+      hold_end  <= frm_sent_end;
     end
   end
 
@@ -146,8 +179,10 @@ module sptr_oe_ctl_arb #(
   wire blocked_hold;
   wire blocked_cmd;
   wire blocked_tmr;
+  wire blocked_prst;
   wire cmd_go;
   wire tmr_go;
+  wire prst_go;
 
   assign blocked_hold = (busy_valid && busy_sess == hold_sess) ||
       (seg_valid && seg_sess_low == hold_sess);
@@ -155,16 +190,21 @@ module sptr_oe_ctl_arb #(
       (seg_valid && seg_sess_low == cmd_sess[SESS_AW-1:0]);
   assign blocked_tmr = (busy_valid && busy_sess == tmr_sess) ||
       (seg_valid && seg_sess_low == tmr_sess);
+  assign blocked_prst = (busy_valid && busy_sess == prst_sess) ||
+      (seg_valid && seg_sess_low == prst_sess);
 
+  // Expiries go ahead of commands so that a scan offer waits only behind segments and commits.
   assign hold_go = hold_q && !sq_valid && !blocked_hold;
-  assign cmd_go = cmd_valid && !sq_valid && !hold_go && !blocked_cmd;
-  assign tmr_go = tmr_valid && !sq_valid && !hold_go && !cmd_go && !blocked_tmr;
+  assign tmr_go = tmr_valid && !sq_valid && !hold_go && !blocked_tmr;
+  assign prst_go = prst_valid && !sq_valid && !hold_go && !tmr_go && !blocked_prst;
+  assign cmd_go = cmd_valid && !sq_valid && !hold_go && !tmr_go && !prst_go && !blocked_cmd;
 
   assign cmd_ready = cmd_go;
   assign tmr_ready = tmr_go;
+  assign prst_ready = prst_go;
 
   // ISSUE
-  assign arb_valid = sq_valid || hold_go || cmd_go || tmr_go;
+  assign arb_valid = sq_valid || hold_go || cmd_go || tmr_go || prst_go;
 
   always @(*) begin
     if (sq_valid) begin
@@ -175,13 +215,17 @@ module sptr_oe_ctl_arb #(
       arb_kind = OE_EK_SENT;
       arb_sess = hold_sess;
       arb_ack  = hold_ack;
-    end else if (cmd_go) begin
-      arb_kind = OE_EK_COMMAND;
-      arb_sess = cmd_sess[SESS_AW-1:0];
-      arb_ack  = sq_ack;
-    end else begin
+    end else if (tmr_go) begin
       arb_kind = OE_EK_TIMER;
       arb_sess = tmr_sess;
+      arb_ack  = sq_ack;
+    end else if (prst_go) begin
+      arb_kind = OE_EK_COMMAND;
+      arb_sess = prst_sess;
+      arb_ack  = sq_ack;
+    end else begin
+      arb_kind = OE_EK_COMMAND;
+      arb_sess = cmd_sess[SESS_AW-1:0];
       arb_ack  = sq_ack;
     end
   end
@@ -189,9 +233,12 @@ module sptr_oe_ctl_arb #(
   assign arb_syn = sq_syn;
   assign arb_rst = sq_rst;
   assign arb_ackf = sq_ackf;
+  assign arb_fin = sq_fin;
   assign arb_seq = sq_seq;
   assign arb_seq_end = sq_seq_end;
   assign arb_seq_next = sq_seq_next;
+  assign arb_seq_fin = sq_seq_fin;
+  assign arb_seq_wnd = sq_seq - {16'd0, sq_rcv_wnd};
   assign arb_wnd = sq_wnd;
   assign arb_len = sq_len;
   assign arb_mss = sq_mss;
@@ -200,6 +247,8 @@ module sptr_oe_ctl_arb #(
   assign arb_end = sq_end;
   assign arb_cls = hold_cls;
   assign arb_ctl_kind = hold_kind;
-  assign arb_code = cmd_code;
+  assign arb_sent_end = hold_end;
+  assign arb_gen = tmr_gen;
+  assign arb_code = prst_go ? CR_CMD_PARITY : cmd_code;
 
 endmodule

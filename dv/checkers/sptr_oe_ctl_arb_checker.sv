@@ -9,9 +9,13 @@ module sptr_oe_ctl_arb_checker (
     input logic sq_valid,
     input logic cmd_go,
     input logic tmr_go,
+    input logic prst_go,
     input logic blocked_hold,
     input logic blocked_cmd,
-    input logic blocked_tmr
+    input logic blocked_tmr,
+    input logic blocked_prst,
+    input logic tmr_valid,
+    input logic tmr_ready
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -21,6 +25,7 @@ module sptr_oe_ctl_arb_checker (
   default disable iff (!rst_n);
 
   localparam HOLD_WAIT_MAX = 3;  // a segment and one blocked cycle on either side
+  localparam TMR_WAIT_MAX = 8;  // behind a segment, a commit and their blocked cycles
 
   // COMMIT HOLD
   a_hold_no_overflow :
@@ -32,9 +37,15 @@ module sptr_oe_ctl_arb_checker (
 
   // ISSUE
   a_one_issue :
-  assert property ($onehot0({sq_valid, hold_go, cmd_go, tmr_go}));
+  assert property ($onehot0({sq_valid, hold_go, cmd_go, tmr_go, prst_go}));
   a_blocked_waits :
   assert property (!(hold_go && blocked_hold) && !(cmd_go && blocked_cmd) &&
-                   !(tmr_go && blocked_tmr));
+                   !(tmr_go && blocked_tmr) && !(prst_go && blocked_prst));
+
+  // TIMER OFFER
+  a_tmr_ready_valid :
+  assert property (tmr_ready |-> tmr_valid);
+  a_tmr_bounded :
+  assert property (tmr_valid |-> ##[0:TMR_WAIT_MAX] tmr_ready);
 
 endmodule

@@ -1,4 +1,4 @@
-// Binds the session control checkers into sptr_oe_ctl, its arbiter and its reclaimer.
+// Binds the session control checkers into sptr_oe_ctl, its arbiter, its timers and the reclaimer.
 bind sptr_oe_ctl sptr_oe_ctl_checker #(
     .SESS_AW(SESS_AW),
     .RBUF_AW(RBUF_AW),
@@ -23,6 +23,12 @@ bind sptr_oe_ctl sptr_oe_ctl_checker #(
     .frm_snd_nxt   (frm_snd_nxt),
     .ctl_req_ack   (ctl_req_ack),
     .ctl_req_syn   (ctl_req_syn),
+    .ctl_req_fin   (ctl_req_fin),
+    .ctl_req_rst   (ctl_req_rst),
+    .ctl_req_probe (ctl_req_probe),
+    .ctl_epoch     (ctl_epoch),
+    .ctl_rtx_valid (ctl_rtx_valid),
+    .ctl_rtx_sess  (ctl_rtx_sess),
     .dlv_valid     (dlv_valid),
     .dlv_sess      (dlv_sess),
     .dlv_len       (dlv_len),
@@ -52,7 +58,33 @@ bind sptr_oe_ctl_arb sptr_oe_ctl_arb_checker u_ctl_arb_checker (
     .tmr_go      (tmr_go),
     .blocked_hold(blocked_hold),
     .blocked_cmd (blocked_cmd),
-    .blocked_tmr (blocked_tmr)
+    .prst_go     (prst_go),
+    .blocked_tmr (blocked_tmr),
+    .blocked_prst(blocked_prst),
+    .tmr_valid   (tmr_valid),
+    .tmr_ready   (tmr_ready)
+);
+
+bind sptr_oe_ctl_tmr sptr_oe_ctl_tmr_checker #(
+    .SESS_AW(SESS_AW)
+) u_ctl_tmr_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .csr_rto_min(csr_rto_min),
+    .csr_rto_max(csr_rto_max),
+    .tmr_tick   (tmr_tick),
+    .tc_valid   (tc_valid),
+    .tc_sess    (tc_sess),
+    .tc_sample  (tc_sample),
+    .tmr_valid  (tmr_valid),
+    .tmr_sess   (tmr_sess),
+    .tmr_gen    (tmr_gen),
+    .tmr_ready  (tmr_ready),
+    .rto_hit    (s4_valid),
+    .rto_op     (s4_op),
+    .rto_sample (s4_sample),
+    .rto_read   (rto_read),
+    .rto_new    (rto_new)
 );
 
 bind sptr_oe_ctl_rcl sptr_oe_ctl_rcl_checker #(

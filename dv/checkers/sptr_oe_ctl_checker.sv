@@ -26,6 +26,13 @@ module sptr_oe_ctl_checker #(
     input logic [(32<<SESS_AW)-1:0] frm_snd_nxt,
     input logic [ (1<<SESS_AW)-1:0] ctl_req_ack,
     input logic [ (1<<SESS_AW)-1:0] ctl_req_syn,
+    input logic [ (1<<SESS_AW)-1:0] ctl_req_fin,
+    input logic [ (1<<SESS_AW)-1:0] ctl_req_rst,
+    input logic [ (1<<SESS_AW)-1:0] ctl_req_probe,
+    input logic [ (1<<SESS_AW)-1:0] ctl_epoch,
+
+    input logic       ctl_rtx_valid,
+    input logic [3:0] ctl_rtx_sess,
 
     input logic               dlv_valid,
     input logic [        3:0] dlv_sess,
@@ -93,9 +100,23 @@ module sptr_oe_ctl_checker #(
   assert property (dlv_valid |-> dlv_len <= $past(seg_len, DLV_LAT));
 
   // EVENTS
+  // The event and the state it reports show in the same cycle.
+  wire [3:0] ev_state = ctl_state[4*ctl_ev_sess[SESS_AW-1:0]+:4];
+
+  a_event_code :
+  assert property (ctl_ev_valid |-> ctl_ev_code inside {OE_EV_OPENED, OE_EV_OPEN_FAILED,
+                   OE_EV_PEER_FIN, OE_EV_CLOSED, OE_EV_PEER_RST, OE_EV_RETRY_RESET,
+                   OE_EV_PARITY, OE_EV_ABORTED});
   a_event_opened :
-  assert property (ctl_ev_valid |-> ctl_ev_code == OE_EV_OPENED &&
-                   ctl_state[4*ctl_ev_sess[SESS_AW-1:0]+:4] == OE_ST_ESTABLISHED);
+  assert property (ctl_ev_valid && ctl_ev_code == OE_EV_OPENED |-> ev_state == OE_ST_ESTABLISHED);
+  a_event_peer_fin :
+  assert property (ctl_ev_valid && ctl_ev_code == OE_EV_PEER_FIN |-> ev_state == OE_ST_CLOSE_WAIT);
+  a_event_closing :
+  assert property (ctl_ev_valid && !(ctl_ev_code inside {OE_EV_OPENED, OE_EV_PEER_FIN}) |->
+                   ev_state == OE_ST_CLOSED);
+  a_rtx_synced :
+  assert property (ctl_rtx_valid |-> !(ctl_state[4*ctl_rtx_sess[SESS_AW-1:0]+:4] inside
+                   {OE_ST_CLOSED, OE_ST_SYN_SENT}));
 
   // SESSION VIEW
   genvar sess_index;
@@ -116,6 +137,19 @@ module sptr_oe_ctl_checker #(
       assert property (ctl_req_syn[sess_index] |-> state == OE_ST_SYN_SENT);
       a_una_not_past_nxt :
       assert property (state == OE_ST_ESTABLISHED |-> !flight[31]);
+      a_rst_closed :
+      assert property (ctl_req_rst[sess_index] |-> state == OE_ST_CLOSED);
+      a_probe_open :
+      assert property (ctl_req_probe[sess_index] |->
+                       state inside {OE_ST_ESTABLISHED, OE_ST_CLOSE_WAIT});
+      a_fin_state :
+      assert property (ctl_req_fin[sess_index] |-> state inside {OE_ST_ESTABLISHED,
+                       OE_ST_CLOSE_WAIT, OE_ST_FIN_WAIT_1, OE_ST_CLOSING, OE_ST_LAST_ACK});
+      a_fin_not_data :
+      assert property (ctl_req_fin[sess_index] |-> !ctl_data_ok[sess_index]);
+      a_epoch_at_open :
+      assert property (ctl_epoch[sess_index] != $past(ctl_epoch[sess_index]) |->
+                       state == OE_ST_SYN_SENT && $past(state) == OE_ST_CLOSED);
     end
   endgenerate
 

@@ -92,13 +92,22 @@ module tb_sptr_oe_ctl #(
       .clk             (clk),
       .rst_n           (rst_n),
       .csr_ack_delay   (csr_ack_delay),
+      .csr_prescale    (16'hFFFF),             // until the bench drives the timers
       .csr_rto_init    (csr_rto_init),
+      .csr_rto_min     (16'd200),              // until the bench drives the timers
+      .csr_rto_max     (16'd60000),            // until the bench drives the timers
+      .csr_retry_max   (4'd8),                 // until the bench drives the timers
+      .csr_time_wait   (16'd1000),             // until the bench drives the timers
       .csr_send_en     (csr_send_en),
       .csr_iss         (csr_iss),
+      .csr_rcv_wnd     ({NS{16'd0}}),          // until the bench drives it
       .cmd_valid       (cmd_valid),
       .cmd_sess        (cmd_sess),
       .cmd_code        (cmd_code),
       .cmd_ready       (cmd_ready),
+      .sess_rst        ({NS{1'b0}}),           // until the bench drives it
+      .txin_busy       ({NS{1'b0}}),           // until the bench drives it
+      .rtx_hold        ({NS{1'b0}}),           // until the bench drives it
       .seg_valid       (seg_valid),
       .seg_sess        (seg_sess),
       .seg_flags       (seg_flags),
@@ -115,6 +124,7 @@ module tb_sptr_oe_ctl #(
       .frm_sent_cls    (frm_sent_cls),
       .frm_sent_kind   (frm_sent_kind),
       .frm_sent_ack    (frm_sent_ack),
+      .frm_sent_end    (32'd0),                // until the bench drives it
       .frm_snd_nxt     (frm_snd_nxt),
       .ctl_state       (ctl_state),
       .ctl_data_ok     (ctl_data_ok),
@@ -129,7 +139,11 @@ module tb_sptr_oe_ctl #(
       .ctl_req_fin     (ctl_req_fin),
       .ctl_req_rst     (ctl_req_rst),
       .ctl_req_probe   (ctl_req_probe),
-      .ctl_rtx_req     (ctl_rtx_req),
+      .ctl_epoch       (),
+      .ctl_rtx_valid   (),
+      .ctl_rtx_sess    (),
+      .ctl_rtx_limit   (),
+      .ctl_rtx_one     (),
       .dlv_valid       (dlv_valid),
       .dlv_sess        (dlv_sess),
       .dlv_from        (dlv_from),
