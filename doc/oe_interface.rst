@@ -523,7 +523,26 @@ peer MSS and state, as the launch and intake checks see them, from a cycle in ``
 the cycle by which the register port has accepted both the address and the data of its write.
 
 Timers count ticks of ``PRESCALE + 1`` cycles. Each session's timers are examined once every
-2\ :sup:`SESS_AW` cycles, so an expiry is seen up to that many cycles late.
+2\ :sup:`SESS_AW` cycles, and an expiry is taken within 2\ :sup:`SESS_AW` + 8 cycles of the
+tick at which it falls due; its frames, state change and event follow from 3 cycles after
+that. A timer starts when the commit of the frame that starts it is processed, so the SYN's
+timer starts when the SYN has been sent, not at the open command, and nothing times a SYN that
+transmit enable holds back. Likewise the session shows FIN_WAIT_1 or LAST_ACK from the
+commit of its FIN, and ESTABLISHED or CLOSE_WAIT with intake closed until then.
+
+RTT samples are whole ticks, from the tick count when the timed frame's commit is processed
+to the one when the covering ACK is, saturated at 65,535. ``SRTT`` and ``RTTVAR`` are kept in
+whole ticks and every division rounds down: the first sample sets ``SRTT = R`` and
+``RTTVAR = floor(R / 2)``; a later one sets ``RTTVAR = floor((3 × RTTVAR + |SRTT − R|) / 4)``
+with the old ``SRTT``, then ``SRTT = floor((7 × SRTT + R) / 8)``. ``RTO`` is
+``SRTT + max(1, 4 × RTTVAR)``, raised to ``RTO_MIN`` and then lowered to ``RTO_MAX``, so
+``RTO_MAX`` wins when the two limits cross.
+
+Drops by session control are counted as ``DROP_SEGMENT`` except an RST that closes the
+session (PEER_RST, or OPEN_FAILED in SYN_SENT); a challenged RST or SYN and an RST outside
+the window are counted. A parity reset of a session that is already CLOSED changes nothing
+and raises no event. A retransmission aborted by a parity error is not counted in
+``CNT_SESSION`` + 4.
 
 Host frames
 -----------
@@ -603,8 +622,10 @@ Registers
 ---------
 
 The reset passes through a two-stage synchronizer, so the engine leaves reset two cycles after
-``rst_n`` rises. The register port takes an access offered in the first cycle after reset no
-later than in the third cycle after reset. A read of an unmapped address
+``rst_n`` rises: with edge 1 the first clock edge that samples ``rst_n`` high, the engine is
+in reset through edge 2, and the cycle that ends at edge 3 is the first cycle after reset. The
+register port takes an access offered in the first cycle after reset no later than in the
+third cycle after reset (edge 5). A read of an unmapped address
 returns zero with OKAY, and a write to it or to a read-only register is ignored with OKAY.
 MAC addresses are split with bytes 0 and 1 (first on the wire) in bits 15:0 of ``_HI``, byte
 0 in bits 15:8, and bytes 2 to 5 in ``_LO``, byte 2 in bits 31:24. IP addresses have their
