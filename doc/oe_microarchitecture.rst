@@ -48,10 +48,13 @@ module                  instantiated in   job
 ``sptr_oe_rxdel``       ``sptr_oe``       delivery command FIFO, receive buffer reads,
                                           realignment, ``m_rx``, ring head
 ``sptr_oe_ctl``         ``sptr_oe``       session variables in flops, event pipeline,
-                                          ACK and control-frame requests, delivery
-                                          commands
+                                          ACK, control-frame and retransmission requests,
+                                          delivery commands, events
 ``sptr_oe_ctl_arb``     ``sptr_oe_ctl``   segment stage, commit holding register, event
                                           arbiter
+``sptr_oe_ctl_rule``    ``sptr_oe_ctl``   stage-2 rules
+``sptr_oe_ctl_tmr``     ``sptr_oe_ctl``   tick prescaler, RTT estimate, RTO, deadlines,
+                                          expiry scan
 ``sptr_oe_ctl_rcl``     ``sptr_oe_ctl``   descriptor reclaimer
 ``sptr_oe_csr``         ``sptr_oe``       AXI4-Lite registers, session configuration,
                                           commands, event FIFO, parity record
@@ -364,56 +367,209 @@ CNT_HOST_TX never counts a frame whose end the MAC has not taken.
 Session control
 ---------------
 
-ctl holds every session's variables in flops: the state, ``snd_una``, the peer's window,
-``rcv_nxt``, the peer MSS, a duplicate-ACK count, the owed-ACK flag with its deadline, the SYN
-request and the timer fields (SRTT, RTTVAR, RTO, timer, backoff and retry count). Of the timer
-fields only RTO is loaded yet, with ``RTO_INIT`` at the open.
+ctl holds every session's TCP variables in flops and changes them through one
+read-modify-write pipeline. The stage-2 rules are the combinational module
+``sptr_oe_ctl_rule``, and the timer unit ``sptr_oe_ctl_tmr`` keeps the RTT estimate, RTO and
+the deadlines. The field positions are in ``sptr_oe_ctl_rec.vh``.
+
+================= ===== ===============================================================
+session field     bits  meaning
+================= ===== ===============================================================
+state             4     state code
+``snd_una``       32
+window            16    the peer's window
+``rcv_nxt``       32
+peer MSS          16
+duplicates        2     duplicate ACKs counted towards a fast retransmit
+owed ACK          1     with a 16-bit cycle stamp, the deadline
+SYN request       1
+retries           4     unanswered expiries
+timer running     1
+timer generation  4     advanced by every timer command of the session
+timing            1     an RTT measurement is on
+timing start      17    tick stamp of the timed frame's commit
+timing end        32    ``frm_sent_end`` of the timed frame
+close pending     1     close taken, the FIN waits for the launch queue
+FIN sent          1     the first FIN since the open has been committed
+FIN again         1     the FIN is owed again after an expiry
+RST owed          1
+probe owed        1
+epoch             1     toggles at every open taken
+================= ===== ===============================================================
+
+================= ===== ===============================================================
+timer unit field  bits  meaning
+================= ===== ===============================================================
+SRTT              16    whole ticks
+RTTVAR            16    whole ticks
+seeded            1     a sample has been taken since the open
+RTO               16    ticks, doubled by each expiry up to RTO_MAX
+deadline          17    tick stamp at which the timer expires
+running           1     copy of the session's flag, written with the deadline
+generation        4     the session's generation when the deadline was written
+================= ===== ===============================================================
+
+Pipeline
+~~~~~~~~
 
 Events pass a segment stage, stage 1 (issue and read), stage 2 (rules) and a write register
 whose result lands in the session flops at the end of its cycle. Every segment is registered
 in the segment stage and always issues in the next cycle. Otherwise a held commit issues, then
-a command, then a timer expiry (no timer scan offers one yet). A commit, command or timer
-event of a session is not issued while the session has an event in stage 2, nor in a cycle in
-which a segment of the session enters the segment stage. So the event issued just before a
-segment is never of its session, and stage 1 reads an event issued two cycles earlier from
-the write register. Segments are never held off or reordered, and they arrive at least 7
-cycles apart because a segment frame has at least 7 beats.
+a timer expiry, then a parity reset, then a command. An event of a session is not issued while
+the session has an event in stage 2, nor in a cycle in which a segment of the session enters
+the segment stage. So the event issued just before a segment is never of its session, and
+stage 1 reads an event issued two cycles earlier from the write register. Segments are never
+held off or reordered, and they arrive at least 7 cycles apart because a segment frame has at
+least 7 beats.
 
-Commits wait in a one-entry holding register. A commit whose ``frm_sent`` comes one cycle
-before a segment of its session is processed after that segment, which changes nothing
-because the frame carried the older ``rcv_nxt``. Commands wait in csr, and ``cmd_ready`` is
-the arbiter's grant. A command taken in cycle ``c`` shows from ``c + 3``. The ACK field of a
-segment is judged against ``frm_snd_nxt`` as sampled in stage 1 at ``t + 4``.
+Commits wait in a one-entry holding register with ``frm_sent_end``. A commit whose
+``frm_sent`` comes one cycle before a segment of its session is processed after that segment,
+which changes nothing because the frame carried the older ``rcv_nxt``. Commands wait in csr,
+and ``cmd_ready`` is the arbiter's grant. A command taken in cycle ``c`` shows from ``c + 3``.
+A ``sess_rst`` pulse sets a pending flag of its session, and the lowest pending session issues
+as a command with the internal code 0. The ACK field of a segment is judged against
+``frm_snd_nxt`` as sampled in stage 1 at ``t + 4``.
 
-Stage 2 applies the rules built so far:
+The segment stage forms ``seq + len``, ``seq + 1``, ``seq + len + 1`` and registers the
+session's RCV_WND, and stage 1 forms ``seq − RCV_WND``. Stage 2 then compares side by side,
+each comparison one 32-bit difference: the ACK against ``snd_una``, ``snd_nxt`` and the end of
+the timed frame, the sequence number and the segment's end against ``rcv_nxt``, and
+``seq − RCV_WND − rcv_nxt`` for the RST window. None of the timer arithmetic is in stage 2.
 
+Stage 2 rules
+~~~~~~~~~~~~~
+
+Segments. Any segment clears the retry count.
+
+* In CLOSED the segment is dropped.
 * In SYN_SENT, a segment with SYN and ACK, without RST, whose ACK number is ``snd_una + 1``
   moves the session to ESTABLISHED with ``rcv_nxt = seq + 1`` and ``snd_una`` at the ACK
-  number, takes the window and the MSS (536 when absent), owes an ACK at once and raises
-  OPENED. Every other segment is dropped.
-* In CLOSED, for a segment with RST, and for payload outside ESTABLISHED, FIN_WAIT_1 and
-  FIN_WAIT_2, the segment is dropped.
-* A SYN, or a segment outside the window, is dropped and owes an ACK at once. A segment with
-  payload must cover ``rcv_nxt``, and one without must sit exactly on it.
+  number, takes the window and the MSS (536 when absent), owes an ACK at once, raises OPENED
+  and stops the timer, or runs it for probes when the window is zero. An RST with ACK whose
+  ACK number is ``snd_una + 1`` moves to CLOSED with OPEN_FAILED. Every other segment is
+  dropped.
+* In the other states an RST at ``rcv_nxt`` moves to CLOSED with PEER_RST. Any other RST is
+  dropped, and it owes an ACK at once when ``rcv_nxt < seq < rcv_nxt + RCV_WND``.
+* A SYN, a segment outside the window, and payload in CLOSE_WAIT, CLOSING, LAST_ACK or
+  TIME_WAIT are dropped and owe an ACK at once. A segment with payload must cover
+  ``rcv_nxt``, and one without must sit exactly on it. A repeated FIN falls outside the window
+  and is ACKed this way.
 * A segment without the ACK flag is dropped, and one whose ACK number is beyond ``snd_nxt`` is
   dropped and owes an ACK at once.
-* Otherwise an ACK number past ``snd_una`` advances it and takes the window, and one equal to
-  it takes the window and, without payload and with data in flight, counts a duplicate. Payload
-  moves ``rcv_nxt`` to the segment's end and owes a delayed ACK.
-* The open command, in CLOSED, clears the session, moves it to SYN_SENT with
-  ``snd_una = ISS`` and raises the SYN request.
-* A commit of a SYN clears the SYN request. Any other commit clears an owed ACK when the frame
-  carried the current ``rcv_nxt``. When it carried an older one while the request was up, the
-  request falls for at least one cycle and rises again, so the scheduler's mask clears and the
-  ACK is sent anew.
+* Otherwise an ACK number past ``snd_una`` advances it, takes the window, clears the duplicate
+  count and ends the RTT measurement when it covers the timed frame. An ACK equal to
+  ``snd_una`` takes the window and, without payload and with data in flight, counts a
+  duplicate. The third duplicate requests a retransmission of the oldest segment
+  (``ctl_rtx_one``), drops the measurement and starts the count again.
+* Payload moves ``rcv_nxt`` to the segment's end and owes a delayed ACK. A FIN in
+  ESTABLISHED, FIN_WAIT_1 or FIN_WAIT_2 moves ``rcv_nxt`` one further and owes an ACK at once.
+* Our FIN is acknowledged by an acceptable ACK equal to ``snd_nxt`` once the FIN has been
+  sent, because the FIN is always the last sequence number. ESTABLISHED goes to CLOSE_WAIT on a
+  FIN (PEER_FIN), FIN_WAIT_1 to TIME_WAIT on a FIN that acknowledges ours, to CLOSING on a FIN
+  alone and to FIN_WAIT_2 on the ACK alone, FIN_WAIT_2 to TIME_WAIT on a FIN, CLOSING to
+  TIME_WAIT on the ACK, and LAST_ACK to CLOSED on the ACK (CLOSED).
+* Timer: an advancing ACK restarts the timer while anything remains in flight, or while the
+  window is zero in ESTABLISHED or CLOSE_WAIT, and stops it otherwise. A zero window with
+  nothing in flight starts a stopped timer, and an open window stops the probe timer and the
+  probe request. Entering TIME_WAIT runs the timer for TIME_WAIT ticks.
 
-Deadlines are 16-bit cycle stamps compared for equality. A delayed ACK gets a deadline
-``ACK_DELAY`` cycles (2 at least) after its stage 2, and a later segment leaves a deadline that
-is already set alone. An ACK owed at once gets a deadline two cycles after stage 2.
-``ctl_req_ack`` rises in the cycle after the deadline, so at ``t + 8`` for an ACK owed at once.
+Commits.
+
+* A message frame starts a stopped timer and, when no measurement is on, starts one with the
+  current tick and ``frm_sent_end``.
+* A SYN clears the SYN request and starts a stopped timer. The first FIN after the open sets
+  FIN sent and moves ESTABLISHED to FIN_WAIT_1 or CLOSE_WAIT to LAST_ACK, and every FIN clears
+  the close and FIN-again flags and starts a stopped timer. An RST clears the RST request, a
+  probe the probe request.
+* Every commit but the SYN clears an owed ACK when the frame carried the current ``rcv_nxt``.
+  When it carried an older one while the request was up, the request falls for at least one
+  cycle and rises again, so the scheduler's mask clears and the ACK is sent anew.
+
+Commands.
+
+* Open, in CLOSED, clears the session but its epoch (toggled) and timer generation, moves it
+  to SYN_SENT with ``snd_una = ISS``, raises the SYN request and loads RTO_INIT. An RST still
+  owed is dropped with the rest.
+* Close in ESTABLISHED or CLOSE_WAIT sets close pending, which takes ``ctl_data_ok`` low. In
+  SYN_SENT it moves to CLOSED with CLOSED. Elsewhere it is ignored.
+* Abort and a parity reset, in any state but CLOSED, move to CLOSED with ABORTED or PARITY and
+  owe an RST unless the state was SYN_SENT.
+
+Expiries. A timer event counts only when the session's timer runs and its generation equals
+the offer's.
+
+* In TIME_WAIT the session moves to CLOSED with CLOSED.
+* In SYN_SENT the retry count goes up. At RETRY_MAX (0 acts as 1) the session moves to CLOSED
+  with OPEN_FAILED. Otherwise the SYN request is raised again and RTO doubles.
+* With data or the FIN in flight, or with a zero window in ESTABLISHED or CLOSE_WAIT, the retry
+  count goes up. At RETRY_MAX the session moves to CLOSED with RETRY_RESET and owes an RST.
+  Otherwise RTO doubles and the timer restarts. With data in flight ctl requests a walk
+  (``ctl_rtx_limit`` is ``frm_snd_nxt`` of stage 1) and drops the measurement, and with the
+  FIN sent it owes the FIN again. With nothing in flight it owes a probe.
+* Any other expiry stops the timer.
+
+Every path to CLOSED clears the owed ACK, the SYN, FIN, close and probe requests, the
+measurement and the duplicate count, and stops the timer. Only an RST can stay owed in CLOSED,
+until its commit or the next open.
+
+Deadlines of owed ACKs are 16-bit cycle stamps compared for equality. A delayed ACK gets a
+deadline ``ACK_DELAY`` cycles (2 at least) after its stage 2, and a later segment leaves a
+deadline that is already set alone. An ACK owed at once gets a deadline two cycles after stage
+2. ``ctl_req_ack`` rises in the cycle after the deadline, so at ``t + 8`` for an ACK owed at
+once.
 
 Every kept frame gets one delivery command in segment order, with ``dlv_len`` zero when its
 bytes are not taken. ``dlv_from`` is ``seg_data`` plus the bytes already below ``rcv_nxt``.
+
+Requests
+~~~~~~~~
+
+``ctl_req_rst`` and ``ctl_req_probe`` are their flags. ``ctl_req_fin`` is up while close is
+pending and ``txin_busy`` of the session is low, and while the FIN is owed again and no walk
+holds it back. We need that second condition because the FIN must leave after the segments the
+walk resends, and control frames go ahead of retransmissions: after an expiry that requests a
+walk, the FIN waits up to three cycles for ``rtx_hold`` of the session to rise and then for it
+to fall. ``ctl_rtx_valid``, ``ctl_rtx_sess``, ``ctl_rtx_limit`` and ``ctl_rtx_one`` are
+registered from the write register and pulse together with the session view's change.
+``ctl_epoch`` is the epoch flag.
+
+Timers
+~~~~~~
+
+A prescaler counts to PRESCALE and advances a 17-bit tick count, so a tick is PRESCALE + 1
+cycles. Timer values are kept as tick stamps: a running timer has a deadline up to 65,535 ticks
+ahead, and the sign of ``tick − deadline`` modulo 2\ :sup:`17` tells whether it has passed.
+
+The write register sends a timer command for each event whose rules chose one: start (from
+now with RTO), stop, back off (double RTO, then start), wait (from now with TIME_WAIT) or init
+(RTO_INIT, no estimate, stopped), with an RTT sample flag, the start stamp, the tick of stage 2
+and the new generation. The timer unit takes one command per cycle through six stages:
+
+#. the sample ``R``, the tick of stage 2 less the start stamp, saturated at 65,535, with SRTT
+   and RTTVAR read;
+#. ``|SRTT − R|``, 7 SRTT and 3 RTTVAR;
+#. the new SRTT and RTTVAR, written back;
+#. ``SRTT + max(1, 4 RTTVAR)``;
+#. RTO, read and written in this stage alone: RTO_INIT for init, the double held at RTO_MAX for
+   a back-off, or after a sample the raw value raised to RTO_MIN and then lowered to RTO_MAX;
+#. the deadline, the tick of stage 2 plus RTO (TIME_WAIT for wait), written with the running
+   flag and the generation.
+
+The first sample sets SRTT = R and RTTVAR = R/2. Later ones set
+``RTTVAR = (3 RTTVAR + |SRTT − R|) / 4`` and then ``SRTT = (7 SRTT + R) / 8``, each rounded
+down in whole ticks. SRTT and RTTVAR are
+read two stages before they are written, which is safe because samples come only with segments
+and segments are at least 7 cycles apart. RTO needs no such spacing because one stage reads
+and writes it.
+
+The scan reads one session's running flag, deadline and generation per cycle, compares in the
+next cycle and offers an expiry on ``tmr_valid`` with its generation. The offer waits for the
+arbiter, and the scan waits with it. A deadline written late can make the scan offer an expiry
+that is already stale, so stage 2 drops an offer whose generation differs from the session's.
+Generations wrap after 16 commands of one session, at least 30 cycles, far longer than the
+six stages plus an offer's wait. An expiry is taken within 2\ :sup:`SESS_AW` + 2 cycles of its
+deadline plus the offer's wait behind segments, commits and other offers, and shows three
+cycles later.
 
 Reclaimer
 ~~~~~~~~~
@@ -472,11 +628,11 @@ signal               width    register                           used by
 ``csr_rto_init``     16       RTO_INIT                           ctl
 ``csr_mac_rate``     16       MAC_RATE                           txsched
 ``csr_local_mss``    16       LOCAL_MSS                          txfrm
-``csr_prescale``     16       PRESCALE                           not connected yet
-``csr_rto_min``      16       RTO_MIN                            not connected yet
-``csr_rto_max``      16       RTO_MAX                            not connected yet
-``csr_time_wait``    16       TIME_WAIT                          not connected yet
-``csr_retry_max``    4        RETRY_MAX                          not connected yet
+``csr_prescale``     16       PRESCALE                           ctl
+``csr_rto_min``      16       RTO_MIN                            ctl
+``csr_rto_max``      16       RTO_MAX                            ctl
+``csr_time_wait``    16       TIME_WAIT                          ctl
+``csr_retry_max``    4        RETRY_MAX                          ctl
 ``csr_send_en``      NS       CFG bit 0                          ctl
 ``csr_remote_mac``   NS × 48  REMOTE_MAC, byte 0 in bits 47:40   txfrm
 ``csr_remote_ip``    NS × 32  REMOTE_IP                          txfrm, rx
@@ -503,7 +659,7 @@ signal                   width    from     meaning
 ``ctl_rcv_nxt``          NS × 32  ctl      RCV_NXT read-back
 ``ctl_snd_wnd``          NS × 16  ctl      WINDOW 15:0
 ``ctl_peer_mss``         NS × 16  ctl      WINDOW 31:16
-``ctl_ev_valid``         1        ctl      an event of ctl (only OPENED is raised yet)
+``ctl_ev_valid``         1        ctl      an event of ctl, at most one per cycle
 ``ctl_ev_sess``          4        ctl
 ``ctl_ev_code``          4        ctl
 ``frm_ev_valid``         1        txfrm    PAIRING at the resolution of a PAIRING message,
@@ -605,6 +761,7 @@ Every output comes straight from the session flops and shows a segment from ``t 
 signal                 width        to               meaning
 ====================== ============ ================ =============================================
 ``ctl_data_ok``        NS           txin             ESTABLISHED or CLOSE_WAIT, with send enable
+                                                     and no close pending
 ``ctl_send_ok``        NS           txsched          ESTABLISHED or CLOSE_WAIT
 ``ctl_not_closed``     NS           rx               not CLOSED (the session match takes only
                                                      these)
@@ -617,11 +774,15 @@ signal                 width        to               meaning
 ``ctl_req_ack``        NS           txsched          an ACK is owed and its deadline has passed
 ``ctl_req_syn``        NS           txsched          SYN request raised and the session in
                                                      SYN_SENT
-``ctl_req_fin``        NS           txsched          zero (close not built)
-``ctl_req_rst``        NS           txsched          zero (abort and reset not built)
-``ctl_req_probe``      NS           txsched          zero (probes not built)
-``ctl_rtx_req``        NS           txsched          zero (retransmission not built)
+``ctl_req_fin``        NS           txsched          FIN owed (see Requests)
+``ctl_req_rst``        NS           txsched          RST owed, in CLOSED only
+``ctl_req_probe``      NS           txsched          window probe owed
+``ctl_epoch``          NS           txin, txsched    toggles at every open taken
 ====================== ============ ================ =============================================
+
+ctl takes ``txin_busy`` (NS, from txin) for the FIN, ``rtx_hold`` (NS, from the walker) for a
+FIN owed again, ``sess_rst`` (NS, from the top) and ``csr_rcv_wnd``. It sends
+``ctl_rtx_valid``, ``ctl_rtx_sess``, ``ctl_rtx_limit`` and ``ctl_rtx_one`` to the walker.
 
 Reclaimer ports
 ~~~~~~~~~~~~~~~
