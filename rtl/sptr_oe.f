@@ -20,5 +20,6 @@ rtl/sptr_oe_ctl_tmr.v
 rtl/sptr_oe_ctl_rule.v
 rtl/sptr_oe_ctl_arb.v
 rtl/sptr_oe_ctl_rcl.v
+rtl/sptr_oe_rtx.v
 rtl/sptr_oe_ctl.v
 rtl/sptr_oe.v

@@ -143,7 +143,10 @@ module sptr_oe #(
   wire [             NS-1:0] ctl_req_fin;
   wire [             NS-1:0] ctl_req_rst;
   wire [             NS-1:0] ctl_req_probe;
+  // The walker replaces this request; it goes with session control's next change.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NS-1:0] ctl_rtx_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Consumers of these land with the retransmission walker and the launch queue's epochs.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [             NS-1:0] ctl_epoch;
@@ -163,7 +166,34 @@ module sptr_oe #(
   wire [                5:0] rcl_free_words;
   wire                       rcl_fate_rd;
   wire [SESS_AW+DESC_AW-1:0] rcl_fate_addr;
-  wire [               42:0] fate_rd_data;
+  wire [               58:0] fate_rd_data;
+  wire                       fate_rd_perr;
+  wire [ (DESC_AW+1)*NS-1:0] rcl_head;
+  wire [     SBUF_AW*NS-1:0] rcl_whead;
+  wire [             NS-1:0] rtx_hold;
+
+  // RETRANSMISSION WALKER
+  wire                       rtx_fate_rd;
+  wire [SESS_AW+DESC_AW-1:0] rtx_fate_addr;
+  wire [               58:0] rtx_fate_data;
+  wire                       rtx_fate_perr;
+  wire                       rtx_valid;
+  wire [                3:0] rtx_sess;
+  wire [                9:0] rtx_len;
+  wire [        DESC_AW-1:0] rtx_desc;
+  wire [        SBUF_AW-1:0] rtx_start;
+  wire [               31:0] rtx_seq;
+  wire [               15:0] rtx_sum;
+  wire                       rtx_take;
+  // Parity reports of the fate reads, for the parity merge and the session resets.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       rcl_perr_valid;
+  wire [                3:0] rcl_perr_sess;
+  wire [SESS_AW+DESC_AW-1:0] rcl_perr_addr;
+  wire                       rtx_perr_valid;
+  wire [                3:0] rtx_perr_sess;
+  wire [SESS_AW+DESC_AW-1:0] rtx_perr_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // LAUNCH QUEUE AND VERDICTS
   wire                       lq_valid;
@@ -179,6 +209,13 @@ module sptr_oe #(
   wire [                6:0] lq_remain;
   wire                       lq_due;
   wire [                7:0] lq_countdown;
+  wire                       lq_epoch;
+  wire [     SBUF_AW*NS-1:0] txin_word_tail;
+  wire [             NS-1:0] txin_ring_empty;
+  // Until session control takes it for the close path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NS-1:0] txin_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       lq_pop;
   wire                       txin_first;
   wire                       vrd_valid;
@@ -212,6 +249,7 @@ module sptr_oe #(
   wire [        DESC_AW-1:0] sched_desc;
   wire [        SBUF_AW-1:0] sched_start;
   wire [               15:0] sched_sum;
+  wire [               31:0] sched_seq;
   wire                       sched_res;
   wire [                3:0] sched_res_outcome;
   wire                       frm_ready;
@@ -243,14 +281,10 @@ module sptr_oe #(
   wire                       frm_cnt_host;
   wire                       frm_rtx_perr;
   wire [                3:0] frm_rtx_perr_sess;
+  wire                       htx_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       frm_rtx_done;
   wire [                3:0] frm_rtx_done_sess;
-  wire                       htx_ready;
-  wire                       fate_rd_perr;
-  wire [               15:0] fate_rd_sum;
-  wire [               58:0] rtx_fate_data;
-  wire                       rtx_fate_perr;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RECEIVE
   wire                       seg_valid;
@@ -406,6 +440,7 @@ module sptr_oe #(
       .s_vrd_tdata    (s_vrd_tdata),
       .csr_spec_delay (csr_spec_delay),
       .ctl_data_ok    (ctl_data_ok),
+      .ctl_epoch      ({NS{1'b0}}),       // until ctl drives it
       .rcl_free       (rcl_free),
       .rcl_free_sess  (rcl_free_sess),
       .rcl_free_words (rcl_free_words),
@@ -422,8 +457,12 @@ module sptr_oe #(
       .lq_remain      (lq_remain),
       .lq_due         (lq_due),
       .lq_countdown   (lq_countdown),
+      .lq_epoch       (lq_epoch),
       .lq_pop         (lq_pop),
       .txin_first     (txin_first),
+      .txin_busy      (txin_busy),
+      .txin_word_tail (txin_word_tail),
+      .txin_ring_empty(txin_ring_empty),
       .vrd_valid      (vrd_valid),
       .vrd_send       (vrd_send),
       .vrd_tag        (vrd_tag),
@@ -475,6 +514,7 @@ module sptr_oe #(
       .lq_remain        (lq_remain),
       .lq_due           (lq_due),
       .lq_countdown     (lq_countdown),
+      .lq_epoch         (lq_epoch),
       .lq_pop           (lq_pop),
       .txin_first       (txin_first),
       .vrd_valid        (vrd_valid),
@@ -484,6 +524,7 @@ module sptr_oe #(
       .vrd_in_send      (vrd_in_send),
       .vrd_in_tag       (vrd_in_tag),
       .ctl_send_ok      (ctl_send_ok),
+      .ctl_epoch        ({NS{1'b0}}),         // until ctl drives it
       .ctl_snd_una      (ctl_snd_una),
       .ctl_snd_wnd      (ctl_snd_wnd),
       .ctl_peer_mss     (ctl_peer_mss),
@@ -496,11 +537,16 @@ module sptr_oe #(
       .ctl_req_fin      (ctl_req_fin),
       .ctl_req_rst      (ctl_req_rst),
       .ctl_req_probe    (ctl_req_probe),
-      .ctl_rtx_req      (ctl_rtx_req),
-      // Retransmissions and host frames come with those features.
-      .rtx_len          (10'd0),
-      .host_valid       (1'b0),
-      .host_bytes       (11'd0),
+      .rtx_valid        (rtx_valid),
+      .rtx_sess         (rtx_sess),
+      .rtx_len          (rtx_len),
+      .rtx_desc         (rtx_desc),
+      .rtx_start        (rtx_start),
+      .rtx_seq          (rtx_seq),
+      .rtx_sum          (rtx_sum),
+      .rtx_take         (rtx_take),
+      .host_valid       (1'b0),               // until hosttx drives it
+      .host_bytes       (11'd0),              // until hosttx drives it
       .frm_ready        (frm_ready),
       .frm_msg_open     (frm_msg_open),
       .frm_fate_valid   (frm_fate_valid),
@@ -517,6 +563,7 @@ module sptr_oe #(
       .sched_desc       (sched_desc),
       .sched_start      (sched_start),
       .sched_sum        (sched_sum),
+      .sched_seq        (sched_seq),
       .sched_res        (sched_res),
       .sched_res_outcome(sched_res_outcome),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -542,7 +589,7 @@ module sptr_oe #(
       .sched_desc       (sched_desc),
       .sched_start      (sched_start),
       .sched_sum        (sched_sum),
-      .sched_seq        (32'd0),                         // until txsched drives it
+      .sched_seq        (sched_seq),
       .sched_res        (sched_res),
       .sched_res_outcome(sched_res_outcome),
       .frm_ready        (frm_ready),
@@ -577,11 +624,11 @@ module sptr_oe #(
       .sbuf_rd_perr     (sbuf_rd_perr),
       .frm_perr_valid   (frm_perr_valid),
       .frm_perr_addr    (frm_perr_addr),
-      .htx_valid        (1'b0),                          // until hosttx drives it
-      .htx_data         (64'd0),                         // until hosttx drives it
-      .htx_keep         (8'd0),                          // until hosttx drives it
-      .htx_last         (1'b0),                          // until hosttx drives it
-      .htx_perr         (1'b0),                          // until hosttx drives it
+      .htx_valid        (1'b0),               // until hosttx drives it
+      .htx_data         (64'd0),              // until hosttx drives it
+      .htx_keep         (8'd0),               // until hosttx drives it
+      .htx_last         (1'b0),               // until hosttx drives it
+      .htx_perr         (1'b0),               // until hosttx drives it
       .htx_ready        (htx_ready),
       .m_mac_tvalid     (m_mac_tvalid),
       .m_mac_tready     (m_mac_tready),
@@ -601,10 +648,10 @@ module sptr_oe #(
       .frm_res_count    (frm_res_count),
       .rcl_fate_rd      (rcl_fate_rd),
       .rcl_fate_addr    (rcl_fate_addr),
-      .fate_rd_data     ({fate_rd_sum, fate_rd_data}),   // until the reclaimer takes 59 bits
+      .fate_rd_data     (fate_rd_data),
       .fate_rd_perr     (fate_rd_perr),
-      .rtx_fate_rd      (1'b0),                          // until the walker drives it
-      .rtx_fate_addr    ({(SESS_AW + DESC_AW) {1'b0}}),  // until the walker drives it
+      .rtx_fate_rd      (rtx_fate_rd),
+      .rtx_fate_addr    (rtx_fate_addr),
       .rtx_fate_data    (rtx_fate_data),
       .rtx_fate_perr    (rtx_fate_perr),
       .frm_ev_valid     (frm_ev_valid),
@@ -789,17 +836,64 @@ module sptr_oe #(
 
   sptr_oe_ctl_rcl #(
       .SESS_AW(SESS_AW),
+      .SBUF_AW(SBUF_AW),
       .DESC_AW(DESC_AW)
   ) u_rcl (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .frm_res_count (frm_res_count),
-      .ctl_snd_una   (ctl_snd_una),
-      .rcl_fate_rd   (rcl_fate_rd),
-      .rcl_fate_addr (rcl_fate_addr),
-      .fate_rd_data  (fate_rd_data),
-      .rcl_free      (rcl_free),
-      .rcl_free_sess (rcl_free_sess),
-      .rcl_free_words(rcl_free_words)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .frm_res_count  (frm_res_count),
+      .ctl_snd_una    (ctl_snd_una),
+      .ctl_state      (ctl_state),
+      .rtx_hold       (rtx_hold),
+      .txin_word_tail (txin_word_tail),
+      .txin_ring_empty(txin_ring_empty),
+      .rcl_fate_rd    (rcl_fate_rd),
+      .rcl_fate_addr  (rcl_fate_addr),
+      .fate_rd_data   (fate_rd_data),
+      .fate_rd_perr   (fate_rd_perr),
+      .rcl_head       (rcl_head),
+      .rcl_whead      (rcl_whead),
+      .rcl_free       (rcl_free),
+      .rcl_free_sess  (rcl_free_sess),
+      .rcl_free_words (rcl_free_words),
+      .rcl_perr_valid (rcl_perr_valid),
+      .rcl_perr_sess  (rcl_perr_sess),
+      .rcl_perr_addr  (rcl_perr_addr)
+  );
+
+  sptr_oe_rtx #(
+      .SESS_AW(SESS_AW),
+      .SBUF_AW(SBUF_AW),
+      .DESC_AW(DESC_AW)
+  ) u_rtx (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .ctl_rtx_valid    (1'b0),               // until ctl drives it
+      .ctl_rtx_sess     (4'd0),               // until ctl drives it
+      .ctl_rtx_limit    (32'd0),              // until ctl drives it
+      .ctl_rtx_one      (1'b0),               // until ctl drives it
+      .ctl_state        (ctl_state),
+      .ctl_snd_una      (ctl_snd_una),
+      .frm_res_count    (frm_res_count),
+      .rcl_head         (rcl_head),
+      .rcl_whead        (rcl_whead),
+      .rtx_fate_rd      (rtx_fate_rd),
+      .rtx_fate_addr    (rtx_fate_addr),
+      .rtx_fate_data    (rtx_fate_data),
+      .rtx_fate_perr    (rtx_fate_perr),
+      .rtx_valid        (rtx_valid),
+      .rtx_sess         (rtx_sess),
+      .rtx_len          (rtx_len),
+      .rtx_desc         (rtx_desc),
+      .rtx_start        (rtx_start),
+      .rtx_seq          (rtx_seq),
+      .rtx_sum          (rtx_sum),
+      .rtx_take         (rtx_take),
+      .frm_rtx_done     (frm_rtx_done),
+      .frm_rtx_done_sess(frm_rtx_done_sess),
+      .rtx_hold         (rtx_hold),
+      .rtx_perr_valid   (rtx_perr_valid),
+      .rtx_perr_sess    (rtx_perr_sess),
+      .rtx_perr_addr    (rtx_perr_addr)
   );
 endmodule

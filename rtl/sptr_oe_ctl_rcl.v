@@ -1,6 +1,7 @@
 // Descriptor reclaimer: frees each session's resolved descriptors in ring order.
 module sptr_oe_ctl_rcl #(
     parameter SESS_AW = 4,
+    parameter SBUF_AW = 8,
     parameter DESC_AW = 6
 ) (
     input wire clk,
@@ -8,14 +9,26 @@ module sptr_oe_ctl_rcl #(
 
     input wire [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
     input wire [         (32<<SESS_AW)-1:0] ctl_snd_una,
+    input wire [          (4<<SESS_AW)-1:0] ctl_state,
+    input wire [          (1<<SESS_AW)-1:0] rtx_hold,
+    input wire [    (SBUF_AW<<SESS_AW)-1:0] txin_word_tail,
+    input wire [          (1<<SESS_AW)-1:0] txin_ring_empty,
 
     output wire                       rcl_fate_rd,
     output wire [SESS_AW+DESC_AW-1:0] rcl_fate_addr,
-    input  wire [               42:0] fate_rd_data,
+    input  wire [               58:0] fate_rd_data,
+    input  wire                       fate_rd_perr,
+
+    output wire [((DESC_AW+1)<<SESS_AW)-1:0] rcl_head,
+    output wire [    (SBUF_AW<<SESS_AW)-1:0] rcl_whead,
 
     output reg       rcl_free,
     output reg [3:0] rcl_free_sess,
-    output reg [5:0] rcl_free_words
+    output reg [5:0] rcl_free_words,
+
+    output reg                       rcl_perr_valid,
+    output reg [                3:0] rcl_perr_sess,
+    output reg [SESS_AW+DESC_AW-1:0] rcl_perr_addr
 );
 
   `include "sptr_oe_defs.vh"
@@ -23,6 +36,7 @@ module sptr_oe_ctl_rcl #(
   // SIZES
   localparam NS = 1 << SESS_AW;
   localparam CNT_W = DESC_AW + 1;  // ring position with a lap bit
+  localparam WORDS_W = SBUF_AW + OE_MSG_WORDS_W;  // word sums at any SBUF_AW
   localparam FATE_SEQ_LSB = 0;
   localparam FATE_LEN_LSB = 32;
   localparam FATE_SENT_BIT = 42;
@@ -39,31 +53,41 @@ module sptr_oe_ctl_rcl #(
   endfunction
 
   // HEADS
-  reg  [CNT_W*NS-1:0] head_q;
-  wire [   CNT_W-1:0] head_arr                                    [0:NS-1];
-  wire [   CNT_W-1:0] res_arr                                     [0:NS-1];
-  wire [        31:0] una_arr                                     [0:NS-1];
-  wire [      NS-1:0] head_step;
+  reg  [  CNT_W*NS-1:0] head_q;
+  reg  [SBUF_AW*NS-1:0] whead_q;
+  wire [     CNT_W-1:0] head_arr  [0:NS-1];
+  wire [     CNT_W-1:0] res_arr   [0:NS-1];
+  wire [          31:0] una_arr   [0:NS-1];
+  wire [        NS-1:0] closed;
+  wire [        NS-1:0] drain;
+  wire [        NS-1:0] head_step;
+
+  assign rcl_head  = head_q;
+  assign rcl_whead = whead_q;
 
   // SCAN
   // Sessions are visited in turn. A session whose head is already on its way through the read
   // is passed over, so no descriptor is read twice.
-  reg  [ SESS_AW-1:0] scan_q;
-  wire [   CNT_W-1:0] scan_head;
-  wire [   CNT_W-1:0] scan_res;
-  wire                scan_busy;
-  wire                scan_hit;
-  reg                 rd_q;
-  reg  [ SESS_AW-1:0] rd_sess_q;
-  reg                 cmp_q;
-  reg  [ SESS_AW-1:0] cmp_sess_q;
-  reg                 cmp_dead_q;
-  reg  [        31:0] cmp_end_q;
-  reg  [        31:0] cmp_una_q;
-  reg  [         5:0] cmp_words_q;
-  wire                cmp_free;
+  reg  [SESS_AW-1:0] scan_q;
+  wire [  CNT_W-1:0] scan_head;
+  wire [  CNT_W-1:0] scan_res;
+  wire               scan_busy;
+  wire               scan_hit;
+  reg                rd_q;
+  reg  [SESS_AW-1:0] rd_sess_q;
+  reg                cmp_q;
+  reg  [SESS_AW-1:0] cmp_sess_q;
+  reg                cmp_dead_q;
+  reg                cmp_drain_q;
+  reg                cmp_perr_q;
+  reg  [       31:0] cmp_end_q;
+  reg  [       31:0] cmp_una_q;
+  reg  [        5:0] cmp_words_q;
+  wire               cmp_act;
+  wire               cmp_free;
+  wire               cmp_bad;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        31:0] cmp_gap;  // only its sign is the comparison
+  wire [       31:0] cmp_gap;  // only its sign is the comparison
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign scan_head = head_arr[scan_q];
@@ -110,30 +134,69 @@ module sptr_oe_ctl_rcl #(
   always @(posedge clk) begin
     cmp_sess_q  <= rd_sess_q;
     cmp_dead_q  <= !fate_sent;
+    cmp_drain_q <= drain[rd_sess_q];
+    cmp_perr_q  <= fate_rd_perr;
     cmp_end_q   <= fate_seq + {22'd0, fate_len};
     cmp_una_q   <= una_arr[rd_sess_q];
     cmp_words_q <= fate_len[9:4] + {5'd0, fate_len[3:0] != 4'd0};
   end
 
-  // The segment is wholly acknowledged when snd_una is at or past its end, modulo 2^32.
+  // A held session frees nothing, and its head is read again on a later visit. A descriptor
+  // that failed parity is freed without its words, which stay taken.
   assign cmp_gap  = cmp_una_q - cmp_end_q;
-  assign cmp_free = cmp_q && (cmp_dead_q || !cmp_gap[31]);
+  assign cmp_act  = cmp_q && !rtx_hold[cmp_sess_q];
+  assign cmp_bad  = cmp_act && cmp_perr_q;
+  assign cmp_free = cmp_act && (cmp_perr_q || cmp_dead_q || cmp_drain_q || !cmp_gap[31]);
 
   // FREE
+  // Once CLOSED, every resolved descriptor goes back, acknowledged or not. The descriptors
+  // resolved by the time the session leaves CLOSED are drained with the same rule, so that a
+  // quick reopen does not judge them against the new snd_una.
+  reg  [CNT_W*NS-1:0] drain_end_q;
+  reg  [      NS-1:0] drain_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ WORDS_W-1:0] cmp_words_wide;  // widened so that any SBUF_AW takes its low bits
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmp_words_wide = {{SBUF_AW{1'b0}}, cmp_words_q};
+
   genvar sess_index;
   generate
     for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_head
       localparam [SESS_AW-1:0] SESS_ID = sess_index;
+      wire [CNT_W-1:0] drain_end;
+
       assign head_step[sess_index] = cmp_free && cmp_sess_q == SESS_ID;
-      assign head_arr[sess_index]  = head_q[CNT_W*sess_index+:CNT_W];
-      assign res_arr[sess_index]   = frm_res_count[CNT_W*sess_index+:CNT_W];
-      assign una_arr[sess_index]   = ctl_snd_una[32*sess_index+:32];
+      assign head_arr[sess_index] = head_q[CNT_W*sess_index+:CNT_W];
+      assign res_arr[sess_index] = frm_res_count[CNT_W*sess_index+:CNT_W];
+      assign una_arr[sess_index] = ctl_snd_una[32*sess_index+:32];
+      assign closed[sess_index] = ctl_state[4*sess_index+:4] == OE_ST_CLOSED;
+      assign drain_end = drain_end_q[CNT_W*sess_index+:CNT_W];
+      assign drain[sess_index]     = closed[sess_index] ||
+          (drain_q[sess_index] && head_arr[sess_index] != drain_end);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          head_q[CNT_W*sess_index+:CNT_W] <= {CNT_W{1'b0}};
-        end else if (head_step[sess_index]) begin
-          head_q[CNT_W*sess_index+:CNT_W] <= head_q[CNT_W*sess_index+:CNT_W] + CNT_ONE;
+          head_q[CNT_W*sess_index+:CNT_W]      <= {CNT_W{1'b0}};
+          whead_q[SBUF_AW*sess_index+:SBUF_AW] <= {SBUF_AW{1'b0}};
+          drain_end_q[CNT_W*sess_index+:CNT_W] <= {CNT_W{1'b0}};
+          drain_q[sess_index]                  <= 1'b0;
+        end else begin
+          drain_q[sess_index] <= drain[sess_index];
+          if (closed[sess_index]) begin
+            drain_end_q[CNT_W*sess_index+:CNT_W] <= res_arr[sess_index];
+          end
+          if (head_step[sess_index]) begin
+            head_q[CNT_W*sess_index+:CNT_W] <= head_arr[sess_index] + CNT_ONE;
+            if (!cmp_bad) begin
+              whead_q[SBUF_AW*sess_index+:SBUF_AW] <= whead_q[SBUF_AW*sess_index+:SBUF_AW] +
+                  cmp_words_wide[SBUF_AW-1:0];
+            end
+          end else if (txin_ring_empty[sess_index]) begin
+            // With no descriptor held the word head is the intake's tail. This also brings it
+            // back in line after a descriptor whose length failed parity.
+            whead_q[SBUF_AW*sess_index+:SBUF_AW] <= txin_word_tail[SBUF_AW*sess_index+:SBUF_AW];
+          end
         end
       end
     end
@@ -141,15 +204,19 @@ module sptr_oe_ctl_rcl #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rcl_free <= 1'b0;
+      rcl_free       <= 1'b0;
+      rcl_perr_valid <= 1'b0;
     end else begin
-      rcl_free <= cmp_free;
+      rcl_free       <= cmp_free;
+      rcl_perr_valid <= cmp_bad;
     end
   end
 
   always @(posedge clk) begin
     rcl_free_sess  <= sess_port(cmp_sess_q);
-    rcl_free_words <= cmp_words_q;
+    rcl_free_words <= cmp_bad ? 6'd0 : cmp_words_q;
+    rcl_perr_sess  <= sess_port(cmp_sess_q);
+    rcl_perr_addr  <= {cmp_sess_q, head_arr[cmp_sess_q][DESC_AW-1:0]};
   end
 
 endmodule

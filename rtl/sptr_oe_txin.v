@@ -23,6 +23,7 @@ module sptr_oe_txin #(
     input wire [7:0] csr_spec_delay,
 
     input wire [(1<<SESS_AW)-1:0] ctl_data_ok,
+    input wire [(1<<SESS_AW)-1:0] ctl_epoch,
 
     input wire       rcl_free,
     input wire [3:0] rcl_free_sess,
@@ -41,8 +42,13 @@ module sptr_oe_txin #(
     output wire [        6:0] lq_remain,
     output wire               lq_due,
     output wire [        7:0] lq_countdown,
+    output wire               lq_epoch,
     input  wire               lq_pop,
     output wire               txin_first,
+
+    output wire [      (1<<SESS_AW)-1:0] txin_busy,
+    output wire [(SBUF_AW<<SESS_AW)-1:0] txin_word_tail,
+    output wire [      (1<<SESS_AW)-1:0] txin_ring_empty,
 
     output wire        vrd_valid,
     output wire        vrd_send,
@@ -356,6 +362,9 @@ module sptr_oe_txin #(
           (rollback_hit ? cur_need_wide : {WIDE_W{1'b0}}) -
           (reserve_hit ? need_wide : {WIDE_W{1'b0}});
 
+      assign txin_word_tail[SBUF_AW*sess_index+:SBUF_AW] = word_tail[sess_index];
+      assign txin_ring_empty[sess_index] = free_descs[sess_index] == DFREE_INIT;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           free_words[sess_index] <= FREE_INIT;
@@ -442,6 +451,7 @@ module sptr_oe_txin #(
   reg  [TICKET_W-1:0] e_ticket       [0:LQ_DEPTH-1];
   reg  [REMAIN_W-1:0] e_remain       [0:LQ_DEPTH-1];
   reg  [         7:0] e_countdown    [0:LQ_DEPTH-1];
+  reg                 e_epoch        [0:LQ_DEPTH-1];
   wire                lq_push;
   wire                lq_full;
   wire [   LQ_AW-1:0] entry_now;
@@ -474,6 +484,30 @@ module sptr_oe_txin #(
       end
     end
   end
+
+  // Entries per session, for the close path: FIN waits until none is left.
+  reg [LQ_AW:0] sess_entries_q[0:NS-1];
+
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_busy
+      localparam [SESS_AW-1:0] SESS_ID = sess_index;
+      wire push_hit;
+      wire pop_hit;
+
+      assign push_hit = lq_push && u_sess == SESS_ID;
+      assign pop_hit = lq_pop && e_sess[lq_rd_ptr] == SESS_ID;
+      assign txin_busy[sess_index] = sess_entries_q[sess_index] != {(LQ_AW + 1) {1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sess_entries_q[sess_index] <= {(LQ_AW + 1) {1'b0}};
+        end else begin
+          sess_entries_q[sess_index] <= sess_entries_q[sess_index] +
+              {{LQ_AW{1'b0}}, push_hit} - {{LQ_AW{1'b0}}, pop_hit};
+        end
+      end
+    end
+  endgenerate
 
   // Entry control fields
   genvar entry_index;
@@ -527,6 +561,7 @@ module sptr_oe_txin #(
       e_len[lq_wr_ptr]   <= u_len;
       e_desc[lq_wr_ptr]  <= desc_tail[u_sess];
       e_start[lq_wr_ptr] <= word_tail[u_sess];
+      e_epoch[lq_wr_ptr] <= ctl_epoch[u_sess];
     end
     if (app_beat && last) begin
       e_sum[entry_now] <= sum_next;
@@ -552,6 +587,7 @@ module sptr_oe_txin #(
   assign lq_remain    = e_remain[lq_rd_ptr];
   assign lq_countdown = e_countdown[lq_rd_ptr];
   assign lq_due       = e_countdown[lq_rd_ptr] == 8'd0;
+  assign lq_epoch     = e_epoch[lq_rd_ptr];
 
   assign s_app_tready = ready_q && !lq_full;
 

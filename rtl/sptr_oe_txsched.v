@@ -20,6 +20,7 @@ module sptr_oe_txsched #(
     input  wire [        6:0] lq_remain,
     input  wire               lq_due,
     input  wire [        7:0] lq_countdown,
+    input  wire               lq_epoch,
     output wire               lq_pop,
     input  wire               txin_first,
 
@@ -31,6 +32,7 @@ module sptr_oe_txsched #(
     input wire [15:0] vrd_in_tag,
 
     input wire [ (1<<SESS_AW)-1:0] ctl_send_ok,
+    input wire [ (1<<SESS_AW)-1:0] ctl_epoch,
     input wire [(32<<SESS_AW)-1:0] ctl_snd_una,
     input wire [(16<<SESS_AW)-1:0] ctl_snd_wnd,
     input wire [(16<<SESS_AW)-1:0] ctl_peer_mss,
@@ -44,10 +46,18 @@ module sptr_oe_txsched #(
     input wire [(1<<SESS_AW)-1:0] ctl_req_fin,
     input wire [(1<<SESS_AW)-1:0] ctl_req_rst,
     input wire [(1<<SESS_AW)-1:0] ctl_req_probe,
-    input wire [(1<<SESS_AW)-1:0] ctl_rtx_req,
-    input wire [             9:0] rtx_len,
-    input wire                    host_valid,
-    input wire [            10:0] host_bytes,
+
+    input  wire               rtx_valid,
+    input  wire [        3:0] rtx_sess,
+    input  wire [        9:0] rtx_len,
+    input  wire [DESC_AW-1:0] rtx_desc,
+    input  wire [SBUF_AW-1:0] rtx_start,
+    input  wire [       31:0] rtx_seq,
+    input  wire [       15:0] rtx_sum,
+    output wire               rtx_take,
+
+    input wire        host_valid,
+    input wire [10:0] host_bytes,
 
     input wire                     frm_ready,
     input wire                     frm_msg_open,
@@ -66,6 +76,7 @@ module sptr_oe_txsched #(
     output reg  [DESC_AW-1:0] sched_desc,
     output reg  [SBUF_AW-1:0] sched_start,
     output reg  [       15:0] sched_sum,
+    output reg  [       31:0] sched_seq,
     output reg                sched_res,
     output reg  [        3:0] sched_res_outcome,
     output wire               sched_ctl_sent,
@@ -320,25 +331,18 @@ module sptr_oe_txsched #(
   wire    [KINDS*NS-1:0] ctl_req_all;
   reg     [KINDS*NS-1:0] ctl_mask_q;
   wire    [KINDS*NS-1:0] ctl_live;
-  reg     [      NS-1:0] rtx_mask_q;
-  wire    [      NS-1:0] rtx_live;
   reg                    ctl_cand_q;
   reg     [ SESS_AW-1:0] ctl_cand_sess_q;
   reg     [OE_CTL_W-1:0] ctl_cand_kind_q;
-  reg                    rtx_cand_q;
-  reg     [ SESS_AW-1:0] rtx_cand_sess_q;
   reg                    ctl_pick;
   reg     [ SESS_AW-1:0] ctl_pick_sess;
   reg     [OE_CTL_W-1:0] ctl_pick_kind;
-  reg                    rtx_pick;
-  reg     [ SESS_AW-1:0] rtx_pick_sess;
   integer                scan;
   integer                slot;
 
   // Kind order within a session: RST, SYN, FIN, ACK, probe.
   assign ctl_req_all = {ctl_req_probe, ctl_req_ack, ctl_req_fin, ctl_req_syn, ctl_req_rst};
   assign ctl_live = ctl_req_all & ~ctl_mask_q;
-  assign rtx_live = ctl_rtx_req & ~rtx_mask_q;
 
   function [OE_CTL_W-1:0] kind_of_slot;
     input integer slot_number;
@@ -370,37 +374,21 @@ module sptr_oe_txsched #(
     end
   end
 
-  always @(*) begin
-    rtx_pick      = 1'b0;
-    rtx_pick_sess = {SESS_AW{1'b0}};
-    for (scan = NS - 1; scan >= 0; scan = scan - 1) begin
-      if (rtx_live[scan]) begin
-        rtx_pick      = 1'b1;
-        rtx_pick_sess = scan[SESS_AW-1:0];
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_cand_q      <= 1'b0;
       ctl_cand_sess_q <= {SESS_AW{1'b0}};
       ctl_cand_kind_q <= OE_CTL_ACK;
-      rtx_cand_q      <= 1'b0;
-      rtx_cand_sess_q <= {SESS_AW{1'b0}};
     end else begin
       ctl_cand_q      <= ctl_pick;
       ctl_cand_sess_q <= ctl_pick_sess;
       ctl_cand_kind_q <= ctl_pick_kind;
-      rtx_cand_q      <= rtx_pick;
-      rtx_cand_sess_q <= rtx_pick_sess;
     end
   end
 
   // The registered pick is checked against the live request, which ctl may have dropped.
   wire [   KINDS-1:0] ctl_cand_slot;
   wire [KINDS*NS-1:0] ctl_cand_onehot;
-  wire [      NS-1:0] rtx_cand_onehot;
   wire [      NS-1:0] sess_onehot;
   wire                ctl_ready;
   wire                rtx_ready;
@@ -420,9 +408,17 @@ module sptr_oe_txsched #(
   endgenerate
 
   assign sess_onehot = {{(NS - 1) {1'b0}}, 1'b1} << ctl_cand_sess_q;
-  assign rtx_cand_onehot = {{(NS - 1) {1'b0}}, 1'b1} << rtx_cand_sess_q;
-  assign ctl_ready = ctl_cand_q && (ctl_cand_slot != {KINDS{1'b0}});
-  assign rtx_ready = rtx_cand_q && rtx_live[rtx_cand_sess_q];
+  assign ctl_ready   = ctl_cand_q && (ctl_cand_slot != {KINDS{1'b0}});
+
+  // RETRANSMISSION AND HOST OFFERS
+  // Their wire times come from a registered product, so an offer is ready from its second
+  // cycle. The walker and the host FIFO drop their offer for a cycle after each go.
+  reg  rtx_seen_q;
+  reg  host_seen_q;
+  wire host_ready;
+
+  assign rtx_ready  = rtx_valid && rtx_seen_q;
+  assign host_ready = host_valid && host_seen_q;
 
   // HEAD OF THE LAUNCH QUEUE
   wire                busy;
@@ -475,7 +471,8 @@ module sptr_oe_txsched #(
   assign head_fits = (len_room <= wnd_room_q[head_sess]) &&
       (len_room <= cap_room_q[head_sess]) &&
       (len_plain <= mss_room_q[head_sess]);
-  assign head_send_ok = ctl_send_ok[head_sess];
+  // A message queued before the session's latest open belongs to an earlier connection.
+  assign head_send_ok = ctl_send_ok[head_sess] && lq_epoch == ctl_epoch[head_sess];
   assign head_ready = lq_valid && lq_complete && !busy;
 
   // A speculative head without its verdict is handed to the framer only when its first beat
@@ -571,7 +568,7 @@ module sptr_oe_txsched #(
   assign others_ok = !busy && frm_ready && csr_tx_en && (lq_valid || !txin_first) && !head_mac_wait;
   assign ctl_ok = others_ok && ctl_ready && ctl_fits && ctl_soon;
   assign rtx_ok = others_ok && rtx_ready && rtx_fits && rtx_soon;
-  assign host_ok = others_ok && host_valid && host_fits && host_soon;
+  assign host_ok = others_ok && host_ready && host_fits && host_soon;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -585,12 +582,12 @@ module sptr_oe_txsched #(
       rtx_starve_q <= (!rtx_ready || sched_cls == OE_CLS_RTX) ? 4'd0 :
           (sched_cls != OE_CLS_HOST && rtx_starve_q != STARVE_LIMIT) ? rtx_starve_q + 4'd1 :
           rtx_starve_q;
-      host_starve_q <= (!host_valid || sched_cls == OE_CLS_HOST) ? 4'd0 :
+      host_starve_q <= (!host_ready || sched_cls == OE_CLS_HOST) ? 4'd0 :
           (host_starve_q != STARVE_LIMIT) ? host_starve_q + 4'd1 : host_starve_q;
     end else begin
       ctl_starve_q  <= ctl_ready ? ctl_starve_q : 4'd0;
       rtx_starve_q  <= rtx_ready ? rtx_starve_q : 4'd0;
-      host_starve_q <= host_valid ? host_starve_q : 4'd0;
+      host_starve_q <= host_ready ? host_starve_q : 4'd0;
     end
   end
 
@@ -629,11 +626,9 @@ module sptr_oe_txsched #(
   // OUTPUTS
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SESS_AW+3:0] ctl_sess_wide;  // zero-extends a session to the 4-bit field
-  wire [SESS_AW+3:0] rtx_sess_wide;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ctl_sess_wide = {4'd0, ctl_cand_sess_q};
-  assign rtx_sess_wide = {4'd0, rtx_cand_sess_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -648,6 +643,7 @@ module sptr_oe_txsched #(
       sched_desc        <= {DESC_AW{1'b0}};
       sched_start       <= {SBUF_AW{1'b0}};
       sched_sum         <= 16'd0;
+      sched_seq         <= 32'd0;
       sched_res_outcome <= OE_OUT_SENT;
       go_wire_q         <= {WIRE_W{1'b0}};
     end else begin
@@ -664,6 +660,7 @@ module sptr_oe_txsched #(
         sched_desc  <= lq_desc;
         sched_start <= lq_start;
         sched_sum   <= lq_sum;
+        sched_seq   <= 32'd0;
       end else if (pick == PICK_CTL) begin
         sched_cls  <= OE_CLS_CTL;
         sched_sess <= ctl_sess_wide[3:0];
@@ -672,12 +669,16 @@ module sptr_oe_txsched #(
         sched_len  <= {OE_LEN_W{1'b0}};
         go_wire_q  <= ctl_wire;
       end else if (pick == PICK_RTX) begin
-        sched_cls  <= OE_CLS_RTX;
-        sched_sess <= rtx_sess_wide[3:0];
-        sched_kind <= OE_CTL_ACK;
-        sched_spec <= 1'b0;
-        sched_len  <= rtx_len;
-        go_wire_q  <= rtx_wire;
+        sched_cls   <= OE_CLS_RTX;
+        sched_sess  <= rtx_sess;
+        sched_kind  <= OE_CTL_ACK;
+        sched_spec  <= 1'b0;
+        sched_len   <= rtx_len;
+        sched_desc  <= rtx_desc;
+        sched_start <= rtx_start;
+        sched_sum   <= rtx_sum;
+        sched_seq   <= rtx_seq;
+        go_wire_q   <= rtx_wire;
       end else if (pick == PICK_HOST) begin
         sched_cls  <= OE_CLS_HOST;
         sched_sess <= 4'd0;
@@ -691,17 +692,25 @@ module sptr_oe_txsched #(
 
   assign lq_pop = sched_res || msg_go;
   assign sched_ctl_sent = sched_go && sched_cls == OE_CLS_CTL;
+  assign rtx_take = sched_go && sched_cls == OE_CLS_RTX;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_seen_q  <= 1'b0;
+      host_seen_q <= 1'b0;
+    end else begin
+      rtx_seen_q  <= rtx_valid && !rtx_take;
+      host_seen_q <= host_valid && !(sched_go && sched_cls == OE_CLS_HOST);
+    end
+  end
 
   // A mask bit is set on the edge that raises the go, so the next pick already skips it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_mask_q <= {KINDS * NS{1'b0}};
-      rtx_mask_q <= {NS{1'b0}};
     end else begin
       ctl_mask_q <= (ctl_mask_q & ctl_req_all) |
           ((pick == PICK_CTL) ? ctl_cand_onehot : {KINDS * NS{1'b0}});
-      rtx_mask_q <= (rtx_mask_q & ctl_rtx_req) |
-          ((pick == PICK_RTX) ? rtx_cand_onehot : {NS{1'b0}});
     end
   end
 

@@ -22,3 +22,5 @@ dv/checkers/sptr_oe_txfrm_pay_checker.sv
 dv/checkers/sptr_oe_txfrm_res_checker.sv
 dv/checkers/sptr_oe_txfrm_bind.sv
 dv/checkers/sptr_oe_ctl_tmr_checker.sv
+dv/checkers/sptr_oe_rtx_checker.sv
+dv/checkers/sptr_oe_rtx_bind.sv

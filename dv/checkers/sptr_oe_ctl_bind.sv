@@ -105,5 +105,9 @@ bind sptr_oe_ctl_rcl sptr_oe_ctl_rcl_checker #(
     .free_head     (head_arr[cmp_sess_q]),
     .free_res      (res_arr[cmp_sess_q]),
     .rcl_free      (rcl_free),
-    .rcl_free_words(rcl_free_words)
+    .rcl_free_words(rcl_free_words),
+    .rcl_perr_valid(rcl_perr_valid),
+    .cmp_bad       (cmp_bad),
+    .rtx_hold      (rtx_hold),
+    .head_q        (head_q)
 );

@@ -18,7 +18,12 @@ module sptr_oe_ctl_rcl_checker #(
     input logic [  DESC_AW:0] free_head,
     input logic [  DESC_AW:0] free_res,
     input logic               rcl_free,
-    input logic [        5:0] rcl_free_words
+    input logic [        5:0] rcl_free_words,
+    input logic               rcl_perr_valid,
+    input logic               cmp_bad,
+
+    input logic [(1<<SESS_AW)-1:0] rtx_hold,
+    input logic [((DESC_AW+1)<<SESS_AW)-1:0] head_q
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -44,7 +49,23 @@ module sptr_oe_ctl_rcl_checker #(
                    !(cmp_q && cmp_sess_q == scan_q));
 
   // FREE PULSES
+  // A descriptor whose fate failed parity is freed without its words.
   a_free_words :
-  assert property (rcl_free |-> rcl_free_words >= 1 && rcl_free_words <= 32);
+  assert property (rcl_free && !rcl_perr_valid |-> rcl_free_words >= 1 && rcl_free_words <= 32);
+  a_perr_frees_descriptor :
+  assert property (rcl_perr_valid |-> rcl_free && rcl_free_words == 0);
+  a_bad_is_freed :
+  assert property (cmp_bad |-> cmp_free);
+
+  // HOLD
+  // While the walker holds a session its head stays where the walk found it.
+  localparam NS = 1 << SESS_AW;
+  genvar sess_index;
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index++) begin : g_hold
+      a_hold_freezes_head :
+      assert property (rtx_hold[sess_index] |=> $stable(head_q[(DESC_AW+1)*sess_index+:DESC_AW+1]));
+    end
+  endgenerate
 
 endmodule

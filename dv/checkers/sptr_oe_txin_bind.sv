@@ -1,7 +1,8 @@
 // Binds the intake checker into every sptr_oe_txin.
 bind sptr_oe_txin sptr_oe_txin_checker #(
     .LQ_AW (LQ_AW),
-    .VRD_AW(VRD_AW)
+    .VRD_AW(VRD_AW),
+    .NS_W  (NS)
 ) u_txin_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -33,5 +34,7 @@ bind sptr_oe_txin sptr_oe_txin_checker #(
     .rollback       (rollback),
     .in_msg_q       (in_msg_q),
     .spec_ahead_q   (spec_ahead_q),
-    .spec_launch    (spec_launch)
+    .spec_launch    (spec_launch),
+    .lq_sess        (lq_sess),
+    .txin_busy      (txin_busy)
 );

@@ -2,7 +2,8 @@
 module sptr_oe_txin_checker #(
     parameter LQ_AW   = 4,
     parameter VRD_AW  = 4,
-    parameter PEND_AW = (LQ_AW < 2) ? 2 : LQ_AW
+    parameter PEND_AW = (LQ_AW < 2) ? 2 : LQ_AW,
+    parameter NS_W    = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,7 +39,10 @@ module sptr_oe_txin_checker #(
     input logic             rollback,
     input logic             in_msg_q,
     input logic [      1:0] spec_ahead_q,
-    input logic             spec_launch
+    input logic             spec_launch,
+
+    input logic [     3:0] lq_sess,
+    input logic [NS_W-1:0] txin_busy
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -118,6 +122,14 @@ module sptr_oe_txin_checker #(
   assert property (s_app_tvalid && s_app_tready && !s_app_tlast |=> in_msg_q);
   a_verdict_kept :
   assert property (vf_push == (s_vrd_tvalid && s_vrd_tready && !vrd_discard));
+
+  // SESSIONS WITH QUEUED MESSAGES
+  a_busy_head :
+  assert property (lq_valid |-> txin_busy[lq_sess]);
+  a_busy_none :
+  assert property (lq_count == 0 |-> txin_busy == '0);
+  a_busy_bound :
+  assert property ($countones(txin_busy) <= lq_count);
 
   // SESSION SPACE
   a_reserve_or_rollback :

@@ -37,5 +37,18 @@ bind sptr_oe_txsched sptr_oe_txsched_checker #(
     .go_wire          (go_wire),
     .guard_on         (guard_on),
     .target_rel       (target_rel),
-    .csr_spec_delay   (csr_spec_delay)
+    .csr_spec_delay   (csr_spec_delay),
+    .lq_epoch         (lq_epoch),
+    .lq_sess          (lq_sess),
+    .ctl_epoch        (ctl_epoch),
+    .rtx_valid        (rtx_valid),
+    .rtx_seen_q       (rtx_seen_q),
+    .rtx_sess         (rtx_sess),
+    .rtx_len          (rtx_len),
+    .rtx_seq          (rtx_seq),
+    .rtx_take         (rtx_take),
+    .host_valid       (host_valid),
+    .host_seen_q      (host_seen_q),
+    .sched_len        (sched_len),
+    .sched_seq        (sched_seq)
 );

@@ -42,7 +42,21 @@ module sptr_oe_txsched_checker #(
     input logic [11:0] go_wire,
     input logic        guard_on,
     input logic [11:0] target_rel,
-    input logic [ 7:0] csr_spec_delay
+    input logic [ 7:0] csr_spec_delay,
+
+    input logic                    lq_epoch,
+    input logic [             3:0] lq_sess,
+    input logic [(1<<SESS_AW)-1:0] ctl_epoch,
+    input logic                    rtx_valid,
+    input logic                    rtx_seen_q,
+    input logic [             3:0] rtx_sess,
+    input logic [             9:0] rtx_len,
+    input logic [            31:0] rtx_seq,
+    input logic                    rtx_take,
+    input logic                    host_valid,
+    input logic                    host_seen_q,
+    input logic [             9:0] sched_len,
+    input logic [            31:0] sched_seq
 );
 
   `include "sptr_oe_defs.vh"
@@ -156,6 +170,35 @@ module sptr_oe_txsched_checker #(
   end
   a_ctl_served_once :
   assert property (sched_ctl_sent |-> !served_q[sched_kind][sched_sess[SESS_AW-1:0]]);
+
+  // RETRANSMISSION AND HOST GOES
+  // A go of either class takes an offer shown for two cycles at least, so that its wire time
+  // is formed from the offer itself, and a retransmission go carries the offer's fields.
+  a_rtx_take_is_go :
+  assert property (rtx_take == (sched_go && sched_cls == OE_CLS_RTX));
+  a_rtx_go_offered :
+  assert property (rtx_take |-> $past(rtx_valid) && $past(rtx_seen_q));
+  a_rtx_go_fields :
+  assert property (rtx_take |-> sched_sess == $past(
+      rtx_sess
+  ) && sched_len == $past(
+      rtx_len
+  ) && sched_seq == $past(
+      rtx_seq
+  ));
+  a_host_go_offered :
+  assert property (sched_go && sched_cls == OE_CLS_HOST |-> $past(
+      host_valid
+  ) && $past(
+      host_seen_q
+  ));
+
+  // INCARNATIONS
+  // A message frame never leaves for a session opened again since the message arrived.
+  a_msg_go_epoch :
+  assert property (sched_go && sched_cls == OE_CLS_MSG |-> $past(
+      lq_epoch == ctl_epoch[lq_sess[SESS_AW-1:0]]
+  ));
 
   // CYCLE COUNT
   a_cycle_count :

@@ -155,20 +155,32 @@ module tb_sptr_oe_ctl #(
       .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
   );
 
+  // The walker and the intake are not in this bench: nothing holds the reclaimer, and the
+  // word heads are not checked.
   sptr_oe_ctl_rcl #(
       .SESS_AW(SESS_AW),
       .DESC_AW(DESC_AW)
   ) rcl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frm_res_count (frm_res_count),
-      .ctl_snd_una   (ctl_snd_una),
-      .rcl_fate_rd   (rcl_fate_rd),
-      .rcl_fate_addr (rcl_fate_addr),
-      .fate_rd_data  (fate_rd_data),
-      .rcl_free      (rcl_free),
-      .rcl_free_sess (rcl_free_sess),
-      .rcl_free_words(rcl_free_words)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frm_res_count  (frm_res_count),
+      .ctl_snd_una    (ctl_snd_una),
+      .ctl_state      (ctl_state),
+      .rtx_hold       ('0),
+      .txin_word_tail ('0),
+      .txin_ring_empty('0),
+      .rcl_fate_rd    (rcl_fate_rd),
+      .rcl_fate_addr  (rcl_fate_addr),
+      .fate_rd_data   ({16'd0, fate_rd_data}),
+      .fate_rd_perr   (1'b0),
+      .rcl_head       (),
+      .rcl_whead      (),
+      .rcl_free       (rcl_free),
+      .rcl_free_sess  (rcl_free_sess),
+      .rcl_free_words (rcl_free_words),
+      .rcl_perr_valid (),
+      .rcl_perr_sess  (),
+      .rcl_perr_addr  ()
   );
 
   // BENCH STATE

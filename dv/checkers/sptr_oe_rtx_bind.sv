@@ -1,0 +1,37 @@
+// Binds the walker checker into every sptr_oe_rtx.
+bind sptr_oe_rtx sptr_oe_rtx_checker #(
+    .SESS_AW(SESS_AW),
+    .SBUF_AW(SBUF_AW),
+    .DESC_AW(DESC_AW)
+) u_rtx_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_rtx_valid    (ctl_rtx_valid),
+    .closed           (closed),
+    .rtx_hold         (rtx_hold),
+    .rtx_fate_rd      (rtx_fate_rd),
+    .rtx_fate_addr    (rtx_fate_addr),
+    .rtx_valid        (rtx_valid),
+    .rtx_sess         (rtx_sess),
+    .rtx_len          (rtx_len),
+    .rtx_desc         (rtx_desc),
+    .rtx_start        (rtx_start),
+    .rtx_seq          (rtx_seq),
+    .rtx_sum          (rtx_sum),
+    .rtx_take         (rtx_take),
+    .rtx_perr_valid   (rtx_perr_valid),
+    .walk_q           (walk_q),
+    .walk_sess_q      (walk_sess_q),
+    .walk_limit_q     (walk_limit_q),
+    .walk_one_q       (walk_one_q),
+    .load_q           (load_q),
+    .offer_q          (offer_q),
+    .rd_ptr_q         (rd_ptr_q),
+    .head_now         (head_arr[walk_sess_q]),
+    .res_now          (res_arr[walk_sess_q]),
+    .walk_pend        (pend_q[walk_sess_q]),
+    .flight_q         (flight_q),
+    .frm_rtx_done     (frm_rtx_done),
+    .frm_rtx_done_sess(frm_rtx_done_sess),
+    .shown_sess_q     (shown_sess_q)
+);
