@@ -49,7 +49,7 @@ int oe_sessions(void);
 int oe_engine_mss(void);
 void oe_engine_endpoint(int session, oe_endpoint_t *endpoint);
 
-void venue_reset(int sessions);
+void venue_reset(int sessions, uint32_t seed);
 /* A good frame from the engine; returns the session it belongs to, or -1 */
 int venue_match(const sptr_oe_hdr_t *hdr);
 void venue_take(int session, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
@@ -59,6 +59,10 @@ int venue_next(uint64_t cycle, uint8_t *frame, int *session);
 int venue_tx_stream(int session, const uint8_t **bytes);
 int venue_rx_stream(int session, const uint8_t **bytes);
 int venue_quiet(int session);
+/* Impairments of sptr_oe_v_set_impair and drop_next between the venues and the engine */
+void venue_to_engine(int session, const uint8_t *frame, int length, int error, uint64_t cycle);
+int venue_ready(uint64_t cycle, uint8_t *frame, int *session, int *error);
+void venue_from_engine(int session, const uint8_t *frame, int length, uint64_t cycle);
 int venue_error_next(int session);
 
 #endif

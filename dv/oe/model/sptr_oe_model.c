@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -24,10 +25,23 @@ enum {
 #define NEVER UINT64_MAX
 #define ACCEPT (1 << 15)
 #define BIT(outcome) (1 << (outcome))
+#define HOST_FRAME_MAX 1514
+#define EVENT_FIFO 16
+#define EVENT_LATENCY 16
+
+/* Events, as in the specification's table */
+enum {
+    EV_OPENED = 1, EV_OPEN_FAILED, EV_PEER_FIN, EV_CLOSED, EV_PEER_RST, EV_RETRY_RESET,
+    EV_PAIRING, EV_PARITY, EV_ABORTED
+};
+
+/* What the retransmission timer is running for */
+enum { TM_OFF, TM_DATA, TM_PROBE, TM_SYN };
 
 /* Session control state after one event, in effect from cycle + 1 at the earliest */
 typedef struct {
     uint64_t cycle;
+    uint64_t sure;          /* in force for certain from here, for changes made by timers */
     int state;
     int closing;            /* close or abort requested */
     int by_fin;             /* out of ESTABLISHED and CLOSE_WAIT through our own FIN */
@@ -91,6 +105,45 @@ typedef struct {
     int held_capacity;
     int held_first;
     int held_count;
+
+    /* INCARNATIONS AND RESETS */
+    int incarnation;
+    uint64_t open_cycle;
+    int rst_owed;           /* an abort or a reset by parity owes an RST */
+    int rst_barred;         /* an abort in SYN_SENT sends none */
+    uint32_t snd_nxt_before;
+    uint64_t snd_nxt_changed;
+
+    /* RETRANSMISSION TIMER, RTO in ticks and the (re)start as a window of cycles */
+    int timer;
+    uint64_t start_lo;
+    uint64_t start_hi;
+    uint64_t prev_lo;       /* earliest expiry of the timer an ACK restarted or stopped */
+    uint64_t prev_until;    /* that expiry could still come before the ACK took effect */
+    int rto_lo;
+    int rto_hi;
+    double srtt_lo, srtt_hi, var_lo, var_hi;
+    int have_srtt;
+    int timing;             /* one segment is timed */
+    uint32_t timed_end;
+    uint64_t timed_start;
+    int retries_lo;         /* expiries without an answer */
+    int retries_hi;
+    int timer_lost;         /* an expiry went unseen: timer checks off until the next restart */
+    int walk;               /* retransmission walk in progress */
+    uint32_t walk_next;
+    uint32_t walk_end;
+    int dup_acks;
+    int fast_allowed;
+    uint64_t fast_due;      /* a fast retransmission must have started by then */
+    int syns;               /* SYNs sent in this incarnation */
+    int time_wait;          /* TIME_WAIT timer running */
+    uint64_t tw_lo;
+    uint64_t tw_hi;
+
+    /* COUNTERS */
+    uint32_t segments_least;
+    uint32_t segments_most;
 } session_t;
 
 typedef struct {
@@ -108,6 +161,7 @@ typedef struct {
     uint8_t data[OE_MSG_MAX];
 
     int intake;             /* allowed intake results: outcome bits and ACCEPT */
+    int incarnation;        /* of its session at intake */
     int length_at_last;     /* refused at the last beat, space held until then */
     int words;
 
@@ -131,6 +185,25 @@ typedef struct {
     int send;
     uint64_t cycle;
 } verdict_t;
+
+typedef struct {
+    int session;
+    int code;
+    uint64_t earliest;
+    uint64_t latest;
+    int popped;
+} event_t;
+
+/* A frame on the host path */
+typedef struct {
+    int length;
+    uint64_t first;         /* cycle of its first beat */
+    uint64_t last;          /* cycle of its last beat */
+    int doubtful;           /* kept or dropped for room in the host FIFO, not yet known */
+    int started;            /* its first beat was taken on m_host */
+    uint64_t done;          /* cycle its last beat was taken on m_host */
+    uint8_t data[OE_FRAME_MAX + 16];
+} host_frame_t;
 
 typedef struct {
     int session;
@@ -180,7 +253,7 @@ static struct {
     int control;
     uint64_t control_cycle;
     int control_before;     /* CONTROL before its last write */
-    int windows[4];
+    int windows[SPTR_OE_WIN_COUNT];
 
     session_t session[OE_MAX_SESSIONS];
 
@@ -244,11 +317,64 @@ static struct {
 
     sptr_oe_net_hook_t hook;
     void *hook_context;
+
+    /* TIMER REGISTERS */
+    int prescale;
+    int rto_init;
+    int rto_min;
+    int rto_max;
+    int retry_max;
+    int time_wait;
+    int mac_rate;
+    int irq_enable;
+    uint64_t tx_enabled_cycle;  /* transmit enable last set */
+    uint32_t regs[0x50 / 4];    /* global registers as written */
+    uint32_t regs_before[0x50 / 4];
+    uint64_t regs_cycle[0x50 / 4];
+
+    /* EVENTS */
+    event_t *events;
+    int event_capacity;
+    int event_count;
+    int event_first;        /* events before it are popped or lost */
+    int event_loss;         /* more than the FIFO could have been waiting */
+    uint32_t *floating;     /* PAIRING and PARITY events popped before the model raised them */
+    int floating_capacity;
+    int floating_count;
+
+    /* HOST PATH */
+    int host_words;
+    host_frame_t *host_rx;  /* received frames whose fate is host, in arrival order */
+    int host_rx_capacity;
+    int host_rx_head;
+    int host_rx_count;
+    int host_rx_offset;
+    uint8_t host_rx_bytes[OE_FRAME_MAX + 16];
+    uint32_t host_rx_frames;
+    host_frame_t *host_tx;  /* s_host frames waiting for m_mac */
+    int host_tx_capacity;
+    int host_tx_head;
+    int host_tx_count;
+    host_frame_t host_tx_arriving;
+    int host_tx_overflow;
+    uint32_t host_tx_sent;
+    uint32_t host_tx_dropped;
+    host_frame_t *host_in;  /* frames for the host queued for s_mac */
+    int host_in_capacity;
+    int host_in_head;
+    int host_in_count;
+    int host_rx_used;       /* the testbench reports m_host */
+    int host_tx_used;       /* the testbench reports s_host */
 } oe;
 
 static int pending_for(int session);
 static void settle_by_ack(int index, uint32_t ack, uint64_t launch);
 static uint32_t rcv_nxt_reach(int index);
+static void advance(uint64_t cycle);
+static void raise_event(int session, int code, uint64_t earliest, uint64_t latest);
+static void timer_reset(session_t *s);
+static int maybe_reset(const session_t *s, uint64_t cycle);
+static void host_frame_out(const uint8_t *frame, int length, int bad_fcs, uint64_t launch);
 
 /* ERRORS AND RANDOM */
 
@@ -324,7 +450,18 @@ static void record(session_t *s, uint64_t cycle)
 {
     GROW(s->history, s->history_capacity, s->history_count + 1);
     s->now.cycle = cycle;
+    s->now.sure = 0;
     s->history[s->history_count++] = s->now;
+}
+
+/* A change made by a timer at some cycle from earliest to latest */
+static void record_between(session_t *s, uint64_t earliest, uint64_t latest)
+{
+    uint64_t last = s->history_count ? s->history[s->history_count - 1].cycle : 0;
+
+    record(s, earliest > last ? earliest : last);
+    s->history[s->history_count - 1].sure = latest;
+    s->now.sure = 0;
 }
 
 void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
@@ -338,6 +475,11 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     free(oe.packets);
     free(oe.held);
     free(oe.arrivals);
+    free(oe.events);
+    free(oe.floating);
+    free(oe.host_rx);
+    free(oe.host_tx);
+    free(oe.host_in);
     memset(&oe, 0, sizeof(oe));
 
     oe.sess_aw = sess_aw < 0 ? 0 : sess_aw > 4 ? 4 : sess_aw;
@@ -355,13 +497,36 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_RECLAIM] = oe.sessions + 8;
     oe.windows[SPTR_OE_WIN_COMMAND] = 8;
     oe.windows[SPTR_OE_WIN_READ_AHEAD] = -1;
+    oe.windows[SPTR_OE_WIN_TIMER_LATE] = 2500;
+    oe.windows[SPTR_OE_WIN_RTT_SLACK] = 2;
     oe.rbuf_words = 1 << 10;
+    oe.host_words = 1 << 8;
+    oe.prescale = 479;
+    oe.rto_init = 1000;
+    oe.rto_min = 200;
+    oe.rto_max = 60000;
+    oe.retry_max = 8;
+    oe.time_wait = 1000;
+    oe.mac_rate = 10066;
+    oe.regs[0x01C / 4] = 64;
+    oe.regs[0x020 / 4] = 32;
+    oe.regs[0x024 / 4] = 480;
+    oe.regs[0x028 / 4] = 479;
+    oe.regs[0x02C / 4] = 1000;
+    oe.regs[0x030 / 4] = 200;
+    oe.regs[0x034 / 4] = 60000;
+    oe.regs[0x038 / 4] = 8;
+    oe.regs[0x03C / 4] = 1000;
+    oe.regs[0x040 / 4] = 10066;
+    oe.regs[0x044 / 4] = 1460;
+    memcpy(oe.regs_before, oe.regs, sizeof(oe.regs));
     oe.id_rules = 1 << 1;
-    for (i = 0; i < oe.sessions; i++) {
+    for (i = 0; i < OE_MAX_SESSIONS; i++) {
         oe.session[i].inflight = 0xFFFF;
+        timer_reset(&oe.session[i]);
         record(&oe.session[i], 0);
     }
-    venue_reset(oe.sessions);
+    venue_reset(oe.sessions, oe.seed);
 }
 
 void sptr_oe_set_rx_buffer(int rbuf_aw)
@@ -371,13 +536,30 @@ void sptr_oe_set_rx_buffer(int rbuf_aw)
 
 void sptr_oe_set_window(int which, int cycles)
 {
-    if (which >= 0 && which < 4)
+    if (which >= 0 && which < SPTR_OE_WIN_COUNT)
         oe.windows[which] = cycles;
+}
+
+void sptr_oe_set_host_fifo(int host_aw)
+{
+    oe.host_words = 1 << (host_aw < 1 ? 1 : host_aw > 16 ? 16 : host_aw);
+}
+
+/* The session leaves for CLOSED: its timers stop */
+static void close_session(session_t *s)
+{
+    s->timer = TM_OFF;
+    s->time_wait = 0;
+    s->walk = 0;
+    s->fast_allowed = 0;
+    s->fast_due = NEVER;
+    s->timing = 0;
 }
 
 static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
 {
     int code = (int)(data & 3);
+    uint64_t late = cycle + (uint64_t)oe.windows[SPTR_OE_WIN_COMMAND];
 
     if (code == 1 && s->now.state != S_CLOSED)
         s->open_pending = 1;
@@ -393,22 +575,52 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
         s->stream_length = 0;
         s->segment_count = 0;
         s->delivered_length = 0;
+        s->incarnation++;
+        s->open_cycle = cycle;
+        s->rst_owed = 0;
+        s->rst_barred = 0;
+        s->syns = 0;
+        s->last_message_end = 0;
+        timer_reset(s);
+        s->timer = TM_SYN;
+        s->start_lo = cycle + 1;
+        s->start_hi = NEVER;    /* set when the SYN frame is seen */
         record(s, cycle);
-    } else if (code == 2 && s->now.state != S_CLOSED && s->now.state != S_SYN_SENT) {
+    } else if (code == 2 && s->now.state == S_SYN_SENT) {
+        s->now.state = S_CLOSED;
+        s->now.by_fin = 0;
+        close_session(s);
+        raise_event(index, EV_CLOSED, cycle + 1, late + EVENT_LATENCY);
+        record(s, cycle);
+    } else if (code == 2 && s->now.state != S_CLOSED) {
         s->now.closing = 1;
         record(s, cycle);
     } else if (code == 3 && s->now.state != S_CLOSED) {
+        s->rst_owed = s->now.state != S_SYN_SENT;
+        s->rst_barred = s->now.state == S_SYN_SENT;
         s->now.closing = 1;
         s->now.by_fin = 0;
         s->now.state = S_CLOSED;
+        close_session(s);
+        raise_event(index, EV_ABORTED, cycle + 1, late + EVENT_LATENCY);
         record(s, cycle);
     }
-    (void)index;
 }
 
 void sptr_oe_reg_write(int address, uint32_t data, uint64_t cycle)
 {
+    advance(cycle);
     address &= 0xFFF;
+    if (address < 0x50 && address >= 0x004 && address != 0x008 && address != 0x00C &&
+        address != 0x048) {
+        static const uint32_t masks[0x50 / 4] = {
+            0, 3, 0, 0, 0xFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0x3FFF, 0xFF, 0xFFFF, 0xFFFF, 0xFFFF,
+            0xFFFF, 0xFFFF, 0xF, 0xFFFF, 0xFFFF, 0xFFFF, 0, 1};
+
+        oe.regs_before[address / 4] = oe.regs[address / 4];
+        oe.regs[address / 4] = data & masks[address / 4];
+        oe.regs_cycle[address / 4] = cycle;
+    }
     if (address >= 0x400) {
         int index = (address - 0x400) >> 6;
         int offset = address & 0x3F;
@@ -441,7 +653,17 @@ void sptr_oe_reg_write(int address, uint32_t data, uint64_t cycle)
         oe.control_before = oe.control;
         oe.control_cycle = cycle;
         oe.control = (int)(data & 3);
+        if ((oe.control & 1) && !(oe.control_before & 1))
+            oe.tx_enabled_cycle = cycle;
         break;
+    case 0x028: oe.prescale = (int)(data & 0xFFFF); break;
+    case 0x02C: oe.rto_init = (int)(data & 0xFFFF); break;
+    case 0x030: oe.rto_min = (int)(data & 0xFFFF); break;
+    case 0x034: oe.rto_max = (int)(data & 0xFFFF); break;
+    case 0x038: oe.retry_max = (int)(data & 0xF); break;
+    case 0x03C: oe.time_wait = (int)(data & 0xFFFF); break;
+    case 0x040: oe.mac_rate = (int)(data & 0xFFFF); break;
+    case 0x04C: oe.irq_enable = (int)(data & 1); break;
     case 0x010: oe.local_mac = (oe.local_mac & 0xFFFFFFFFull) | ((uint64_t)(data & 0xFFFF) << 32); break;
     case 0x014: oe.local_mac = (oe.local_mac & 0xFFFF00000000ull) | data; break;
     case 0x018: oe.local_ip = data; break;
@@ -464,7 +686,7 @@ static void in_force(const session_t *s, uint64_t cycle, int window, int *first,
     while (k > 0 && s->history[k].cycle + 1 > cycle)
         k--;
     *last = k;
-    while (k > 0 && s->history[k].cycle + (uint64_t)window > cycle)
+    while (k > 0 && (s->history[k].cycle + (uint64_t)window > cycle || s->history[k].sure > cycle))
         k--;
     *first = k;
 }
@@ -483,9 +705,288 @@ static int window_fails(const session_t *s, const snapshot_t *snap, int length)
            (int64_t)in_flight + length > (int64_t)s->inflight || length > snap->peer_mss;
 }
 
-/* BUFFER SPACE */
-
 static uint64_t sat_add(uint64_t a, uint64_t b) { return a > NEVER - b ? NEVER : a + b; }
+
+/* EVENTS */
+
+static int floats(int code) { return code == EV_PAIRING || code == EV_PARITY; }
+
+static void raise_event(int session, int code, uint64_t earliest, uint64_t latest)
+{
+    event_t *e;
+    int i;
+
+    GROW(oe.events, oe.event_capacity, oe.event_count + 1);
+    e = &oe.events[oe.event_count++];
+    e->session = session;
+    e->code = code;
+    e->earliest = earliest;
+    e->latest = latest;
+    e->popped = 0;
+    for (i = 0; floats(code) && i < oe.floating_count; i++) {
+        if (oe.floating[i] == (uint32_t)((session << 8) | code)) {
+            oe.floating[i] = oe.floating[--oe.floating_count];
+            e->popped = 1;
+            break;
+        }
+    }
+}
+
+/* TIMERS */
+
+static uint64_t tick(void) { return (uint64_t)oe.prescale + 1; }
+
+static int retry_limit(void) { return oe.retry_max ? oe.retry_max : 1; }
+
+static int clamp_rto(double ticks)
+{
+    double low = oe.rto_min < oe.rto_max ? oe.rto_min : oe.rto_max;
+
+    if (ticks < low)
+        return (int)low;
+    if (ticks > oe.rto_max)
+        return oe.rto_max;
+    return (int)ticks;
+}
+
+static void timer_reset(session_t *s)
+{
+    s->timer = TM_OFF;
+    s->rto_lo = s->rto_hi = oe.rto_init;
+    s->have_srtt = 0;
+    s->timing = 0;
+    s->retries_lo = s->retries_hi = 0;
+    s->timer_lost = 0;
+    s->walk = 0;
+    s->dup_acks = 0;
+    s->fast_allowed = 0;
+    s->fast_due = NEVER;
+    s->time_wait = 0;
+    s->prev_lo = NEVER;
+    s->prev_until = 0;
+}
+
+/* The timer is examined once per tick at the latest 2^SESS_AW cycles after the tick, and a
+   count of RTO ticks may span RTO - 1 to RTO + 1 whole ticks by the prescaler's phase and the
+   count's start */
+static uint64_t expiry_lo(const session_t *s)
+{
+    return sat_add(s->start_lo, (uint64_t)(s->rto_lo > 0 ? s->rto_lo - 1 : 0) * tick());
+}
+
+static uint64_t expiry_hi(const session_t *s)
+{
+    return sat_add(s->start_hi, (uint64_t)(s->rto_hi + 1) * tick() + (uint64_t)oe.sessions + 8);
+}
+
+static void timer_start(session_t *s, int kind, uint64_t earliest, uint64_t latest)
+{
+    s->timer = kind;
+    s->start_lo = earliest;
+    s->start_hi = latest;
+    s->timer_lost = 0;
+}
+
+static int maybe_reset(const session_t *s, uint64_t cycle)
+{
+    return (s->timer == TM_DATA || s->timer == TM_PROBE) &&
+           (s->timer_lost || (s->retries_hi + 1 >= retry_limit() && cycle >= expiry_lo(s)));
+}
+
+static const char *timer_name(int timer)
+{
+    return timer == TM_SYN ? "SYN" : timer == TM_PROBE ? "window probe" : "retransmission";
+}
+
+/* RFC 6298 section 2 on ranges: R is known only to a few ticks, and the engine's fixed point
+   may round either way, which SPTR_OE_WIN_RTT_SLACK allows for */
+static void rtt_sample(session_t *s, uint64_t cycle)
+{
+    double t = (double)tick();
+    double elapsed_lo = (double)cycle + 1.0 - (double)(s->timed_start + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
+    double elapsed_hi = (double)(cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) - (double)s->timed_start +
+                        (double)oe.sessions;
+    double r_lo = elapsed_lo > 0 ? floor(elapsed_lo / t) : 0.0;
+    double r_hi = ceil(elapsed_hi / t) + 1.0;
+    double slack = oe.windows[SPTR_OE_WIN_RTT_SLACK];
+
+    if (!s->have_srtt) {
+        s->srtt_lo = r_lo;
+        s->srtt_hi = r_hi;
+        s->var_lo = r_lo / 2;
+        s->var_hi = r_hi / 2;
+        s->have_srtt = 1;
+    } else {
+        double d_lo = r_lo > s->srtt_hi ? r_lo - s->srtt_hi : s->srtt_lo > r_hi ? s->srtt_lo - r_hi : 0;
+        double d_hi = fabs(s->srtt_hi - r_lo) > fabs(r_hi - s->srtt_lo) ? fabs(s->srtt_hi - r_lo)
+                                                                        : fabs(r_hi - s->srtt_lo);
+
+        s->var_lo = 0.75 * s->var_lo + 0.25 * d_lo;
+        s->var_hi = 0.75 * s->var_hi + 0.25 * d_hi;
+        s->srtt_lo = 0.875 * s->srtt_lo + 0.125 * r_lo;
+        s->srtt_hi = 0.875 * s->srtt_hi + 0.125 * r_hi;
+    }
+    s->rto_lo = clamp_rto(floor(s->srtt_lo + (4 * s->var_lo > 1 ? 4 * s->var_lo : 1)) - slack);
+    s->rto_hi = clamp_rto(ceil(s->srtt_hi + (4 * s->var_hi > 1 ? 4 * s->var_hi : 1)) + slack);
+}
+
+static void double_rto(session_t *s)
+{
+    s->rto_lo = s->rto_lo * 2 > oe.rto_max ? oe.rto_max : s->rto_lo * 2;
+    s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
+}
+
+/* A frame launched at cycle launch shows an expiry of the timer. The expiry that brings the
+   count to RETRY_MAX sends the reset (reset 1), every other one sends again. */
+static int expiry(int index, session_t *s, uint64_t launch, const char *what, int reset)
+{
+    uint64_t lo = expiry_lo(s), hi = expiry_hi(s);
+    int limit = retry_limit(), before_ack = 0;
+
+    if (s->timer_lost) {
+        s->retries_lo = 0;
+        s->retries_hi = limit;
+        double_rto(s);
+        timer_start(s, s->timer, launch > (uint64_t)oe.sessions + 8 ? launch - (uint64_t)oe.sessions - 8 : 0,
+                    launch);
+        s->timer_lost = 1;
+        return 1;
+    }
+    if (launch < lo) {
+        /* The timer may have expired just before an ACK restarted or stopped it */
+        if (s->prev_lo != NEVER && launch >= s->prev_lo && s->prev_lo <= s->prev_until) {
+            before_ack = 1;
+        } else {
+            oe_error("session %d: %s launched at %llu, before its %s timer could expire at %llu "
+                     "(RTO %d to %d ticks)", index, what, (unsigned long long)launch,
+                     timer_name(s->timer), (unsigned long long)lo, s->rto_lo, s->rto_hi);
+            return 0;
+        }
+    }
+    if (reset && !(s->retries_lo + 1 <= limit && limit <= s->retries_hi + 1))
+        oe_error("session %d: reset on expiry %d, RETRY_MAX %d", index, s->retries_lo + 1,
+                 oe.retry_max);
+    if (!reset && s->retries_lo + 1 >= limit)
+        oe_error("session %d: %s on expiry %d, where RETRY_MAX %d asks for %s", index, what,
+                 s->retries_lo + 1, oe.retry_max,
+                 s->timer == TM_SYN ? "OPEN_FAILED and no SYN" : "an RST");
+    double_rto(s);
+    s->prev_lo = NEVER;
+    if (before_ack) {
+        s->retries_lo = 0;
+        s->retries_hi = s->retries_hi + 1;
+        return 1;
+    }
+    s->retries_lo++;
+    s->retries_hi++;
+    timer_start(s, s->timer, lo, hi < launch ? hi : launch);
+    return 1;
+}
+
+/* A message frame or the FIN committed at T */
+static void timer_on_commit(session_t *s, uint64_t t, uint32_t end, int timed)
+{
+    if (s->timer != TM_DATA)
+        timer_start(s, TM_DATA, t, t + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
+    if (timed && !s->timing) {
+        s->timing = 1;
+        s->timed_end = end;
+        s->timed_start = t;
+    }
+}
+
+/* The probe timer runs while the window is zero with nothing in flight */
+static void probe_timer(session_t *s, uint64_t cycle)
+{
+    int zero = s->now.snd_wnd == 0 && s->now.snd_una == s->snd_nxt &&
+               (s->now.state == S_ESTABLISHED || s->now.state == S_CLOSE_WAIT);
+
+    if (zero && s->timer != TM_PROBE)
+        timer_start(s, TM_PROBE, cycle + 1, cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
+    else if (!zero && s->timer == TM_PROBE)
+        s->timer = TM_OFF;
+}
+
+/* An acceptable ACK that advanced snd_una at cycle */
+static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
+{
+    uint64_t late = cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
+
+    if (s->timing && SEQ_LE(s->timed_end, ack)) {
+        rtt_sample(s, cycle);
+        s->timing = 0;
+    }
+    if (s->timer == TM_DATA && !s->timer_lost) {
+        s->prev_lo = expiry_lo(s);
+        s->prev_until = late;
+    }
+    if (s->now.snd_una != s->snd_nxt)
+        timer_start(s, TM_DATA, cycle + 1, late);
+    else if (s->timer == TM_DATA)
+        s->timer = TM_OFF;
+    s->dup_acks = 0;
+    if (s->fast_allowed && s->fast_due != NEVER)
+        s->fast_due = NEVER;
+}
+
+static void enter_time_wait(session_t *s, uint64_t cycle)
+{
+    uint64_t t = tick();
+
+    s->time_wait = 1;
+    s->tw_lo = cycle + 1 + (uint64_t)(oe.time_wait > 0 ? oe.time_wait - 1 : 0) * t;
+    s->tw_hi = cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] + (uint64_t)(oe.time_wait + 1) * t +
+               (uint64_t)oe.sessions + 8;
+}
+
+/* A change made by a timer, applied once its latest cycle has passed or a port showed it */
+static void timer_close(int index, session_t *s, int code, uint64_t earliest, uint64_t latest)
+{
+    s->now.state = S_CLOSED;
+    s->now.by_fin = code == EV_CLOSED;
+    close_session(s);
+    raise_event(index, code, earliest, latest + EVENT_LATENCY);
+    record_between(s, earliest, latest);
+}
+
+/* Timers whose latest cycle has passed: the change they make is applied, and a frame they must
+   send that has not started is reported */
+static void advance(uint64_t cycle)
+{
+    uint64_t late_window = (uint64_t)oe.windows[SPTR_OE_WIN_TIMER_LATE];
+    int i;
+
+    for (i = 0; i < oe.sessions; i++) {
+        session_t *s = &oe.session[i];
+
+        if (s->time_wait && cycle > s->tw_hi && s->now.state == S_TIME_WAIT)
+            timer_close(i, s, EV_CLOSED, s->tw_lo, s->tw_hi);
+        if (s->timer != TM_OFF && !s->timer_lost && s->start_hi != NEVER) {
+            uint64_t hi = expiry_hi(s);
+            uint64_t due = sat_add(hi > oe.tx_enabled_cycle ? hi : oe.tx_enabled_cycle, late_window);
+
+            if (s->timer == TM_SYN && s->retries_lo + 1 >= retry_limit()) {
+                if (cycle > hi)
+                    timer_close(i, s, EV_OPEN_FAILED, expiry_lo(s), hi);
+            } else if (cycle > due && (oe.control & 1)) {
+                oe_error("session %d: no %s by cycle %llu, its timer expired by %llu (RTO %d to %d "
+                         "ticks, expiry %d)", i,
+                         s->retries_hi + 1 >= retry_limit() && s->timer != TM_SYN ? "RST (RETRY_RESET)"
+                         : s->timer == TM_SYN ? "SYN again" : s->timer == TM_PROBE ? "window probe"
+                         : "retransmission", (unsigned long long)cycle, (unsigned long long)hi,
+                         s->rto_lo, s->rto_hi, s->retries_lo + 1);
+                s->timer_lost = 1;
+            }
+        }
+        if (s->fast_due != NEVER && cycle > sat_add(s->fast_due, late_window) && (oe.control & 1)) {
+            oe_error("session %d: no fast retransmission after the third duplicate ACK at %llu", i,
+                     (unsigned long long)s->fast_due);
+            s->fast_due = NEVER;
+        }
+    }
+}
+
+/* BUFFER SPACE */
 
 /* Earliest and latest cycle from which a message's space is free, before ring order; returns 1
    for a message that leaves the ring without the reclaimer (refused, tail rolled back) */
@@ -586,6 +1087,8 @@ static void intake(message_t *m)
         open = 1;
         shut = 1;
     }
+    if (maybe_reset(s, m->first))
+        shut = 1;
     m->intake = shut ? BIT(STATE) : 0;
     if (!open)
         return;
@@ -614,6 +1117,7 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
     message_t *m;
     int i, count = 0;
 
+    advance(cycle);
     if (!oe.arriving) {
         GROW(oe.messages, oe.message_capacity, oe.message_count + 1);
         m = &oe.messages[oe.message_count++];
@@ -628,6 +1132,7 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
         m->outcome = -1;
         m->frame_outcome = -1;
         m->intake = ACCEPT;
+        m->incarnation = oe.session[m->session].incarnation;
         oe.arriving = m;
         intake(m);
     }
@@ -781,7 +1286,10 @@ static void commit(session_t *s, message_t *m)
     s->segment_count++;
     s->stream_length += m->actual;
     m->seq = s->snd_nxt;
+    s->snd_nxt_before = s->snd_nxt;
+    s->snd_nxt_changed = m->deadline_beat;
     s->snd_nxt += (uint32_t)m->actual;
+    timer_on_commit(s, m->deadline_beat, s->snd_nxt, 1);
 }
 
 static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
@@ -881,6 +1389,9 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
                  s->snd_nxt);
     if (s->fin_sent)
         oe_error("message %d: frame after the session's FIN", (int)(m - oe.messages));
+    if (m->incarnation != s->incarnation)
+        oe_error("message %d: frame sent on the session opened again after it was taken",
+                 (int)(m - oe.messages));
     if (hdr->flags != (SPTR_OE_ACK | SPTR_OE_PSH))
         oe_error("message %d: flags 0x%02x", (int)(m - oe.messages), hdr->flags);
     if (!bad_fcs)
@@ -888,7 +1399,48 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     return SPTR_OE_TX_MESSAGE;
 }
 
-static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length)
+/* Which cause sends a data segment again: the next segment of a walk, the oldest
+   unacknowledged one on an expiry, or on the third duplicate ACK */
+static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, uint64_t launch)
+{
+    int first, last, k, oldest = 0;
+
+    s->timing = 0;
+    if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end)) {
+        s->walk_next = seq + (uint32_t)length;
+        s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        return;
+    }
+    in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
+    for (k = first; k <= last; k++)
+        if (SEQ_LE(seq, s->history[k].snd_una) && SEQ_LT(s->history[k].snd_una, seq + (uint32_t)length))
+            oldest = 1;
+    if (!oldest && !pending_for(index)) {
+        oe_error("session %d: retransmission at %u out of order (snd_una %u, walk at %u)", index,
+                 seq, s->now.snd_una, s->walk ? s->walk_next : s->now.snd_una);
+        return;
+    }
+    if (s->fast_allowed > 0 && (s->timer != TM_DATA || launch < expiry_lo(s))) {
+        s->fast_allowed--;
+        s->fast_due = NEVER;
+        return;
+    }
+    if (s->timer != TM_DATA && s->fast_allowed == 0 && !(s->prev_lo != NEVER && launch >= s->prev_lo)) {
+        oe_error("session %d: retransmission at %u launched at %llu with no timer running and no "
+                 "third duplicate ACK", index, seq, (unsigned long long)launch);
+        return;
+    }
+    if (s->timer != TM_DATA)
+        s->timer = TM_DATA;
+    if (expiry(index, s, launch, "retransmission", 0)) {
+        s->walk_next = seq + (uint32_t)length;
+        s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
+        s->walk = SEQ_LT(s->walk_next, s->walk_end);
+    }
+}
+
+static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
+                          uint64_t launch)
 {
     session_t *s = &oe.session[index];
     int i;
@@ -901,6 +1453,7 @@ static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pa
                 oe_error("session %d: retransmission at %u differs from the segment first sent",
                          index, hdr->seq);
             oe.retransmits[index]++;
+            retransmit_cause(index, s, hdr->seq, length, launch);
             return SPTR_OE_TX_RETRANSMIT;
         }
     }
@@ -922,7 +1475,7 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
             return message_frame(index, hdr, payload, length, bad_fcs, launch, offered_last, cycle);
         if (bad_fcs)
             oe_error("session %d: retransmission aborted", index);
-        return retransmission(index, hdr, payload, length);
+        return retransmission(index, hdr, payload, length, launch);
     }
     if (bad_fcs)
         oe_error("session %d: control frame aborted (flags 0x%02x)", index, flags);
@@ -935,20 +1488,34 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
             s->now.state = S_CLOSED;
             command(index, s, 1, cycle);
         }
-        if (s->now.state != S_SYN_SENT || hdr->seq != s->iss)
+        if (s->now.state != S_SYN_SENT || hdr->seq != s->iss) {
             oe_error("session %d: SYN at %u in state %d", index, hdr->seq, s->now.state);
+        } else if (s->syns++ == 0) {
+            s->start_hi = offered_last + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
+        } else {
+            expiry(index, s, launch, "SYN again", 0);
+        }
     } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK)) {
-        /* Besides an abort, an RST ends a session whose retries ran out */
-        int retrying = s->now.state == S_SYN_SENT || s->now.snd_una != s->snd_nxt ||
-                       s->now.snd_wnd == 0;
-
-        if (!s->now.closing && s->now.state != S_CLOSED && !retrying)
-            oe_error("session %d: RST with nothing unanswered and no abort", index);
         if (hdr->seq != s->snd_nxt)
             oe_error("session %d: RST at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
+        if (s->rst_owed) {
+            s->rst_owed = 0;
+        } else if (s->rst_barred && s->now.state == S_CLOSED) {
+            oe_error("session %d: RST after an abort in SYN_SENT", index);
+        } else if (s->now.state != S_CLOSED && (s->timer == TM_DATA || s->timer == TM_PROBE)) {
+            /* Retries ran out */
+            uint64_t lo = s->timer_lost ? s->start_lo : expiry_lo(s);
+
+            if (expiry(index, s, launch, "RST", 1))
+                timer_close(index, s, EV_RETRY_RESET, lo, launch);
+        } else {
+            oe_error("session %d: RST in state %d with no abort, parity reset or retries run out",
+                     index, s->now.state);
+        }
         if (s->now.state != S_CLOSED) {
             s->now.state = S_CLOSED;
             s->now.by_fin = 0;
+            close_session(s);
             record(s, cycle);
         }
     } else if (flags == (SPTR_OE_FIN | SPTR_OE_ACK)) {
@@ -958,20 +1525,39 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
             oe_error("session %d: FIN at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
         if (!s->fin_sent) {
             s->fin_sent = 1;
+            s->snd_nxt_before = s->snd_nxt;
+            s->snd_nxt_changed = offered_last;
             s->snd_nxt++;
             s->now.state = s->now.state == S_CLOSE_WAIT ? S_LAST_ACK : S_FIN_WAIT_1;
             s->now.by_fin = 1;
+            timer_on_commit(s, offered_last, s->snd_nxt, 0);
             record(s, cycle);
+        } else if (hdr->seq == s->snd_nxt - 1) {
+            /* The FIN ends a walk, or is all a walk sends */
+            s->timing = 0;
+            if (s->walk)
+                s->walk = 0;
+            else
+                expiry(index, s, launch, "FIN again", 0);
         }
     } else if (flags == SPTR_OE_ACK) {
-        int first, last, k, probe = 0;
+        int first, last, k, probe = 0, zero = 0;
 
         in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
-        for (k = first; k <= last; k++)
+        for (k = first; k <= last; k++) {
             if (hdr->seq == s->history[k].snd_una - 1)
                 probe = 1;
+            if (s->history[k].snd_wnd == 0)
+                zero = 1;
+        }
         if (hdr->seq != s->snd_nxt && !probe)
             oe_error("session %d: pure ACK at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
+        if (hdr->seq != s->snd_nxt && probe) {
+            if (s->timer == TM_PROBE)
+                expiry(index, s, launch, "window probe", 0);
+            else if (!zero && !pending_for(index))
+                oe_error("session %d: window probe at %u with the peer's window open", index, hdr->seq);
+        }
     } else {
         oe_error("session %d: frame with flags 0x%02x", index, flags);
     }
@@ -984,6 +1570,7 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
     sptr_oe_hdr_t hdr;
     int i, result, offset, length, index, kind, frame_bytes;
 
+    advance(cycle);
     if (oe.tx_length == 0 && !oe.tx_overflow)
         oe.tx_offered_first = offered;
     for (i = 0; i < 8; i++) {
@@ -1024,6 +1611,7 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
         count_ip_id(0, 1);
         memcpy(oe.other_frame, oe.tx_frame, (size_t)frame_bytes);
         oe.other_length = frame_bytes;
+        host_frame_out(oe.tx_frame, frame_bytes, bad_fcs, oe.tx_offered_first);
         return SPTR_OE_TX_OTHER;
     }
     /* A frame may start within 8 cycles of the write that cleared transmit enable */
@@ -1047,7 +1635,7 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
             int venue = got == SPTR_OE_P_OK ? venue_match(&hdr) : -1;
 
             if (venue >= 0)
-                venue_take(venue, &hdr, oe.tx_frame + offset, length, cycle);
+                venue_from_engine(venue, oe.tx_frame, frame_length, cycle);
             else if (!oe.hook)
                 oe_error("session %d: frame for no venue session", index);
         }
@@ -1119,6 +1707,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
     session_t *s = &oe.session[index];
     snapshot_t *now = &s->now;
     int fin = (hdr->flags & SPTR_OE_FIN) != 0;
+    uint64_t late = cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
     int changed = 0;
 
     if (now->state == S_SYN_SENT) {
@@ -1129,24 +1718,33 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
             now->snd_una = s->iss + 1;
             now->snd_wnd = hdr->window;
             now->peer_mss = hdr->mss >= 0 ? hdr->mss : 536;
+            s->timer = TM_OFF;
+            s->retries_lo = s->retries_hi = 0;
+            probe_timer(s, cycle);
+            raise_event(index, EV_OPENED, cycle + 1, late + EVENT_LATENCY);
             record(s, cycle);
         } else if ((hdr->flags & SPTR_OE_RST) && (hdr->flags & SPTR_OE_ACK) && hdr->ack == s->iss + 1) {
             now->state = S_CLOSED;
+            close_session(s);
+            raise_event(index, EV_OPEN_FAILED, cycle + 1, late + EVENT_LATENCY);
             record(s, cycle);
         } else {
             count_drop(DROP_SEGMENT, 1);
         }
         return;
     }
-    if (now->state == S_CLOSED || now->state == S_SYN_SENT)
+    if (now->state == S_CLOSED)
         return;
 
-    /* Whether an RST or SYN answered by a challenge ACK, a segment without ACK or one whose
-       ACK is beyond snd_nxt counts as DROP_SEGMENT is open, so those count in the range only */
+    /* RFC 5961. Whether an RST or SYN answered by a challenge ACK, a segment without ACK or one
+       whose ACK is beyond snd_nxt counts as DROP_SEGMENT is open, so those count in the range
+       only. */
     if (hdr->flags & SPTR_OE_RST) {
         if (hdr->seq == now->rcv_nxt) {
             now->state = S_CLOSED;
             now->by_fin = 0;
+            close_session(s);
+            raise_event(index, EV_PEER_RST, cycle + 1, late + EVENT_LATENCY);
             record(s, cycle);
         } else {
             count_drop(DROP_SEGMENT, 0);
@@ -1183,19 +1781,36 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         now->snd_una = hdr->ack;
         now->snd_wnd = hdr->window;
         note_acked(index, hdr->ack, cycle);
+        timer_on_ack(s, hdr->ack, cycle);
         changed = 1;
         if (s->fin_sent && hdr->ack == s->snd_nxt) {
-            if (now->state == S_FIN_WAIT_1)
+            if (now->state == S_FIN_WAIT_1) {
                 now->state = S_FIN_WAIT_2;
-            else if (now->state == S_CLOSING)
+            } else if (now->state == S_CLOSING) {
                 now->state = S_TIME_WAIT;
-            else if (now->state == S_LAST_ACK)
+                enter_time_wait(s, cycle);
+            } else if (now->state == S_LAST_ACK) {
                 now->state = S_CLOSED;
+                now->by_fin = 1;
+                close_session(s);
+                raise_event(index, EV_CLOSED, cycle + 1, late + EVENT_LATENCY);
+            }
         }
-    } else if (hdr->ack == now->snd_una && now->snd_wnd != hdr->window) {
-        now->snd_wnd = hdr->window;
-        changed = 1;
+    } else if (hdr->ack == now->snd_una) {
+        /* A duplicate needs data in flight, not only the FIN */
+        if (length == 0 && !fin && SEQ_LT(now->snd_una, s->snd_nxt - (uint32_t)s->fin_sent) &&
+            ++s->dup_acks == 3) {
+            s->dup_acks = 0;
+            s->fast_allowed++;
+            if (s->fast_due == NEVER)
+                s->fast_due = late;
+        }
+        if (now->snd_wnd != hdr->window) {
+            now->snd_wnd = hdr->window;
+            changed = 1;
+        }
     }
+    probe_timer(s, cycle);
 
     /* Data and FIN */
     if (length > 0 && SEQ_LT(now->rcv_nxt, hdr->seq + (uint32_t)length) &&
@@ -1205,15 +1820,22 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         expect_packet(index, payload + skip, length - skip);
         now->rcv_nxt = hdr->seq + (uint32_t)length;
         changed = 1;
+    } else if (length > 0 && SEQ_LT(now->rcv_nxt, hdr->seq + (uint32_t)length)) {
+        /* New payload after the peer's FIN or in a closing state is dropped and ACKed */
+        count_drop(DROP_SEGMENT, 0);
     }
     if (fin && hdr->seq + (uint32_t)length == now->rcv_nxt) {
         now->rcv_nxt++;
-        if (now->state == S_ESTABLISHED)
+        if (now->state == S_ESTABLISHED) {
             now->state = S_CLOSE_WAIT;
-        else if (now->state == S_FIN_WAIT_1)
+            raise_event(index, EV_PEER_FIN, cycle + 1, late + EVENT_LATENCY);
+        } else if (now->state == S_FIN_WAIT_1) {
             now->state = S_CLOSING;
-        else if (now->state == S_FIN_WAIT_2)
+        } else if (now->state == S_FIN_WAIT_2) {
             now->state = S_TIME_WAIT;
+            enter_time_wait(s, cycle);
+        }
+        probe_timer(s, cycle);
         changed = 1;
     }
     if (changed)
@@ -1334,6 +1956,12 @@ static void take(const arrival_t *a, int certain)
         h->done = NEVER;
         oe.taking = oe.held_base + oe.held_count;
     }
+    if (certain && !oe.room_doubt) {
+        oe.session[a->session].segments_least++;
+        oe.session[a->session].retries_hi = 0;
+    }
+    oe.session[a->session].segments_most++;
+    oe.session[a->session].retries_lo = 0;
     segment_in(a->session, &a->hdr, a->payload, a->length, a->cycle);
     oe.taking = 0;
 }
@@ -1497,7 +2125,53 @@ static uint32_t rcv_nxt_reach(int index)
     return reach;
 }
 
-/* The receive checks in the specification's order; host frames are not followed */
+/* HOST PATH */
+
+static int host_words_of(int length) { return (length + WORD_BYTES - 1) / WORD_BYTES; }
+
+/* Words of the receive-side host FIFO held at cycle, at most (every frame not wholly taken by
+   then) and at least (frames whose last beat m_host has not taken, less the one being taken) */
+static void host_held(uint64_t first, uint64_t last, int *most, int *least)
+{
+    int i;
+
+    *most = *least = 0;
+    for (i = oe.host_rx_head; i < oe.host_rx_count; i++) {
+        const host_frame_t *h = &oe.host_rx[i];
+
+        if (h->done == NEVER || h->done >= first)
+            *most += host_words_of(h->length);
+        if (!h->doubtful && !h->started && (h->done == NEVER || h->done > last))
+            *least += host_words_of(h->length);
+    }
+}
+
+static void host_frame_in(const uint8_t *frame, int length, uint64_t cycle)
+{
+    host_frame_t *h;
+    int most, least, words = host_words_of(length);
+
+    host_held(oe.rx_first, cycle, &most, &least);
+    if (least + words > oe.host_words) {
+        count_drop(DROP_HOST_FULL, 1);
+        return;
+    }
+    if (oe.host_rx_head > 256 && oe.host_rx_head == oe.host_rx_count)
+        oe.host_rx_head = oe.host_rx_count = 0;
+    GROW(oe.host_rx, oe.host_rx_capacity, oe.host_rx_count + 1);
+    h = &oe.host_rx[oe.host_rx_count++];
+    h->length = length;
+    h->first = oe.rx_first;
+    h->last = cycle;
+    h->doubtful = most + words > oe.host_words;
+    h->started = 0;
+    h->done = NEVER;
+    memcpy(h->data, frame, (size_t)length);
+    if (h->doubtful)
+        oe.drops_most[DROP_HOST_FULL]++;
+}
+
+/* The receive checks in the specification's order */
 static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle)
 {
     sptr_oe_hdr_t hdr;
@@ -1510,8 +2184,10 @@ static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle
         return;
     }
     result = sptr_oe_p_decode(frame, length, &hdr, &offset, &payload);
-    if (result == SPTR_OE_P_ETHERTYPE)
+    if (result == SPTR_OE_P_ETHERTYPE) {
+        host_frame_in(frame, length, cycle);
         return;
+    }
     if (hdr.dst_mac != oe.local_mac && hdr.dst_mac != 0xFFFFFFFFFFFFull) {
         count_drop(DROP_ADDRESS, 1);
         return;
@@ -1524,8 +2200,10 @@ static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle
         count_drop(DROP_IP_CHECKSUM, 1);
         return;
     }
-    if (result == SPTR_OE_P_PROTOCOL)
+    if (result == SPTR_OE_P_PROTOCOL) {
+        host_frame_in(frame, length, cycle);
         return;
+    }
     if (result == SPTR_OE_P_TCP_HEADER || result == SPTR_OE_P_TCP_CHECKSUM) {
         count_drop(result == SPTR_OE_P_TCP_HEADER ? DROP_TCP_HEADER : DROP_TCP_CHECKSUM, 1);
         return;
@@ -1550,24 +2228,217 @@ static void frame_in(const uint8_t *frame, int length, int error, uint64_t cycle
         drain_arrivals();
         return;
     }
+    host_frame_in(frame, length, cycle);
 }
 
 int sptr_oe_mac_rx_poll(uint64_t cycle)
 {
     int session;
 
+    advance(cycle);
     while (oe.rx_length == 0) {
-        int length = venue_next(cycle, oe.rx_frame, &session);
+        int length, error;
 
+        if (oe.host_in_head < oe.host_in_count) {
+            host_frame_t *h = &oe.host_in[oe.host_in_head++];
+
+            memcpy(oe.rx_frame, h->data, (size_t)h->length);
+            oe.rx_length = h->length;
+            oe.rx_session = -1;
+            oe.rx_error = 0;
+            break;
+        }
+        length = venue_ready(cycle, oe.rx_frame, &session, &error);
+        if (length) {
+            oe.rx_length = length;
+            oe.rx_session = session;
+            oe.rx_error = error;
+            break;
+        }
+        length = venue_next(cycle, oe.rx_frame, &session);
         if (!length)
             return 0;
         if (oe.hook && !oe.hook(1, oe.rx_frame, &length, cycle, oe.hook_context))
             continue;
-        oe.rx_length = length;
-        oe.rx_session = session;
-        oe.rx_error = venue_error_next(session);
+        venue_to_engine(session, oe.rx_frame, length, venue_error_next(session), cycle);
     }
     return (oe.rx_length + 7) / 8;
+}
+
+/* A frame for the host on s_mac */
+void sptr_oe_v_host_frame(int kind, int length, uint64_t cycle)
+{
+    host_frame_t *h;
+    sptr_oe_hdr_t hdr;
+    uint8_t payload[OE_FRAME_MAX];
+    int i, size;
+
+    (void)cycle;
+    if (length < 14)
+        length = 14;
+    if (length > OE_FRAME_MAX)
+        length = OE_FRAME_MAX;
+    if (kind != SPTR_OE_HOST_NOT_IP && length < 60)
+        length = 60;
+    if (oe.host_in_head > 256 && oe.host_in_head == oe.host_in_count)
+        oe.host_in_head = oe.host_in_count = 0;
+    GROW(oe.host_in, oe.host_in_capacity, oe.host_in_count + 1);
+    h = &oe.host_in[oe.host_in_count++];
+    memset(h, 0, sizeof(*h));
+    h->length = length;
+    for (i = 0; i < length; i++)
+        h->data[i] = (uint8_t)oe_random();
+    memset(&hdr, 0, sizeof(hdr));
+    hdr.dst_mac = (oe_random() & 1) ? 0xFFFFFFFFFFFFull : oe.local_mac;
+    hdr.src_mac = 0x020000000000ull | (oe_random() & 0xFFFFFF);
+    if (kind == SPTR_OE_HOST_NOT_IP) {
+        for (i = 0; i < 6; i++) {
+            h->data[i] = (uint8_t)(hdr.dst_mac >> (40 - 8 * i));
+            h->data[6 + i] = (uint8_t)(hdr.src_mac >> (40 - 8 * i));
+        }
+        h->data[12] = 0x08;
+        h->data[13] = 0x06;
+        return;
+    }
+    hdr.ethertype = 0x0800;
+    hdr.ip_id = (uint16_t)oe_random();
+    hdr.ip_frag = 0x4000;
+    hdr.ttl = 64;
+    hdr.protocol = kind == SPTR_OE_HOST_UDP ? 17 : 6;
+    hdr.src_ip = oe.session[0].remote_ip ^ 0x00FF0000u;
+    hdr.dst_ip = oe.local_ip;
+    hdr.src_port = (uint16_t)(1024 + oe_random() % 60000);
+    hdr.dst_port = (uint16_t)(1024 + oe_random() % 60000);
+    if (kind == SPTR_OE_HOST_CLOSED) {
+        hdr.src_ip = oe.session[0].remote_ip;
+        hdr.src_port = (uint16_t)oe.session[0].remote_port;
+        hdr.dst_port = (uint16_t)oe.session[0].local_port;
+    }
+    hdr.seq = oe_random();
+    hdr.ack = oe_random();
+    hdr.flags = SPTR_OE_ACK;
+    hdr.window = 1000;
+    hdr.mss = -1;
+    size = length - 54;
+    if (size < 0)
+        size = 0;
+    for (i = 0; i < size; i++)
+        payload[i] = (uint8_t)oe_random();
+    size = sptr_oe_p_encode(&hdr, payload, size, h->data);
+    if (kind == SPTR_OE_HOST_UDP) {
+        /* Any protocol but TCP goes to the host after the IP checks, whatever follows */
+        h->data[23] = 17;
+        h->data[24] = h->data[25] = 0;
+        {
+            uint16_t sum = sptr_oe_p_ip_checksum(h->data + 14);
+
+            h->data[24] = (uint8_t)(sum >> 8);
+            h->data[25] = (uint8_t)sum;
+        }
+    }
+    (void)size;
+}
+
+void sptr_oe_host_rx_beat(uint64_t data, int keep, int last, int user, uint64_t cycle)
+{
+    int i;
+
+    advance(cycle);
+    oe.host_rx_used = 1;
+    for (i = 0; i < 8; i++) {
+        if (!((keep >> i) & 1))
+            break;
+        if (oe.host_rx_offset < OE_FRAME_MAX)
+            oe.host_rx_bytes[oe.host_rx_offset++] = (uint8_t)(data >> (8 * i));
+    }
+    if (oe.host_rx_offset <= 8) {
+        /* First beat: frames in doubt that it does not match were dropped for room */
+        while (oe.host_rx_head < oe.host_rx_count) {
+            host_frame_t *h = &oe.host_rx[oe.host_rx_head];
+            int n = h->length < oe.host_rx_offset ? h->length : oe.host_rx_offset;
+
+            if (!h->doubtful || !memcmp(h->data, oe.host_rx_bytes, (size_t)n))
+                break;
+            count_drop(DROP_HOST_FULL, 1);
+            oe.drops_most[DROP_HOST_FULL]--;
+            oe.host_rx_head++;
+        }
+        if (oe.host_rx_head < oe.host_rx_count)
+            oe.host_rx[oe.host_rx_head].started = 1;
+    }
+    if (!last)
+        return;
+    oe.host_rx_frames++;
+    if (oe.host_rx_head >= oe.host_rx_count) {
+        oe_error("m_host frame of %d bytes with no frame for the host received", oe.host_rx_offset);
+    } else {
+        host_frame_t *h = &oe.host_rx[oe.host_rx_head++];
+
+        if (h->doubtful)
+            h->doubtful = 0;
+        if (user)
+            oe_error("m_host frame with tuser set (parity) and no parity error made");
+        else if (h->length != oe.host_rx_offset || memcmp(h->data, oe.host_rx_bytes, (size_t)h->length))
+            oe_error("m_host frame of %d bytes differs from the %d-byte frame received for the host "
+                     "at cycle %llu", oe.host_rx_offset, h->length, (unsigned long long)h->last);
+        h->done = cycle;
+    }
+    oe.host_rx_offset = 0;
+}
+
+void sptr_oe_host_tx_beat(uint64_t data, int keep, int last, uint64_t cycle)
+{
+    host_frame_t *h = &oe.host_tx_arriving;
+    int i;
+
+    advance(cycle);
+    oe.host_tx_used = 1;
+    if (h->length == 0 && !oe.host_tx_overflow)
+        h->first = cycle;
+    for (i = 0; i < 8; i++) {
+        if (!((keep >> i) & 1))
+            break;
+        if (h->length < OE_FRAME_MAX)
+            h->data[h->length++] = (uint8_t)(data >> (8 * i));
+        else
+            oe.host_tx_overflow = 1;
+    }
+    if (!last)
+        return;
+    h->last = cycle;
+    if (oe.host_tx_overflow || h->length > HOST_FRAME_MAX) {
+        oe.host_tx_dropped++;
+    } else {
+        if (oe.host_tx_head > 256 && oe.host_tx_head == oe.host_tx_count)
+            oe.host_tx_head = oe.host_tx_count = 0;
+        GROW(oe.host_tx, oe.host_tx_capacity, oe.host_tx_count + 1);
+        oe.host_tx[oe.host_tx_count++] = *h;
+    }
+    h->length = 0;
+    oe.host_tx_overflow = 0;
+}
+
+/* A frame of no session on m_mac must be the next s_host frame, whole */
+static void host_frame_out(const uint8_t *frame, int length, int bad_fcs, uint64_t launch)
+{
+    host_frame_t *h;
+
+    oe.host_tx_sent++;
+    if (!oe.host_tx_used)
+        return;
+    if (oe.host_tx_head >= oe.host_tx_count) {
+        oe_error("m_mac frame of %d bytes of no session and no s_host frame waiting", length);
+        return;
+    }
+    h = &oe.host_tx[oe.host_tx_head++];
+    if (h->length != length || memcmp(h->data, frame, (size_t)length))
+        oe_error("m_mac host frame of %d bytes differs from the %d-byte s_host frame", length,
+                 h->length);
+    if (launch <= h->last)
+        oe_error("m_mac host frame offered at %llu, before its last s_host beat at %llu",
+                 (unsigned long long)launch, (unsigned long long)h->last);
+    if (bad_fcs)
+        oe_error("m_mac host frame ended with a bad FCS and no parity error made");
 }
 
 uint64_t sptr_oe_mac_rx_beat(int index, uint64_t cycle, int *keep, int *last, int *error)
@@ -1616,6 +2487,8 @@ static int allowed_without_frame(message_t *m, uint64_t cycle, int outcome)
         return 0;
     if (pending_for(m->session))
         return 1;
+    if (outcome == CLOSED_OUT && (m->incarnation != s->incarnation || maybe_reset(s, cycle)))
+        return 1;
     in_force(s, m->last + PLAIN_LATENCY, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
     in_force(s, cycle, oe.windows[SPTR_OE_WIN_CTL], &k, &last_late);
     for (k = first; k <= last_late; k++) {
@@ -1640,6 +2513,7 @@ int sptr_oe_sts(uint64_t record_word, uint64_t cycle, uint64_t *expected)
     int want = -1, ok = 1;
     uint32_t seq = 0;
 
+    advance(cycle);
     if (oe.record_next >= oe.message_count || !oe.messages[oe.record_next].complete) {
         oe_error("status record %016llx with no complete message waiting",
                  (unsigned long long)record_word);
@@ -1676,6 +2550,9 @@ int sptr_oe_sts(uint64_t record_word, uint64_t cycle, uint64_t *expected)
     m->resolved = 1;
     m->outcome = want;
     m->record_cycle = cycle;
+    if (want == PAIRING)
+        raise_event(m->session, EV_PAIRING, m->has_frame ? m->deadline_beat : m->first,
+                    cycle + EVENT_LATENCY);
     if (want >= STATE && want <= SPACE)
         m->intake = BIT(want);
     if (m->spec)
@@ -1695,6 +2572,7 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
     held_t *held;
     int i;
 
+    advance(cycle);
     if (oe.rx_offset == 0)
         settle_by_packet(dest, data, keep);
     if (oe.packet_head >= oe.packet_count) {
@@ -1767,7 +2645,7 @@ int sptr_oe_final(uint64_t cycle)
 {
     int i, reset;
 
-    (void)cycle;
+    advance(cycle);
     while (oe.arrival_head < oe.arrival_count)
         settle(0, 1);
     if (oe.arriving)
@@ -1779,6 +2657,23 @@ int sptr_oe_final(uint64_t cycle)
                  oe.packet_count - oe.packet_head);
     if (oe.verdict_count != oe.spec_count)
         oe_error("final: %d verdicts for %d speculative messages", oe.verdict_count, oe.spec_count);
+    for (i = oe.host_rx_head; i < oe.host_rx_count; i++) {
+        if (oe.host_rx[i].doubtful) {
+            count_drop(DROP_HOST_FULL, 1);
+            oe.drops_most[DROP_HOST_FULL]--;
+        } else if (oe.host_rx_used) {
+            oe_error("final: frame of %d bytes for the host, received at %llu, never on m_host",
+                     oe.host_rx[i].length, (unsigned long long)oe.host_rx[i].last);
+        }
+    }
+    oe.host_rx_head = oe.host_rx_count;
+    if (oe.host_tx_head < oe.host_tx_count)
+        oe_error("final: %d s_host frames never sent on m_mac", oe.host_tx_count - oe.host_tx_head);
+    if (oe.host_rx_offset || oe.host_tx_arriving.length)
+        oe_error("final: a host frame is still in the middle of a port");
+    for (i = 0; i < oe.floating_count; i++)
+        oe_error("final: event %u of session %u read, never raised", oe.floating[i] & 0xF,
+                 (oe.floating[i] >> 8) & 0xF);
     for (i = 0; i < oe.sessions; i++) {
         session_t *s = &oe.session[i];
         const uint8_t *bytes;
@@ -1843,4 +2738,305 @@ void sptr_oe_m_drops(int cause, uint32_t *least, uint32_t *most)
         waiting += oe.arrivals[i].doubtful;
     *least = oe.drops_least[cause];
     *most = oe.drops_most[cause] + (cause == DROP_NO_ROOM ? (uint32_t)waiting : 0);
+}
+
+/* COUNTERS AND REGISTERS */
+
+void sptr_oe_m_counter(int address, uint32_t *least, uint32_t *most)
+{
+    uint32_t waiting = (uint32_t)(oe.message_count - oe.record_next);
+    int i;
+
+    *least = *most = 0;
+    address &= 0xFFF;
+    if (address >= 0x100 && address < 0x100 + 4 * OUTCOMES) {
+        *least = oe.counts[(address - 0x100) / 4];
+        *most = *least + waiting;
+    } else if (address >= 0x140 && address < 0x140 + 4 * DROP_CAUSES) {
+        sptr_oe_m_drops((address - 0x140) / 4, least, most);
+    } else if (address == 0x180) {
+        *least = *most = oe.host_rx_frames;
+    } else if (address == 0x184) {
+        *least = *most = oe.host_tx_sent;
+    } else if (address == 0x18C) {
+        *least = *most = oe.host_tx_dropped;
+    } else if (address == 0x188) {
+        /* PAIRING outcomes at least; verdicts of the wrong tag discarded against messages that
+           resolved otherwise may count too */
+        *least = oe.counts[PAIRING];
+        *most = *least + waiting;
+        for (i = 0; i < oe.record_next; i++) {
+            const message_t *m = &oe.messages[i];
+            const verdict_t *v = verdict_of(m);
+
+            if (m->spec && v && v->tag != m->tag && m->outcome != PAIRING)
+                (*most)++;
+        }
+    } else if (address >= 0x200 && address < 0x200 + 16 * oe.sessions) {
+        int session = (address - 0x200) / 16;
+        const session_t *s = &oe.session[session];
+
+        switch (address & 0xF) {
+        case 0x0:
+            *least = oe.session_counts[session][SENT];
+            *most = *least + waiting;
+            break;
+        case 0x4: *least = *most = oe.retransmits[session]; break;
+        case 0x8:
+            *least = s->segments_least;
+            *most = s->segments_most;
+            for (i = oe.arrival_head; i < oe.arrival_count; i++)
+                *most += oe.arrivals[i].session == session;
+            break;
+        default: break;
+        }
+    }
+}
+
+static int is_counter(int address)
+{
+    return (address >= 0x100 && address < 0x100 + 4 * OUTCOMES) ||
+           (address >= 0x140 && address < 0x140 + 4 * DROP_CAUSES) ||
+           (address >= 0x180 && address <= 0x18C) ||
+           (address >= 0x200 && address < 0x200 + 16 * oe.sessions && (address & 0xF) <= 8);
+}
+
+/* States a STATE read at cycle may show: those in force in the segment and command windows,
+   and CLOSED where a timer may have closed the session */
+static int state_possible(int index, int state, uint64_t cycle)
+{
+    session_t *s = &oe.session[index];
+    int window = oe.windows[SPTR_OE_WIN_CTL] > oe.windows[SPTR_OE_WIN_COMMAND]
+                     ? oe.windows[SPTR_OE_WIN_CTL]
+                     : oe.windows[SPTR_OE_WIN_COMMAND];
+    int first, last, k;
+
+    in_force(s, cycle, window, &first, &last);
+    for (k = first; k <= last; k++)
+        if (s->history[k].state == state)
+            return 1;
+    if (state == S_CLOSED) {
+        if (maybe_reset(s, cycle))
+            return 1;
+        if (s->time_wait && s->now.state == S_TIME_WAIT && cycle >= s->tw_lo)
+            return 1;
+        if (s->timer == TM_SYN && s->retries_hi + 1 >= retry_limit() && cycle >= expiry_lo(s))
+            return 1;
+    }
+    /* The segment the session is taking may move it on */
+    return pending_for(index) && state != S_CLOSED;
+}
+
+/* Whether a read of the address returns zero as unmapped */
+static int unmapped(int address)
+{
+    if (address < 0x050)
+        return 0;
+    if (address < 0x100 || (address >= 0x190 && address < 0x200) || address >= 0x400 + 64 * oe.sessions)
+        return 1;
+    if (address >= 0x128 && address < 0x140)
+        return 1;
+    if (address >= 0x164 && address < 0x180)
+        return 1;
+    if (address >= 0x200 && address < 0x400)
+        return address >= 0x200 + 16 * oe.sessions || (address & 0xF) > 8;
+    return address >= 0x400 && (address & 0x3F) > 0x34;
+}
+
+int sptr_oe_reg_read(int address, uint32_t data, uint64_t cycle, uint32_t *expected)
+{
+    int ok = -1;
+
+    advance(cycle);
+    address &= 0xFFC;
+    *expected = data;
+    if (address == 0x048)
+        return sptr_oe_event(data, cycle, expected);
+    if (unmapped(address)) {
+        *expected = 0;
+    } else if (address == 0x000) {
+        *expected = 0x53504F45u;
+    } else if (address == 0x004) {
+        *expected = (uint32_t)oe.control;
+        ok = data == *expected || (cycle <= oe.control_cycle + 8 && data == (uint32_t)oe.control_before);
+    } else if (address >= 0x010 && address < 0x050) {
+        int word = address / 4;
+
+        *expected = oe.regs[word];
+        ok = data == *expected || (cycle <= oe.regs_cycle[word] + 8 && data == oe.regs_before[word]);
+    } else if (is_counter(address)) {
+        uint32_t least, most;
+
+        sptr_oe_m_counter(address, &least, &most);
+        *expected = least;
+        ok = data >= least && data <= most;
+    } else if (address >= 0x400) {
+        int index = (address - 0x400) >> 6;
+        session_t *s = &oe.session[index];
+        int first, last, k;
+
+        in_force(s, cycle, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
+        switch (address & 0x3F) {
+        case 0x00: *expected = (uint32_t)s->send_enable; break;
+        case 0x04: *expected = (uint32_t)(s->remote_mac >> 32); break;
+        case 0x08: *expected = (uint32_t)s->remote_mac; break;
+        case 0x0C: *expected = s->remote_ip; break;
+        case 0x10: *expected = ((uint32_t)s->local_port << 16) | (uint32_t)s->remote_port; break;
+        case 0x14: *expected = s->iss; break;
+        case 0x18: *expected = (uint32_t)s->rcv_wnd; break;
+        case 0x1C: *expected = (uint32_t)s->inflight; break;
+        case 0x24:
+            *expected = (uint32_t)s->now.state;
+            ok = data < 16 && state_possible(index, (int)data, cycle);
+            break;
+        case 0x28:
+            *expected = s->now.snd_una;
+            ok = pending_for(index);
+            for (k = first; k <= last; k++)
+                ok = ok || data == s->history[k].snd_una;
+            break;
+        case 0x2C:
+            /* SND_NXT reads ISS until the SYN has been sent */
+            *expected = s->snd_nxt;
+            ok = data == s->snd_nxt ||
+                 (cycle <= s->snd_nxt_changed + 8 && data == s->snd_nxt_before) ||
+                 (s->now.state == S_SYN_SENT && data == s->iss &&
+                  (s->syns == 0 || cycle <= s->start_hi));
+            break;
+        case 0x30:
+            *expected = s->now.rcv_nxt;
+            ok = pending_for(index) && SEQ_LE(s->history[first].rcv_nxt, data) &&
+                 SEQ_LE(data, rcv_nxt_reach(index));
+            for (k = first; k <= last; k++)
+                ok = ok || data == s->history[k].rcv_nxt;
+            break;
+        case 0x34:
+            *expected = ((uint32_t)s->now.peer_mss << 16) | (s->now.snd_wnd & 0xFFFF);
+            ok = pending_for(index);
+            for (k = first; k <= last; k++)
+                ok = ok || data == (((uint32_t)s->history[k].peer_mss << 16) |
+                                    (s->history[k].snd_wnd & 0xFFFF));
+            break;
+        default: ok = 1; break;   /* COMMAND */
+        }
+    } else {
+        ok = 1;                   /* STATUS and PARITY are not modelled */
+    }
+    if (ok < 0)
+        ok = data == *expected;
+    if (!ok)
+        oe_error("register 0x%03x read %08x at cycle %llu, expected %08x", address, data,
+                 (unsigned long long)cycle, *expected);
+    return ok;
+}
+
+/* EVENT READS */
+
+/* A timer's change that the event shows before its latest cycle has passed */
+static void event_evidence(int index, int code, uint64_t cycle)
+{
+    session_t *s = &oe.session[index];
+
+    if (code == EV_CLOSED && s->time_wait && s->now.state == S_TIME_WAIT && cycle >= s->tw_lo)
+        timer_close(index, s, EV_CLOSED, s->tw_lo, cycle);
+    else if (code == EV_OPEN_FAILED && s->timer == TM_SYN && s->retries_lo + 1 >= retry_limit() &&
+             cycle >= expiry_lo(s))
+        timer_close(index, s, EV_OPEN_FAILED, expiry_lo(s), cycle);
+    else if (code == EV_RETRY_RESET && maybe_reset(s, cycle)) {
+        uint64_t lo = s->timer_lost ? s->start_lo : expiry_lo(s);
+
+        timer_close(index, s, EV_RETRY_RESET, lo, cycle);
+        s->rst_owed = 1;
+    }
+}
+
+int sptr_oe_event(uint32_t word, uint64_t cycle, uint32_t *expected)
+{
+    int session = (int)((word >> 8) & 0xF), code = (int)(word & 0xF);
+    int waiting = 0, i, pass;
+
+    advance(cycle);
+    *expected = 0;
+    for (i = oe.event_first; i < oe.event_count; i++)
+        waiting += !oe.events[i].popped && oe.events[i].earliest <= cycle;
+    if (waiting > EVENT_FIFO)
+        oe.event_loss = 1;
+    while (oe.event_first < oe.event_count && oe.events[oe.event_first].popped)
+        oe.event_first++;
+
+    if (!(word >> 31)) {
+        for (i = oe.event_first; i < oe.event_count; i++) {
+            event_t *e = &oe.events[i];
+
+            if (!e->popped && e->latest < cycle && !oe.event_loss) {
+                *expected = (1u << 31) | ((uint32_t)e->session << 8) | (uint32_t)e->code;
+                e->popped = 1;
+                oe_error("EVENT read empty at cycle %llu, event %d of session %d raised by %llu",
+                         (unsigned long long)cycle, e->code, e->session,
+                         (unsigned long long)e->latest);
+                return 0;
+            }
+        }
+        return 1;
+    }
+
+    for (pass = 0; pass < 2; pass++) {
+        for (i = oe.event_first; i < oe.event_count; i++) {
+            event_t *e = &oe.events[i];
+
+            if (e->popped || e->session != session)
+                continue;
+            if (e->code == code) {
+                e->popped = 1;
+                *expected = word;
+                if (cycle < e->earliest) {
+                    oe_error("event %d of session %d read at %llu, before its cause at %llu", code,
+                             session, (unsigned long long)cycle, (unsigned long long)e->earliest);
+                    return 0;
+                }
+                return 1;
+            }
+            if (!floats(code) && !floats(e->code)) {
+                if (oe.event_loss) {
+                    e->popped = 1;
+                    continue;
+                }
+                if (pass == 0)
+                    break;
+                *expected = (1u << 31) | ((uint32_t)e->session << 8) | (uint32_t)e->code;
+                e->popped = 1;
+                oe_error("event %d of session %d read at %llu, expected event %d", code, session,
+                         (unsigned long long)cycle, e->code);
+                return 0;
+            }
+        }
+        if (pass == 0)
+            event_evidence(session, code, cycle);
+    }
+    if (floats(code)) {
+        GROW(oe.floating, oe.floating_capacity, oe.floating_count + 1);
+        oe.floating[oe.floating_count++] = word & 0xFFF;
+        *expected = word;
+        return 1;
+    }
+    oe_error("event %d of session %d read at %llu, not expected", code, session,
+             (unsigned long long)cycle);
+    return 0;
+}
+
+int sptr_oe_m_events_left(void)
+{
+    int left = 0, i;
+
+    for (i = oe.event_first; i < oe.event_count; i++)
+        left += !oe.events[i].popped;
+    return left;
+}
+
+void sptr_oe_m_rto(int session, int *least, int *most)
+{
+    const session_t *s = &oe.session[session & 15];
+
+    *least = s->rto_lo;
+    *most = s->rto_hi;
 }

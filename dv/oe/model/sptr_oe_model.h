@@ -96,9 +96,14 @@ enum {
     SPTR_OE_WIN_CTL = 0,      /* segment last beat to its effect on session state, snd_una, snd_wnd */
     SPTR_OE_WIN_RECLAIM = 1,  /* resolution or acknowledgement to freed buffer space */
     SPTR_OE_WIN_COMMAND = 2,  /* command write to its effect on intake */
-    SPTR_OE_WIN_READ_AHEAD = 3 /* m_rx beats delivery may read ahead of the packet at its head,
-                                  freeing their words early; in beats, no bound unless set */
+    SPTR_OE_WIN_READ_AHEAD = 3, /* m_rx beats delivery may read ahead of the packet at its head,
+                                   freeing their words early; in beats, no bound unless set */
+    SPTR_OE_WIN_TIMER_LATE = 4, /* a timer-driven frame may start this late after its expiry */
+    SPTR_OE_WIN_RTT_SLACK = 5,  /* ticks of rounding allowed in the RTO either way */
+    SPTR_OE_WIN_COUNT = 6
 };
+/* HOST_AW of the top, 8 unless set */
+void sptr_oe_set_host_fifo(int host_aw);
 
 /* VENUE */
 
@@ -115,6 +120,29 @@ void sptr_oe_v_set_close_on_fin(int session, int on);
 void sptr_oe_v_send(int session, int bytes, uint64_t cycle);
 void sptr_oe_v_close(int session, uint64_t cycle);
 void sptr_oe_v_abort(int session, uint64_t cycle);
+/* Impairments per session and direction, drawn from the seed of sptr_oe_reset */
+void sptr_oe_v_set_impair(int session, int to_engine, int kind, int percent);
+enum {
+    SPTR_OE_IMP_LOSS = 0,
+    SPTR_OE_IMP_DUPLICATE = 1,
+    SPTR_OE_IMP_REORDER = 2,    /* held back behind the session's next frame */
+    SPTR_OE_IMP_CORRUPT = 3,    /* one bit of the TCP part flipped */
+    SPTR_OE_IMP_MAC_ERROR = 4,  /* to the engine only */
+    SPTR_OE_IMP_KINDS = 5
+};
+void sptr_oe_v_drop_next(int session, int to_engine, int count);
+void sptr_oe_v_set_silent(int session, int on);             /* takes nothing, sends nothing */
+void sptr_oe_v_set_probe_answer(int session, int on);       /* on by default */
+void sptr_oe_v_send_rst(int session, int offset, int with_ack, uint64_t cycle);
+void sptr_oe_v_send_syn(int session, uint64_t cycle);
+/* A frame for the host on s_mac, sent ahead of the venues' frames */
+void sptr_oe_v_host_frame(int kind, int length, uint64_t cycle);
+enum {
+    SPTR_OE_HOST_NOT_IP = 0,    /* EtherType 0x0806 */
+    SPTR_OE_HOST_UDP = 1,       /* IPv4 to LOCAL_IP, not TCP */
+    SPTR_OE_HOST_NO_PORT = 2,   /* TCP to LOCAL_IP on ports of no session */
+    SPTR_OE_HOST_CLOSED = 3     /* TCP on the ports of session 0, meant for a CLOSED session */
+};
 int sptr_oe_v_state(int session);
 int sptr_oe_v_rx_length(int session);             /* bytes received in order */
 int sptr_oe_v_rx_byte(int session, int offset);
@@ -131,7 +159,12 @@ enum {
     SPTR_OE_VC_PROBES = 6,        /* zero-window probes answered */
     SPTR_OE_VC_RESETS = 7,        /* RSTs received from the engine */
     SPTR_OE_VC_FAST_RETRANSMITS = 8, /* third duplicate ACKs answered */
-    SPTR_OE_VC_COUNT = 9
+    SPTR_OE_VC_FINS = 9,          /* engine FINs received, resent ones included */
+    SPTR_OE_VC_PROBES_SEEN = 10,  /* engine probes received, answered or not */
+    SPTR_OE_VC_CHALLENGES = 11,   /* challenge ACKs received after an RST or SYN of the venue */
+    SPTR_OE_VC_SYNS = 12,         /* engine SYNs received */
+    SPTR_OE_VC_LOST = 13,         /* frames lost by the impairments, both directions */
+    SPTR_OE_VC_COUNT = 14
 };
 
 /* Loss, duplication, reordering and corruption act here: the hook sees every frame bound for
@@ -172,6 +205,13 @@ void sptr_oe_vrd(uint32_t data, uint64_t cycle);
 /* Checks one status record; returns 1 when it matches, with the model's record in expected */
 int sptr_oe_sts(uint64_t record, uint64_t cycle, uint64_t *expected);
 void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint64_t cycle);
+/* Every s_host beat accepted and every m_host beat taken */
+void sptr_oe_host_tx_beat(uint64_t data, int keep, int last, uint64_t cycle);
+void sptr_oe_host_rx_beat(uint64_t data, int keep, int last, int user, uint64_t cycle);
+/* Every register read; returns 1 when the value is one the specification allows then */
+int sptr_oe_reg_read(int address, uint32_t data, uint64_t cycle, uint32_t *expected);
+/* Every EVENT read; returns 1 when it matches */
+int sptr_oe_event(uint32_t word, uint64_t cycle, uint32_t *expected);
 
 /* RESULTS */
 
@@ -188,6 +228,10 @@ uint32_t sptr_oe_m_retransmits(int session);      /* frames that repeated a comm
 /* Frames dropped on receive per cause of the register map, at least and at most, where the
    specification leaves a count open or a frame's room is still in doubt */
 void sptr_oe_m_drops(int cause, uint32_t *least, uint32_t *most);
+/* Any counter register by address, at least and at most */
+void sptr_oe_m_counter(int address, uint32_t *least, uint32_t *most);
+int sptr_oe_m_events_left(void);
+void sptr_oe_m_rto(int session, int *least, int *most);
 int sptr_oe_errors(void);
 const char *sptr_oe_error(int index);             /* first 64 are kept */
 void sptr_oe_set_verbose(int on);                 /* print each error as it is found */

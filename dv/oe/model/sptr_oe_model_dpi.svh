@@ -7,6 +7,7 @@ import "DPI-C" function void sptr_oe_reg_write(input int address, input int unsi
                                                input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_set_window(input int which, input int cycles);
 import "DPI-C" function void sptr_oe_set_rx_buffer(input int rbuf_aw);
+import "DPI-C" function void sptr_oe_set_host_fifo(input int host_aw);
 
 // VENUE
 import "DPI-C" function void sptr_oe_v_config(input int session, input longint unsigned mac,
@@ -27,6 +28,17 @@ import "DPI-C" function void sptr_oe_v_send(input int session, input int bytes,
                                             input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_v_close(input int session, input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_v_abort(input int session, input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_v_set_impair(input int session, input int to_engine,
+                                                  input int kind, input int percent);
+import "DPI-C" function void sptr_oe_v_drop_next(input int session, input int to_engine,
+                                                input int count);
+import "DPI-C" function void sptr_oe_v_set_silent(input int session, input int on);
+import "DPI-C" function void sptr_oe_v_set_probe_answer(input int session, input int on);
+import "DPI-C" function void sptr_oe_v_send_rst(input int session, input int offset,
+                                               input int with_ack, input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_v_send_syn(input int session, input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_v_host_frame(input int kind, input int length,
+                                                 input longint unsigned cycle);
 import "DPI-C" function int sptr_oe_v_state(input int session);
 import "DPI-C" function int sptr_oe_v_rx_length(input int session);
 import "DPI-C" function int sptr_oe_v_rx_byte(input int session, input int offset);
@@ -57,6 +69,16 @@ import "DPI-C" function int sptr_oe_sts(input longint unsigned record, input lon
 import "DPI-C" function void sptr_oe_rx_beat(input longint unsigned data, input int keep,
                                              input int last, input int dest, input int user,
                                              input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_host_tx_beat(input longint unsigned data, input int keep,
+                                                  input int last, input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_host_rx_beat(input longint unsigned data, input int keep,
+                                                  input int last, input int user,
+                                                  input longint unsigned cycle);
+import "DPI-C" function int sptr_oe_reg_read(input int address, input int unsigned data,
+                                             input longint unsigned cycle,
+                                             output int unsigned expected);
+import "DPI-C" function int sptr_oe_event(input int unsigned word, input longint unsigned cycle,
+                                          output int unsigned expected);
 
 // RESULTS
 import "DPI-C" function int sptr_oe_m_state(input int session);
@@ -71,6 +93,10 @@ import "DPI-C" function int unsigned sptr_oe_m_session_count(input int session, 
 import "DPI-C" function int unsigned sptr_oe_m_retransmits(input int session);
 import "DPI-C" function void sptr_oe_m_drops(input int cause, output int unsigned least,
                                              output int unsigned most);
+import "DPI-C" function void sptr_oe_m_counter(input int address, output int unsigned least,
+                                               output int unsigned most);
+import "DPI-C" function int sptr_oe_m_events_left();
+import "DPI-C" function void sptr_oe_m_rto(input int session, output int least, output int most);
 import "DPI-C" function int sptr_oe_errors();
 import "DPI-C" function string sptr_oe_error(input int index);
 import "DPI-C" function void sptr_oe_set_verbose(input int on);

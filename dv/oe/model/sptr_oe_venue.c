@@ -64,16 +64,42 @@ typedef struct {
     uint32_t fin_seq;
     int rst_now;
     uint32_t rst_seq;
-    uint32_t rst_ack;
     int rst_has_ack;
     int synack_now;
+    int silent;
+    int probe_quiet;        /* probes are not answered */
+    int challenge_owed;     /* RSTs in window and SYNs sent, not yet answered */
+    int reset_self;         /* closed by its own RST at rcv_nxt */
+    int syn_now;
+    int impair[2][SPTR_OE_IMP_KINDS];
+    int drop_next[2];
     uint32_t counts[SPTR_OE_VC_COUNT];
 } venue_t;
+
+/* A frame between the venue and the engine, held back or waiting for s_mac */
+typedef struct {
+    int session;
+    int length;
+    int error;
+    uint64_t cycle;
+    uint8_t data[OE_FRAME_MAX + 16];
+} net_frame_t;
 
 static venue_t venues[OE_MAX_SESSIONS];
 static int venue_count;
 static int next_session;
 static uint16_t venue_ip_id;
+
+/* NETWORK */
+static net_frame_t *ready;          /* to the engine, in order */
+static int ready_capacity;
+static int ready_head;
+static int ready_count;
+static net_frame_t held[2][OE_MAX_SESSIONS];
+static int held_valid[2][OE_MAX_SESSIONS];
+static uint32_t net_seed;
+
+#define HOLD_CYCLES 400
 
 static venue_t *venue_at(int session)
 {
@@ -91,7 +117,7 @@ static void free_venue(venue_t *v)
     memset(v, 0, sizeof(*v));
 }
 
-void venue_reset(int sessions)
+void venue_reset(int sessions, uint32_t seed)
 {
     int s;
 
@@ -100,7 +126,27 @@ void venue_reset(int sessions)
     venue_count = sessions;
     next_session = 0;
     venue_ip_id = 0;
+    free(ready);
+    ready = NULL;
+    ready_capacity = ready_head = ready_count = 0;
+    memset(held_valid, 0, sizeof(held_valid));
+    /* The impairments draw from their own generator, so setting them leaves the venues' data
+       and segment sizes as they were for the seed */
+    net_seed = (seed ^ 0x9E3779B9u) | 1;
 }
+
+static uint32_t net_random(void)
+{
+    uint32_t x = net_seed;
+
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    net_seed = x;
+    return x;
+}
+
+static int chance(int percent) { return percent > 0 && (int)(net_random() % 100) < percent; }
 
 /* CONFIGURATION */
 
@@ -136,6 +182,63 @@ void sptr_oe_v_set_rcv_window(int session, int window, uint64_t cycle)
     v->window = window & 0xFFFF;
     if (v->state != V_LISTEN && v->state != V_CLOSED)
         v->ack_now = 1;
+}
+
+void sptr_oe_v_set_impair(int session, int to_engine, int kind, int percent)
+{
+    venue_t *v = venue_at(session);
+
+    if (!v || kind < 0 || kind >= SPTR_OE_IMP_KINDS || (kind == SPTR_OE_IMP_MAC_ERROR && !to_engine))
+        return;
+    v->impair[to_engine ? 1 : 0][kind] = percent < 0 ? 0 : percent > 100 ? 100 : percent;
+}
+
+void sptr_oe_v_drop_next(int session, int to_engine, int count)
+{
+    if (venue_at(session))
+        venues[session].drop_next[to_engine ? 1 : 0] = count < 0 ? 0 : count;
+}
+
+void sptr_oe_v_set_silent(int session, int on)
+{
+    if (venue_at(session))
+        venues[session].silent = on;
+}
+
+void sptr_oe_v_set_probe_answer(int session, int on)
+{
+    if (venue_at(session))
+        venues[session].probe_quiet = !on;
+}
+
+void sptr_oe_v_send_rst(int session, int offset, int with_ack, uint64_t cycle)
+{
+    venue_t *v = venue_at(session);
+
+    (void)cycle;
+    if (!v || !v->synchronized || v->state == V_CLOSED)
+        return;
+    v->rst_now = 1;
+    v->rst_seq = v->snd_nxt + (uint32_t)offset;
+    v->rst_has_ack = with_ack != 0;
+    if (offset == 0) {
+        v->state = V_CLOSED;
+        v->reset_self = 1;
+        v->timer_on = 0;
+    } else {
+        v->challenge_owed++;
+    }
+}
+
+void sptr_oe_v_send_syn(int session, uint64_t cycle)
+{
+    venue_t *v = venue_at(session);
+
+    (void)cycle;
+    if (!v || !v->synchronized || v->state == V_CLOSED)
+        return;
+    v->syn_now = 1;
+    v->challenge_owed++;
 }
 
 void sptr_oe_v_set_ack_delay(int session, int cycles)
@@ -451,9 +554,19 @@ void venue_take(int session, const sptr_oe_hdr_t *hdr, const uint8_t *payload, i
     uint32_t data_seq = hdr->seq + (uint32_t)syn;
 
     v->counts[SPTR_OE_VC_SEGMENTS_IN]++;
+    if (fin)
+        v->counts[SPTR_OE_VC_FINS]++;
+    if (syn)
+        v->counts[SPTR_OE_VC_SYNS]++;
+    if (v->challenge_owed && hdr->flags == SPTR_OE_ACK && length == 0) {
+        v->challenge_owed--;
+        v->counts[SPTR_OE_VC_CHALLENGES]++;
+    }
 
     if (v->state == V_CLOSED) {
-        oe_error("venue %d: segment in CLOSED (flags 0x%02x)", session, hdr->flags);
+        /* Frames the engine launched before our RST reached it are still in flight */
+        if (!v->reset_self)
+            oe_error("venue %d: segment in CLOSED (flags 0x%02x)", session, hdr->flags);
         return;
     }
 
@@ -501,7 +614,13 @@ void venue_take(int session, const sptr_oe_hdr_t *hdr, const uint8_t *payload, i
         if (seg_length > 0)
             v->counts[SPTR_OE_VC_OUT_OF_WINDOW]++;
         if (!(hdr->flags & SPTR_OE_RST)) {
-            if (length == 0 && advertised(v) == 0 && hdr->seq == v->rcv_nxt - 1)
+            int probe = length == 0 && !syn && !fin && hdr->seq == v->rcv_nxt - 1;
+
+            if (probe)
+                v->counts[SPTR_OE_VC_PROBES_SEEN]++;
+            if (probe && v->probe_quiet)
+                return;
+            if (probe && advertised(v) == 0)
                 v->counts[SPTR_OE_VC_PROBES]++;
             v->ack_now = 1;
         }
@@ -668,6 +787,10 @@ static int send_one(venue_t *v, uint64_t cycle, uint8_t *frame)
         return build(v, frame, v->rst_seq, SPTR_OE_RST | (v->rst_has_ack ? SPTR_OE_ACK : 0),
                      NULL, 0, 0);
     }
+    if (v->syn_now) {
+        v->syn_now = 0;
+        return build(v, frame, v->snd_nxt, SPTR_OE_SYN, NULL, 0, 1);
+    }
     if (v->synack_now && v->state == V_SYN_RECEIVED) {
         v->synack_now = 0;
         arm(v, cycle);
@@ -755,13 +878,13 @@ int venue_next(uint64_t cycle, uint8_t *frame, int *session)
     int i;
 
     for (i = 0; i < venue_count; i++)
-        if (venues[i].configured)
+        if (venues[i].configured && !venues[i].silent)
             timers(&venues[i], cycle);
     for (i = 0; i < venue_count; i++) {
         int s = (next_session + i) % venue_count;
         int length;
 
-        if (!venues[s].configured)
+        if (!venues[s].configured || venues[s].silent)
             continue;
         length = send_one(&venues[s], cycle, frame);
         if (length) {
@@ -771,4 +894,131 @@ int venue_next(uint64_t cycle, uint8_t *frame, int *session)
         }
     }
     return 0;
+}
+
+/* IMPAIRMENTS */
+
+static void push_ready(const net_frame_t *f)
+{
+    if (ready_head > 0 && ready_head == ready_count)
+        ready_head = ready_count = 0;
+    GROW(ready, ready_capacity, ready_count + 1);
+    ready[ready_count++] = *f;
+}
+
+/* Flips one bit of the TCP header or payload, so that the TCP checksum fails */
+static void corrupt(uint8_t *frame, int length)
+{
+    int at;
+
+    if (length <= 34)
+        return;
+    at = 34 + (int)(net_random() % (uint32_t)(length - 34));
+    if (at >= 50 && at < 52)
+        at = 34;
+    frame[at] ^= (uint8_t)(1u << (net_random() % 8));
+}
+
+/* Applies a session's impairments in one direction: 0, 1 or 2 frames come out through emit,
+   and a frame held back for reordering leaves behind the session's next one */
+static void impair(int direction, net_frame_t *f, void (*emit)(const net_frame_t *))
+{
+    venue_t *v = &venues[f->session];
+    int *rate = v->impair[direction];
+    int copies = 1, i;
+
+    if (v->drop_next[direction] > 0) {
+        v->drop_next[direction]--;
+        v->counts[SPTR_OE_VC_LOST]++;
+        return;
+    }
+    if (chance(rate[SPTR_OE_IMP_LOSS])) {
+        v->counts[SPTR_OE_VC_LOST]++;
+        return;
+    }
+    if (chance(rate[SPTR_OE_IMP_CORRUPT]))
+        corrupt(f->data, f->length);
+    if (direction && chance(rate[SPTR_OE_IMP_MAC_ERROR]))
+        f->error = 1;
+    if (chance(rate[SPTR_OE_IMP_DUPLICATE]))
+        copies = 2;
+    if (!held_valid[direction][f->session] && chance(rate[SPTR_OE_IMP_REORDER])) {
+        held[direction][f->session] = *f;
+        held_valid[direction][f->session] = 1;
+        return;
+    }
+    for (i = 0; i < copies; i++)
+        emit(f);
+    if (held_valid[direction][f->session]) {
+        held_valid[direction][f->session] = 0;
+        emit(&held[direction][f->session]);
+    }
+}
+
+void venue_to_engine(int session, const uint8_t *frame, int length, int error, uint64_t cycle)
+{
+    net_frame_t f;
+
+    f.session = session;
+    f.length = length;
+    f.error = error;
+    f.cycle = cycle;
+    memcpy(f.data, frame, (size_t)length);
+    impair(1, &f, push_ready);
+}
+
+/* Next frame for s_mac, or 0; frames held back too long are let go */
+int venue_ready(uint64_t cycle, uint8_t *frame, int *session, int *error)
+{
+    int s;
+
+    if (ready_head >= ready_count) {
+        for (s = 0; s < OE_MAX_SESSIONS; s++) {
+            if (held_valid[1][s] && held[1][s].cycle + HOLD_CYCLES <= cycle) {
+                held_valid[1][s] = 0;
+                push_ready(&held[1][s]);
+            }
+        }
+    }
+    if (ready_head >= ready_count)
+        return 0;
+    *session = ready[ready_head].session;
+    *error = ready[ready_head].error;
+    memcpy(frame, ready[ready_head].data, (size_t)ready[ready_head].length);
+    return ready[ready_head++].length;
+}
+
+static uint64_t to_venue_cycle;
+
+static void deliver(const net_frame_t *f)
+{
+    sptr_oe_hdr_t hdr;
+    int offset, length;
+
+    if (venues[f->session].silent)
+        return;
+    if (sptr_oe_p_decode(f->data, f->length, &hdr, &offset, &length) != SPTR_OE_P_OK ||
+        venue_match(&hdr) != f->session)
+        return;
+    venue_take(f->session, &hdr, f->data + offset, length, to_venue_cycle);
+}
+
+void venue_from_engine(int session, const uint8_t *frame, int length, uint64_t cycle)
+{
+    net_frame_t f;
+    int s;
+
+    to_venue_cycle = cycle;
+    for (s = 0; s < OE_MAX_SESSIONS; s++) {
+        if (held_valid[0][s] && held[0][s].cycle + HOLD_CYCLES <= cycle) {
+            held_valid[0][s] = 0;
+            deliver(&held[0][s]);
+        }
+    }
+    f.session = session;
+    f.length = length;
+    f.error = 0;
+    f.cycle = cycle;
+    memcpy(f.data, frame, (size_t)length);
+    impair(0, &f, deliver);
 }
