@@ -954,7 +954,8 @@ txsched relies on txfrm:
 * At most two message frames are open, and they resolve in launch order. txsched keeps its
   own list of them and ORs ``frm_msg_open`` in.
 * ``sched_go`` in cycle ``G`` gives a first beat at ``G + 2`` when no frame is held, and in
-  the cycle after the previous frame's last beat is taken otherwise.
+  the cycle after the previous frame's last beat is taken otherwise. A host frame's first
+  beat also waits for ``htx_valid``.
 
 txfrm relies on txsched and txin:
 
@@ -969,6 +970,9 @@ in every cycle until the last beat is taken.
 
 txin relies on txsched and txfrm for the verdict view: ``lq_pop`` of a speculative head
 counts a launched frame, and its ``vrd_take`` comes as stated above.
+
+The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
+aborted frames included, because it holds the reclaimer off the session until then.
 
 ctl relies on txfrm and rx:
 
