@@ -239,11 +239,19 @@ module tb_sptr_oe_ctl #(
     wait_clear(s);
   endtask
 
-  task automatic mark_event(int s);
+  // The view must show a driven event within its bound: a command taken at c by c + 8, a
+  // segment by c + 5 (t + 8 at the ports, with seg_valid at t + 3), a commit by c + 8.
+  localparam int COMMAND_SHOWN = 8;
+  localparam int SEGMENT_SHOWN = 5;
+  longint view_due[NS];
+  longint drop_due[$];
+
+  task automatic mark_event(int s, int shown = 0);
     if (cyc - last_event == 1) hit(C_SPACING_1);
     if (cyc - last_ev[s] == EVENT_GAP) hit(C_SPACING_2);
     last_event = cyc;
     last_ev[s] = cyc;
+    view_due[s] = (shown > 0) ? cyc + shown : 0;
     events_driven++;
   endtask
 
@@ -259,7 +267,7 @@ module tb_sptr_oe_ctl #(
     end
     step();
     cmd_valid = 1'b0;
-    mark_event(s);
+    mark_event(s, COMMAND_SHOWN - 1);
     if (trace) $display("%0d: command %0d session %0d", cyc, code, s);
     model_command(s, code);
   endtask
@@ -298,7 +306,7 @@ module tb_sptr_oe_ctl #(
     frm_sent_kind = (cls == OE_CLS_MSG) ? 3'($urandom) : kind;
     frm_sent_ack  = ack;
     frm_sent_end  = end_seq;
-    mark_event(s);
+    mark_event(s, COMMAND_SHOWN);
     last_frame = cyc;
     step();
     frm_sent = 1'b0;
@@ -333,17 +341,16 @@ module tb_sptr_oe_ctl #(
     seg_kept = len != 0;
     seg_data = data;
     seg_end = last;
-    mark_event(s);
+    mark_event(s, SEGMENT_SHOWN);
     last_segment = cyc;
     if (trace)
       $display("%0d: segment session %0d flags %02h seq %0h ack %0h wnd %0d len %0d", cyc, s, flags,
                seq, ack, wnd, len);
     model_segment(s, flags, seq, ack, wnd, len, mss, take, trim, drop);
-    if (drop == 1) begin
+    if (drop != 0) begin
       drops_lo++;
       drops_hi++;
-    end else if (drop == 2) begin
-      drops_hi++;
+      drop_due.push_back(cyc + SEGMENT_SHOWN);
     end
     if (len != 0) begin
       d.discard = !take;
@@ -537,6 +544,8 @@ module tb_sptr_oe_ctl #(
         prev_fin[s]   = ctl_req_fin[s] === 1'b1;
         prev_rst[s]   = ctl_req_rst[s] === 1'b1;
 
+        if (view_due[s] != 0 && cyc == view_due[s] && !(t_run[s] && cyc + SLACK >= expiry_lo(s)))
+          check_bounded(s);
         if (m_rtx_pend[s] && cyc > m_rtx_by[s]) begin
           fail($sformatf("session %0d: no retransmission walk after the expiry", s));
           m_rtx_pend[s] = 1'b0;
@@ -576,7 +585,16 @@ module tb_sptr_oe_ctl #(
         end
       end
 
-      if (ctl_cnt_drop_seg === 1'b1) got_drops++;
+      // every drop pulses once, with its segment's view
+      if (ctl_cnt_drop_seg === 1'b1) begin
+        got_drops++;
+        if (drop_due.size() == 0) fail("segment drop counted with none expected");
+        else void'(drop_due.pop_front());
+      end
+      if (drop_due.size() != 0 && cyc > drop_due[0]) begin
+        fail($sformatf("segment dropped by cycle %0d not counted", drop_due[0] - SEGMENT_SHOWN));
+        void'(drop_due.pop_front());
+      end
     end
     monitor_stamp = cyc;
   end
@@ -588,6 +606,24 @@ module tb_sptr_oe_ctl #(
     if (m_rtx_pend[s] || m_fast_pend[s]) return 1'b0;
     return 1'b1;
   endfunction
+
+  task automatic check_bounded(int s);
+    logic [3:0] state;
+    checks++;
+    state = ctl_state[4*s+:4];
+    if (state != m_state[s] || ctl_snd_una[32*s+:32] != m_una[s] ||
+        (m_state[s] != OE_ST_CLOSED && ctl_rcv_nxt[32*s+:32] != m_rcv[s]) ||
+        (synced(m_state[s]) && ctl_snd_wnd[16*s+:16] != m_wnd[s]) ||
+        ctl_data_ok[s] !== (open_data(m_state[s]) && !m_close_pend[s] && csr_send_en[s]) ||
+        ctl_epoch[s] !== m_epoch[s])
+      fail($sformatf(
+           "session %0d: the view does not show the last event by its bound (state %0d, expected %0d)",
+           s,
+           state,
+           m_state[s]
+           ));
+    else hit(C_SHOWN_IN_TIME);
+  endtask
 
   task automatic check_view(int s);
     logic [3:0] state;

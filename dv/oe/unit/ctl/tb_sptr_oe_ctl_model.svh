@@ -142,6 +142,7 @@ typedef enum int {
   C_PROBE_STOPPED,
   C_PROBE_RESET,
   C_FIN_EXPIRY,
+  C_SHOWN_IN_TIME,
   C_COUNT
 } cover_e;
 int cover_hits[C_COUNT];

@@ -337,6 +337,7 @@ task automatic reset_dut(int cycles);
   drops_lo  = 0;
   drops_hi  = 0;
   got_drops = 0;
+  drop_due.delete();
   rst_n = 1'b0;
   idle_inputs();
   txin_busy = '0;
@@ -652,6 +653,17 @@ task automatic test_rst5961();
   reach_state(s, OE_ST_TIME_WAIT);
   peer_rst(s, m_rcv[s], 1'b1, m_una[s]);
   expect_state(s, OE_ST_CLOSED);
+  for (int k = 0; k < 3; k++) begin
+    logic [3:0] target;
+    target = (k == 0) ? OE_ST_FIN_WAIT_1 : (k == 1) ? OE_ST_CLOSING : OE_ST_LAST_ACK;
+    s = k % NS;
+    reach_state(s, target);
+    expect_state(s, target);
+    peer_rst(s, m_rcv[s] + 32'd2, 1'b1, m_una[s]);
+    serve(s, OE_CTL_ACK);
+    peer_rst(s, m_rcv[s], 1'b1, m_una[s]);
+    expect_state(s, OE_ST_CLOSED);
+  end
 endtask
 
 // RETRANSMISSION TIMEOUT AND BACKOFF
@@ -711,6 +723,18 @@ task automatic test_rto();
   serve(s, OE_CTL_FIN);
   peer_ack(s, snd_nxt[s], 16'd30000);
   expect_state(s, OE_ST_FIN_WAIT_2);
+
+  // the FIN alone in flight in LAST_ACK, then silence to the reset
+  s = 3 % NS;
+  csr_retry_max = 4'd3;
+  reach_state(s, OE_ST_LAST_ACK);
+  wait_expiry(s);
+  serve(s, OE_CTL_FIN);
+  wait_expiry(s);
+  serve(s, OE_CTL_FIN);
+  wait_expiry(s);
+  expect_state(s, OE_ST_CLOSED);
+  serve(s, OE_CTL_RST);
 
   // data in flight in CLOSE_WAIT, then silence to the reset
   s = 2 % NS;
