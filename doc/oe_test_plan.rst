@@ -317,7 +317,10 @@ Checks in every run:
 * a served request low again within 15 cycles of its commit
 * every event, in order per session, and no other
 * every delivery command with its session's bytes, in segment order
-* the drop-count pulses equal to the segments the rules drop
+* one drop-count pulse for each segment the rules drop, within 5 cycles of its event
+* the state, ``snd_una``, ``rcv_nxt``, window, ``ctl_data_ok`` and ``ctl_epoch`` showing the
+  session's last event by its bound: 8 cycles after a command is taken or a commit, 5 after a
+  segment event (``t + 8`` with the event at ``t + 3``)
 * every expiry inside its window: no earlier than ``RTO − 1`` ticks after the event that
   started the timer and no later than ``RTO + 1`` ticks plus 2\ :sup:`SESS_AW` + 10 cycles
   after it, and none while no timer runs
@@ -361,13 +364,15 @@ Checks in every run:
      - RSTs at ``rcv_nxt`` (PEER_RST, nothing sent), inside the window (challenge ACK),
        at ``rcv_nxt + RCV_WND``, below ``rcv_nxt`` and half the space away (dropped), SYNs
        (challenge ACK), RSTs in SYN_SENT with and without the ACK of the SYN, in CLOSED,
-       across the wrap of ``rcv_nxt``, and in CLOSE_WAIT, FIN_WAIT_2 and TIME_WAIT.
+       across the wrap of ``rcv_nxt``, and in CLOSE_WAIT, FIN_WAIT_1, FIN_WAIT_2, CLOSING,
+       TIME_WAIT and LAST_ACK.
      -
    * - rto
      - Expiries with data in flight backing off to ``RTO_MAX``, a commit between two of
        them (the next walk's limit), a segment that clears the count, then ``RETRY_MAX``
        expiries to the reset; an ACK that restarts the timer and one that stops it; the FIN
-       alone in flight sent again; data and the FIN; data in CLOSE_WAIT with ``RETRY_MAX`` 2.
+       alone in flight sent again; data and the FIN; the FIN alone in LAST_ACK and data in
+       CLOSE_WAIT, each left to the reset.
      -
    * - rtt_karn
      - A sample that brings ``RTO`` down to ``RTO_MIN``, seen as an expiry long before
@@ -406,8 +411,9 @@ Not covered by the unit testbench:
 
 * The exact ``RTO`` of the specification's arithmetic: the bench allows the interval above,
   so an error of a tick or two in the rounding is not caught.
-* Commands are timed from ``cmd_ready``, not from the register port, and the ``c + 1`` to
-  ``c + 8`` window is checked only as the session view after 10 quiet cycles.
+* Commands are timed from ``cmd_ready``, so their bound is looser than the specification's,
+  which counts from the register port. The lower bound (nothing shown before ``c + 1``) is
+  not checked.
 * ``ctl_rtx_limit`` of a fast retransmit, and the retransmission walk itself (the walker is
   not in the bench).
 * A parity reset of a CLOSED session is never driven.
