@@ -281,9 +281,9 @@ the protocol models are added below the review's own.
      - Probes are zero-length segments at ``snd_una`` − 1 that back off to ``RTO_MAX`` and
        continue while answered; any segment from the peer clears the unanswered-expiry
        count, so only silence counts toward ``RETRY_MAX``.
-     - Not built yet: zero-window probes come with retransmission. The test (a zero window
-       held for many ``RTO_MAX`` periods with answered probes, then a silent peer) is in the
-       engine's test plan.
+     - Test ``e5_probe`` of the session-control unit testbench: a zero window held for about
+       ten ``RTO_MAX`` periods with every probe answered, through which the session must stay
+       up, then a silent peer, which must reset it after ``RETRY_MAX`` expiries.
    * - M1
      - Found by the pipeline model: the verdict FIFO is empty and a speculative message
        resolves in the very cycle its verdict is accepted. The verdict is both owed and
