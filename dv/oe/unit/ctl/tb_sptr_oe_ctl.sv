@@ -20,8 +20,8 @@ module tb_sptr_oe_ctl #(
   localparam int PRINT_LIMIT = 30;
 
   // CLOCK AND RESET
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cyc;
 
   initial begin
@@ -34,68 +34,68 @@ module tb_sptr_oe_ctl #(
   always @(posedge clk) cyc <= cyc + 1;
 
   // DUT PORTS
-  logic [               15:0] csr_ack_delay;
-  logic [               15:0] csr_rto_init;
-  logic [               15:0] csr_prescale;
-  logic [               15:0] csr_rto_min;
-  logic [               15:0] csr_rto_max;
-  logic [                3:0] csr_retry_max;
-  logic [               15:0] csr_time_wait;
-  logic [             NS-1:0] csr_send_en;
-  logic [          32*NS-1:0] csr_iss;
-  logic [          16*NS-1:0] csr_rcv_wnd;
-  logic                       cmd_valid;
-  logic [                3:0] cmd_sess;
-  logic [                1:0] cmd_code;
-  logic                       cmd_ready;
-  logic                       seg_valid;
-  logic [                3:0] seg_sess;
-  logic [                7:0] seg_flags;
-  logic [               31:0] seg_seq;
-  logic [               31:0] seg_ack;
-  logic [               15:0] seg_wnd;
-  logic [               10:0] seg_len;
-  logic [               15:0] seg_mss;
-  logic                       seg_kept;
-  logic [         ADDR_W-1:0] seg_data;
-  logic [        RBUF_AW-1:0] seg_end;
-  logic                       frm_sent;
-  logic [                3:0] frm_sent_sess;
-  logic [                1:0] frm_sent_cls;
-  logic [                2:0] frm_sent_kind;
-  logic [               31:0] frm_sent_ack;
-  logic [               31:0] frm_sent_end;
-  logic [          32*NS-1:0] frm_snd_nxt;
-  logic [             NS-1:0] txin_busy;
-  logic [             NS-1:0] sess_rst;
-  logic [           4*NS-1:0] ctl_state;
-  logic [             NS-1:0] ctl_data_ok;
-  logic [             NS-1:0] ctl_send_ok;
-  logic [             NS-1:0] ctl_not_closed;
-  logic [             NS-1:0] ctl_epoch;
-  logic [          32*NS-1:0] ctl_snd_una;
-  logic [          16*NS-1:0] ctl_snd_wnd;
-  logic [          16*NS-1:0] ctl_peer_mss;
-  logic [          32*NS-1:0] ctl_rcv_nxt;
-  logic [             NS-1:0] ctl_req_ack;
-  logic [             NS-1:0] ctl_req_syn;
-  logic [             NS-1:0] ctl_req_fin;
-  logic [             NS-1:0] ctl_req_rst;
-  logic [             NS-1:0] ctl_req_probe;
-  logic [             NS-1:0] ctl_rtx_req;  // first-step port, gone with the walker
-  logic                       ctl_rtx_valid;
-  logic [                3:0] ctl_rtx_sess;
-  logic [               31:0] ctl_rtx_limit;
-  logic                       ctl_rtx_one;
-  logic                       dlv_valid;
-  logic [                3:0] dlv_sess;
-  logic [         ADDR_W-1:0] dlv_from;
-  logic [               10:0] dlv_len;
-  logic [        RBUF_AW-1:0] dlv_end;
-  logic                       ctl_ev_valid;
-  logic [                3:0] ctl_ev_sess;
-  logic [                3:0] ctl_ev_code;
-  logic                       ctl_cnt_drop_seg;
+  logic [       15:0] csr_ack_delay;
+  logic [       15:0] csr_rto_init;
+  logic [       15:0] csr_prescale;
+  logic [       15:0] csr_rto_min;
+  logic [       15:0] csr_rto_max;
+  logic [        3:0] csr_retry_max;
+  logic [       15:0] csr_time_wait;
+  logic [     NS-1:0] csr_send_en;
+  logic [  32*NS-1:0] csr_iss;
+  logic [  16*NS-1:0] csr_rcv_wnd;
+  logic               cmd_valid;
+  logic [        3:0] cmd_sess;
+  logic [        1:0] cmd_code;
+  logic               cmd_ready;
+  logic               seg_valid;
+  logic [        3:0] seg_sess;
+  logic [        7:0] seg_flags;
+  logic [       31:0] seg_seq;
+  logic [       31:0] seg_ack;
+  logic [       15:0] seg_wnd;
+  logic [       10:0] seg_len;
+  logic [       15:0] seg_mss;
+  logic               seg_kept;
+  logic [ ADDR_W-1:0] seg_data;
+  logic [RBUF_AW-1:0] seg_end;
+  logic               frm_sent;
+  logic [        3:0] frm_sent_sess;
+  logic [        1:0] frm_sent_cls;
+  logic [        2:0] frm_sent_kind;
+  logic [       31:0] frm_sent_ack;
+  logic [       31:0] frm_sent_end;
+  logic [  32*NS-1:0] frm_snd_nxt;
+  logic [     NS-1:0] txin_busy;
+  logic [     NS-1:0] sess_rst;
+  logic [   4*NS-1:0] ctl_state;
+  logic [     NS-1:0] ctl_data_ok;
+  logic [     NS-1:0] ctl_send_ok;
+  logic [     NS-1:0] ctl_not_closed;
+  logic [     NS-1:0] ctl_epoch;
+  logic [  32*NS-1:0] ctl_snd_una;
+  logic [  16*NS-1:0] ctl_snd_wnd;
+  logic [  16*NS-1:0] ctl_peer_mss;
+  logic [  32*NS-1:0] ctl_rcv_nxt;
+  logic [     NS-1:0] ctl_req_ack;
+  logic [     NS-1:0] ctl_req_syn;
+  logic [     NS-1:0] ctl_req_fin;
+  logic [     NS-1:0] ctl_req_rst;
+  logic [     NS-1:0] ctl_req_probe;
+  logic [     NS-1:0] ctl_rtx_req;  // first-step port, gone with the walker
+  logic               ctl_rtx_valid;
+  logic [        3:0] ctl_rtx_sess;
+  logic [       31:0] ctl_rtx_limit;
+  logic               ctl_rtx_one;
+  logic               dlv_valid;
+  logic [        3:0] dlv_sess;
+  logic [ ADDR_W-1:0] dlv_from;
+  logic [       10:0] dlv_len;
+  logic [RBUF_AW-1:0] dlv_end;
+  logic               ctl_ev_valid;
+  logic [        3:0] ctl_ev_sess;
+  logic [        3:0] ctl_ev_code;
+  logic               ctl_cnt_drop_seg;
 
   sptr_oe_ctl #(
       .SESS_AW(SESS_AW),
@@ -244,13 +244,13 @@ module tb_sptr_oe_ctl #(
   localparam int COMMAND_SHOWN = 8;
   localparam int SEGMENT_SHOWN = 5;
   longint view_due[NS];
-  longint drop_due[$];
+  longint drop_due[ $];
 
   task automatic mark_event(int s, int shown = 0);
     if (cyc - last_event == 1) hit(C_SPACING_1);
     if (cyc - last_ev[s] == EVENT_GAP) hit(C_SPACING_2);
-    last_event = cyc;
-    last_ev[s] = cyc;
+    last_event  = cyc;
+    last_ev[s]  = cyc;
     view_due[s] = (shown > 0) ? cyc + shown : 0;
     events_driven++;
   endtask
@@ -299,7 +299,10 @@ module tb_sptr_oe_ctl #(
     wait_clear(s);
     while (cyc - last_frame < FRAME_GAP || cyc - last_ev[s] < EVENT_GAP) step();
     model_frame(s, cls, kind, len, ack, end_seq);
-    if (trace) $display("%0d: frame class %0d kind %0d session %0d len %0d ack %0h", cyc, cls, kind, s, len, ack);
+    if (trace)
+      $display(
+          "%0d: frame class %0d kind %0d session %0d len %0d ack %0h", cyc, cls, kind, s, len, ack
+      );
     frm_sent      = 1'b1;
     frm_sent_sess = 4'(s);
     frm_sent_cls  = cls;
@@ -344,8 +347,16 @@ module tb_sptr_oe_ctl #(
     mark_event(s, SEGMENT_SHOWN);
     last_segment = cyc;
     if (trace)
-      $display("%0d: segment session %0d flags %02h seq %0h ack %0h wnd %0d len %0d", cyc, s, flags,
-               seq, ack, wnd, len);
+      $display(
+          "%0d: segment session %0d flags %02h seq %0h ack %0h wnd %0d len %0d",
+          cyc,
+          s,
+          flags,
+          seq,
+          ack,
+          wnd,
+          len
+      );
     model_segment(s, flags, seq, ack, wnd, len, mss, take, trim, drop);
     if (drop != 0) begin
       drops_lo++;
@@ -427,7 +438,9 @@ module tb_sptr_oe_ctl #(
   task automatic serve(int s, int kind, int limit = 400);
     int waited;
     waited = 0;
-    while (!(dut_req(s, kind) && !req_mask[s][kind]) && waited < limit) begin
+    while (!(dut_req(
+        s, kind
+    ) && !req_mask[s][kind]) && waited < limit) begin
       step();
       waited++;
     end
@@ -439,11 +452,11 @@ module tb_sptr_oe_ctl #(
   endtask
 
   // MONITORS
-  bit [NS-1:0] prev_syn;
-  bit [NS-1:0] prev_fin;
-  bit [NS-1:0] prev_rst;
-  bit [NS-1:0] prev_probe;
-  longint      req_high_since[NS] [5];
+  bit     [NS-1:0] prev_syn;
+  bit     [NS-1:0] prev_fin;
+  bit     [NS-1:0] prev_rst;
+  bit     [NS-1:0] prev_probe;
+  longint          req_high_since[NS][5];
 
   function automatic bit expiry_event(int code);
     return code == OE_EV_RETRY_RESET || code == OE_EV_OPEN_FAILED || code == OE_EV_CLOSED;
@@ -490,8 +503,11 @@ module tb_sptr_oe_ctl #(
           if (m_rtx_pend[s] || m_rtx_maybe[s]) begin
             if (ctl_rtx_limit != m_rtx_limit[s])
               fail($sformatf(
-                   "session %0d: walk limit %0h, expected snd_nxt %0h", s, ctl_rtx_limit,
-                   m_rtx_limit[s]));
+                   "session %0d: walk limit %0h, expected snd_nxt %0h",
+                   s,
+                   ctl_rtx_limit,
+                   m_rtx_limit[s]
+                   ));
             m_rtx_pend[s]  = 1'b0;
             m_rtx_maybe[s] = 1'b0;
           end else if (t_run[s]) begin
@@ -515,8 +531,7 @@ module tb_sptr_oe_ctl #(
         if (ev_exp[s].size() != 0 && ev_exp[s][0] == code) void'(ev_exp[s].pop_front());
         else if (ev_exp[s].size() == 0)
           fail($sformatf("session %0d: event %0d with none expected", s, code));
-        else
-          fail($sformatf("session %0d: event %0d, expected %0d", s, code, ev_exp[s][0]));
+        else fail($sformatf("session %0d: event %0d, expected %0d", s, code, ev_exp[s][0]));
       end
 
       for (int s = 0; s < NS; s++) begin
@@ -524,9 +539,9 @@ module tb_sptr_oe_ctl #(
         if (ctl_req_syn[s] === 1'b1 && !prev_syn[s] && !m_syn[s] &&
             m_state[s] == OE_ST_SYN_SENT && t_run[s])
           apply_expiry(s, "the SYN request");
-        if (ctl_req_probe[s] === 1'b1 && !prev_probe[s] && !m_probe[s] && t_run[s] &&
-            !in_flight(s))
-        begin
+        if (ctl_req_probe[s] === 1'b1 && !prev_probe[s] && !m_probe[s] && t_run[s] && !in_flight(
+                s
+            )) begin
           if (!open_data(ctl_state[4*s+:4]))
             fail($sformatf("session %0d: probe requested in state %0d", s, ctl_state[4*s+:4]));
           apply_expiry(s, "the probe request");
@@ -563,7 +578,9 @@ module tb_sptr_oe_ctl #(
           fail($sformatf(
                "session %0d: no expiry seen by cycle %0d (state %0d, %0s, RTO %0.0f..%0.0f, started %0d)",
                s,
-               expiry_hi(s),
+               expiry_hi(
+                   s
+               ),
                m_state[s],
                t_wait[s] ? "TIME_WAIT" : "retransmission",
                rto_lo[s],
@@ -579,8 +596,8 @@ module tb_sptr_oe_ctl #(
             req_mask[s][k] = 1'b0;
             req_high_since[s][k] = cyc;
           end else if (req_mask[s][k] && cyc - req_served[s][k] == STUCK + 3) begin
-            fail($sformatf("session %0d: %0s request stays up after its frame was sent", s,
-                           kind_name(k)));
+            fail($sformatf(
+                 "session %0d: %0s request stays up after its frame was sent", s, kind_name(k)));
           end
         end
       end
@@ -613,9 +630,11 @@ module tb_sptr_oe_ctl #(
     state = ctl_state[4*s+:4];
     if (state != m_state[s] || ctl_snd_una[32*s+:32] != m_una[s] ||
         (m_state[s] != OE_ST_CLOSED && ctl_rcv_nxt[32*s+:32] != m_rcv[s]) ||
-        (synced(m_state[s]) && ctl_snd_wnd[16*s+:16] != m_wnd[s]) ||
-        ctl_data_ok[s] !== (open_data(m_state[s]) && !m_close_pend[s] && csr_send_en[s]) ||
-        ctl_epoch[s] !== m_epoch[s])
+        (synced(
+            m_state[s]
+        ) && ctl_snd_wnd[16*s+:16] != m_wnd[s]) || ctl_data_ok[s] !== (open_data(
+            m_state[s]
+        ) && !m_close_pend[s] && csr_send_en[s]) || ctl_epoch[s] !== m_epoch[s])
       fail($sformatf(
            "session %0d: the view does not show the last event by its bound (state %0d, expected %0d)",
            s,
@@ -632,23 +651,27 @@ module tb_sptr_oe_ctl #(
     if (state != m_state[s])
       fail($sformatf("session %0d: state %0d, expected %0d", s, state, m_state[s]));
     if (ctl_snd_una[32*s+:32] != m_una[s])
-      fail($sformatf("session %0d: snd_una %0h, expected %0h", s, ctl_snd_una[32*s+:32],
-                     m_una[s]));
+      fail($sformatf("session %0d: snd_una %0h, expected %0h", s, ctl_snd_una[32*s+:32], m_una[s]));
     if (m_state[s] != OE_ST_CLOSED && ctl_rcv_nxt[32*s+:32] != m_rcv[s])
-      fail($sformatf("session %0d: rcv_nxt %0h, expected %0h", s, ctl_rcv_nxt[32*s+:32],
-                     m_rcv[s]));
+      fail($sformatf("session %0d: rcv_nxt %0h, expected %0h", s, ctl_rcv_nxt[32*s+:32], m_rcv[s]));
     if (synced(m_state[s])) begin
       if (ctl_snd_wnd[16*s+:16] != m_wnd[s])
-        fail($sformatf("session %0d: snd_wnd %0d, expected %0d", s, ctl_snd_wnd[16*s+:16],
-                       m_wnd[s]));
+        fail($sformatf("session %0d: snd_wnd %0d, expected %0d", s, ctl_snd_wnd[16*s+:16], m_wnd[s]
+             ));
       if (ctl_peer_mss[16*s+:16] != m_mss[s])
-        fail($sformatf("session %0d: peer MSS %0d, expected %0d", s, ctl_peer_mss[16*s+:16],
-                       m_mss[s]));
+        fail($sformatf(
+             "session %0d: peer MSS %0d, expected %0d", s, ctl_peer_mss[16*s+:16], m_mss[s]));
     end
     if (ctl_send_ok[s] !== open_data(state)) fail($sformatf("session %0d: send_ok differs", s));
     if (ctl_data_ok[s] !== (open_data(m_state[s]) && !m_close_pend[s] && csr_send_en[s]))
-      fail($sformatf("session %0d: data_ok %b, expected %b", s, ctl_data_ok[s],
-                     open_data(m_state[s]) && !m_close_pend[s] && csr_send_en[s]));
+      fail($sformatf(
+           "session %0d: data_ok %b, expected %b",
+           s,
+           ctl_data_ok[s],
+           open_data(
+               m_state[s]
+           ) && !m_close_pend[s] && csr_send_en[s]
+           ));
     if (ctl_not_closed[s] !== (state != OE_ST_CLOSED))
       fail($sformatf("session %0d: not-closed differs", s));
     if (ctl_epoch[s] !== m_epoch[s])
@@ -660,8 +683,8 @@ module tb_sptr_oe_ctl #(
     if ((ctl_req_rst[s] === 1'b1) != m_rst[s])
       fail($sformatf("session %0d: RST request %b, expected %b", s, ctl_req_rst[s], m_rst[s]));
     if ((ctl_req_probe[s] === 1'b1) != m_probe[s] && !m_probe_free[s])
-      fail($sformatf("session %0d: probe request %b, expected %b", s, ctl_req_probe[s],
-                     m_probe[s]));
+      fail($sformatf("session %0d: probe request %b, expected %b", s, ctl_req_probe[s], m_probe[s]
+           ));
     if (!m_ack_free[s]) begin
       if (!m_owed[s] && ctl_req_ack[s] === 1'b1 && !req_mask[s][OE_CTL_ACK])
         fail($sformatf("session %0d: ACK requested with none owed", s));
@@ -675,7 +698,9 @@ module tb_sptr_oe_ctl #(
   task automatic settle(int s, int limit = 2000);
     int waited;
     waited = 0;
-    while (!settled(s) && waited < limit) begin
+    while (!settled(
+        s
+    ) && waited < limit) begin
       step();
       waited++;
     end
@@ -690,8 +715,8 @@ module tb_sptr_oe_ctl #(
   task automatic wait_expiry(int s);
     int seen;
     longint limit;
-    seen = expiries[s];
-    limit  = t_run[s] ? expiry_hi(s) + 4 * SLACK : cyc + 4 * SLACK;
+    seen  = expiries[s];
+    limit = t_run[s] ? expiry_hi(s) + 4 * SLACK : cyc + 4 * SLACK;
     while (expiries[s] == seen && cyc < limit) step();
     if (expiries[s] == seen && !t_late_told[s])
       fail($sformatf("session %0d: expiry awaited in vain", s));

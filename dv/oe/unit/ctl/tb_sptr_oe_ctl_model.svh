@@ -1,78 +1,78 @@
 // SESSION MODEL
 // Every session's variables as the rules of session control give them. Driven events are
 // applied when they are driven, timer expiries when the ports first show them.
-logic   [ 3:0] m_state        [NS];
-logic   [31:0] m_una          [NS];
-logic   [15:0] m_wnd          [NS];
-logic   [31:0] m_rcv          [NS];
-logic   [15:0] m_mss          [NS];
-logic   [31:0] m_iss          [NS];
-bit            m_owed         [NS];
-longint        m_ack_at       [NS];
-bit            m_ack_free     [NS];  // closed: an ACK request is not judged
-bit            m_syn          [NS];
-bit            m_fin          [NS];
-bit            m_rst          [NS];
-bit            m_probe        [NS];
-bit            m_probe_free   [NS];  // a probe owed when the window opened may be dropped
-bit            m_close_pend   [NS];
-bit            m_fin_sent     [NS];
-logic   [31:0] m_fin_seq      [NS];
-bit            m_epoch        [NS];
-int            m_dup          [NS];
-bit            m_dup_free     [NS];  // a payload came between duplicates: no fast resend owed
-int            m_count        [NS];
-bit            m_fast_pend    [NS];
-longint        m_fast_by      [NS];
-bit            m_rtx_pend     [NS];
-bit            m_rtx_maybe    [NS];  // only the FIN in flight: a walk may start or not
-longint        m_rtx_by       [NS];
-logic   [31:0] m_rtx_limit    [NS];
-bit            bad_synack_done[NS];
+logic [3:0] m_state[NS];
+logic [31:0] m_una[NS];
+logic [15:0] m_wnd[NS];
+logic [31:0] m_rcv[NS];
+logic [15:0] m_mss[NS];
+logic [31:0] m_iss[NS];
+bit m_owed[NS];
+longint m_ack_at[NS];
+bit m_ack_free[NS];  // closed: an ACK request is not judged
+bit m_syn[NS];
+bit m_fin[NS];
+bit m_rst[NS];
+bit m_probe[NS];
+bit m_probe_free[NS];  // a probe owed when the window opened may be dropped
+bit m_close_pend[NS];
+bit m_fin_sent[NS];
+logic [31:0] m_fin_seq[NS];
+bit m_epoch[NS];
+int m_dup[NS];
+bit m_dup_free[NS];  // a payload came between duplicates: no fast resend owed
+int m_count[NS];
+bit m_fast_pend[NS];
+longint m_fast_by[NS];
+bit m_rtx_pend[NS];
+bit m_rtx_maybe[NS];  // only the FIN in flight: a walk may start or not
+longint m_rtx_by[NS];
+logic [31:0] m_rtx_limit[NS];
+bit bad_synack_done[NS];
 
 // RETRANSMISSION TIMER
 // The timer is held as a window of cycles in which its expiry may be seen, and RTO as an
 // interval of ticks, because the tick phase and the rounding of SRTT are left open.
-bit            t_run          [NS];
-bit            t_wait         [NS];  // TIME_WAIT rather than retransmission
-longint        t_base_lo      [NS];
-longint        t_base_hi      [NS];
-bit            t_late_told    [NS];
-bit            t_optional     [NS];  // the expiry may come or not
-real           rto_lo         [NS];
-real           rto_hi         [NS];
-bit            has_sample     [NS];
-real           srtt_lo        [NS];
-real           srtt_hi        [NS];
-real           var_lo         [NS];
-real           var_hi         [NS];
-bit            timing         [NS];
-logic   [31:0] time_end       [NS];
-longint        time_at        [NS];
+bit t_run[NS];
+bit t_wait[NS];  // TIME_WAIT rather than retransmission
+longint t_base_lo[NS];
+longint t_base_hi[NS];
+bit t_late_told[NS];
+bit t_optional[NS];  // the expiry may come or not
+real rto_lo[NS];
+real rto_hi[NS];
+bit has_sample[NS];
+real srtt_lo[NS];
+real srtt_hi[NS];
+real var_lo[NS];
+real var_hi[NS];
+bit timing[NS];
+logic [31:0] time_end[NS];
+longint time_at[NS];
 
 // DRIVING AND OBSERVATION TIMES
-longint        last_ev        [NS];
-longint        touch          [NS];
-longint        last_expiry    [NS];
-int            expiries       [NS];
-int            ev_exp         [NS] [$];
+longint last_ev[NS];
+longint touch[NS];
+longint last_expiry[NS];
+int expiries[NS];
+int ev_exp[NS][$];
 
 // FRAMER STAND-IN
 // The bench owns snd_nxt, which the framer would advance at commits.
-logic   [31:0] snd_nxt        [NS];
-bit            req_mask       [NS] [5];
-longint        req_served     [NS] [5];
+logic [31:0] snd_nxt[NS];
+bit req_mask[NS][5];
+longint req_served[NS][5];
 
 typedef struct {
-  bit                discard;
+  bit                      discard;
   logic [ADDR_W-1:0] from;
-  int                len;
-  logic [RBUF_AW-1:0] last;
+  int                      len;
+  logic [RBUF_AW-1:0]      last;
 } dlv_t;
 dlv_t dlv_exp[$];
-int   drops_lo;
-int   drops_hi;
-int   got_drops;
+int drops_lo;
+int drops_hi;
+int got_drops;
 
 // COVER POINTS
 typedef enum int {
@@ -375,14 +375,15 @@ task automatic apply_hidden_expiry(int s);
   window_lo = expiry_lo(s);
   t_late_told[s] = 1'b1;
   apply_expiry(s, "nothing");
-  t_base_lo[s] = window_lo;
+  t_base_lo[s]   = window_lo;
   m_rtx_maybe[s] = 1'b0;
 endtask
 
 task automatic apply_expiry(int s, string seen_on);
   if (!t_run[s]) begin
-    fail($sformatf("session %0d: expiry seen on %0s with no timer running (state %0d)", s, seen_on,
-                   m_state[s]));
+    fail($sformatf(
+         "session %0d: expiry seen on %0s with no timer running (state %0d)", s, seen_on, m_state[s]
+         ));
     return;
   end
   if (cyc < expiry_lo(s))
@@ -391,16 +392,29 @@ task automatic apply_expiry(int s, string seen_on);
          s,
          seen_on,
          cyc,
-         expiry_lo(s),
+         expiry_lo(
+             s
+         ),
          rto_lo[s],
          rto_hi[s]
          ));
   else if (cyc > expiry_hi(s) && !t_late_told[s])
-    fail($sformatf("session %0d: expiry seen on %0s at %0d, latest %0d", s, seen_on, cyc,
-                   expiry_hi(s)));
+    fail($sformatf(
+         "session %0d: expiry seen on %0s at %0d, latest %0d", s, seen_on, cyc, expiry_hi(s)));
   if (trace)
-    $display("%0d: expiry session %0d seen on %0s, window %0d to %0d, count %0d", cyc, s, seen_on,
-             expiry_lo(s), expiry_hi(s), m_count[s] + 1);
+    $display(
+        "%0d: expiry session %0d seen on %0s, window %0d to %0d, count %0d",
+        cyc,
+        s,
+        seen_on,
+        expiry_lo(
+            s
+        ),
+        expiry_hi(
+            s
+        ),
+        m_count[s] + 1
+    );
   expiries[s]++;
   last_expiry[s] = cyc;
   touch[s] = cyc;
@@ -536,7 +550,7 @@ endtask
 task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, logic [31:0] ack,
                            output logic [31:0] end_seq);
   touch[s] = cyc;
-  end_seq = snd_nxt[s];
+  end_seq  = snd_nxt[s];
   if (cls == OE_CLS_MSG) begin
     hit(C_COMMIT);
     end_seq = snd_nxt[s] + 32'(len);
@@ -636,11 +650,11 @@ task automatic model_segment(int s, logic [7:0] flags, logic [31:0] seq, logic [
       end
     end else if (syn && ackf && ack == m_una[s] + 32'd1) begin
       m_state[s] = OE_ST_ESTABLISHED;
-      m_rcv[s] = seq + 32'd1;
-      m_una[s] = ack;
-      m_wnd[s] = wnd;
-      m_mss[s] = (mss == 16'd0) ? OE_DEFAULT_MSS : mss;
-      m_syn[s] = 1'b0;
+      m_rcv[s]   = seq + 32'd1;
+      m_una[s]   = ack;
+      m_wnd[s]   = wnd;
+      m_mss[s]   = (mss == 16'd0) ? OE_DEFAULT_MSS : mss;
+      m_syn[s]   = 1'b0;
       owe_now(s);
       ev_exp[s].push_back(OE_EV_OPENED);
       hit(C_OPENED);
@@ -661,8 +675,7 @@ task automatic model_segment(int s, logic [7:0] flags, logic [31:0] seq, logic [
       hit(C_RST_CLOSE);
       go_closed(s);
       ev_exp[s].push_back(OE_EV_PEER_RST);
-    end else if (seq_lt(m_rcv[s], seq) &&
-                 seq_lt(seq, m_rcv[s] + 32'(csr_rcv_wnd[16*s+:16]))) begin
+    end else if (seq_lt(m_rcv[s], seq) && seq_lt(seq, m_rcv[s] + 32'(csr_rcv_wnd[16*s+:16]))) begin
       hit(C_RST_CHALLENGE);
       owe_now(s);
       drop = 1;

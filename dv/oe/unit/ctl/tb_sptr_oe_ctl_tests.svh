@@ -19,7 +19,7 @@ task automatic configure();
   // near the wrap of the sequence space in some runs
   if ($urandom_range(0, 1)) csr_iss[31:0] = 32'hFFFF_FFFF - 32'($urandom_range(0, 3000));
   csr_send_en = NS'($urandom);
-  txin_busy = '0;
+  txin_busy   = '0;
 endtask
 
 task automatic set_timers(int prescale, int rto_init, int rto_min, int rto_max, int retry_max,
@@ -65,7 +65,8 @@ task automatic reach_state(int s, logic [3:0] target);
     OE_ST_FIN_WAIT_1, OE_ST_FIN_WAIT_2, OE_ST_CLOSING, OE_ST_TIME_WAIT: begin
       drive_command(s, OE_CMD_CLOSE);
       serve(s, OE_CTL_FIN);
-      if (target == OE_ST_FIN_WAIT_2 || target == OE_ST_TIME_WAIT) peer_ack(s, snd_nxt[s], 16'd20000);
+      if (target == OE_ST_FIN_WAIT_2 || target == OE_ST_TIME_WAIT)
+        peer_ack(s, snd_nxt[s], 16'd20000);
       if (target == OE_ST_CLOSING || target == OE_ST_TIME_WAIT) begin
         peer_fin(s, m_una[s], 0);
         serve(s, OE_CTL_ACK);
@@ -78,8 +79,8 @@ endtask
 task automatic expect_state(int s, logic [3:0] st);
   settle(s);
   if (m_state[s] != st)
-    fail($sformatf("session %0d: the model reached state %0d, the test wanted %0d", s, m_state[s],
-                   st));
+    fail($sformatf(
+         "session %0d: the model reached state %0d, the test wanted %0d", s, m_state[s], st));
 endtask
 
 // FIRST-STEP RANDOM TRAFFIC
@@ -117,7 +118,7 @@ task automatic peer_segment(int s, bit allow_odd);
                 len, 16'd0);
 endtask
 
-bit     ack_inflight[NS];
+bit ack_inflight[NS];
 logic [31:0] ack_launched[NS];
 
 task automatic basic_event(int s);
@@ -127,8 +128,7 @@ task automatic basic_event(int s);
     OE_ST_CLOSED: drive_command(s, OE_CMD_OPEN);
     OE_ST_SYN_SENT: begin
       if (m_syn[s]) begin
-        if (r < 70 && dut_req(s, OE_CTL_SYN) && !req_mask[s][OE_CTL_SYN])
-          serve_now(s, OE_CTL_SYN);
+        if (r < 70 && dut_req(s, OE_CTL_SYN) && !req_mask[s][OE_CTL_SYN]) serve_now(s, OE_CTL_SYN);
         else if (r >= 70) drive_command(s, OE_CMD_OPEN);
       end else if (r < 60) begin
         logic [ 7:0] flags;
@@ -141,8 +141,8 @@ task automatic basic_event(int s);
           if (r < 30) ack = ack + 32'($urandom_range(1, 100));
           else flags[OE_TCP_SYN] = 1'b0;
         end
-        drive_segment(s, flags, $urandom, ack, 16'($urandom), 0, ($urandom_range(0, 2) == 0) ?
-                      16'd0 : 16'($urandom_range(64, 9000)));
+        drive_segment(s, flags, $urandom, ack, 16'($urandom), 0, ($urandom_range(0, 2
+                      ) == 0) ? 16'd0 : 16'($urandom_range(64, 9000)));
       end else begin
         drive_command(s, OE_CMD_OPEN);
       end
@@ -154,8 +154,8 @@ task automatic basic_event(int s);
         int len;
         len = $urandom_range(1, OE_MSG_MAX);
         if (int'(snd_nxt[s] - m_una[s]) + len < FLIGHT_MAX)
-          drive_frame(s, OE_CLS_MSG, 3'd0, len, ($urandom_range(0, 4) == 0) ? m_rcv[s] - 32'd1 :
-                      m_rcv[s]);
+          drive_frame(s, OE_CLS_MSG, 3'd0, len, ($urandom_range(0, 4
+                      ) == 0) ? m_rcv[s] - 32'd1 : m_rcv[s]);
         else drive_frame(s, OE_CLS_CTL, OE_CTL_ACK, 0, m_rcv[s]);
       end else if (r < 90) begin
         // the frame of a served request carries rcv_nxt as it stood at its launch
@@ -258,8 +258,9 @@ task automatic proto_event(int s);
     end
     OE_ST_SYN_SENT: begin
       if (m_syn[s]) return;
-      if (r < 110) peer_synack(s, ($urandom_range(0, 7) == 0) ? 16'd0 :
-                                  16'($urandom_range(600, 65535)), 16'($urandom_range(0, 1460)));
+      if (r < 110)
+        peer_synack(s, ($urandom_range(0, 7) == 0) ? 16'd0 : 16'($urandom_range(600, 65535)),
+                    16'($urandom_range(0, 1460)));
       else if (r < 125)
         drive_segment(s, tcp_flags(1, 0, 0, 1, 0), $urandom, m_una[s] + 32'd7, 16'd100, 0, 16'd0);
       else if (r < 135) peer_rst(s, $urandom, 1'b1, m_iss[s] + 32'd1);
@@ -268,7 +269,8 @@ task automatic proto_event(int s);
     end
     OE_ST_ESTABLISHED: begin
       if (m_close_pend[s]) begin
-        if (txin_busy[s] && r < 80 && window_room(s) > 0) commit(s, $urandom_range(1, window_room(s)));
+        if (txin_busy[s] && r < 80 && window_room(s) > 0)
+          commit(s, $urandom_range(1, window_room(s)));
         else if (txin_busy[s]) set_busy(s, 1'b0);
         else if (r < 60) peer_segment(s, 1'b0);
         return;
@@ -296,8 +298,8 @@ task automatic proto_event(int s);
     OE_ST_CLOSING, OE_ST_LAST_ACK: begin
       if (r < 60) peer_ack(s, snd_nxt[s], 16'd30000);
       else if (r < 80) peer_ack(s, m_una[s], 16'd30000);
-      else if (r < 90) drive_segment(s, tcp_flags(1, 1, 0, 0, 0), m_rcv[s], m_una[s], 16'd30000, 30,
-                                     16'd0);
+      else if (r < 90)
+        drive_segment(s, tcp_flags(1, 1, 0, 0, 0), m_rcv[s], m_una[s], 16'd30000, 30, 16'd0);
     end
     OE_ST_CLOSE_WAIT: begin
       if (m_close_pend[s]) begin
@@ -306,10 +308,10 @@ task automatic proto_event(int s);
       end
       if (r < 40 && window_room(s) > 0) commit(s, $urandom_range(1, window_room(s)));
       else if (r < 80) peer_ack(s, pick_ack(s), 16'd30000);
-      else if (r < 90) drive_segment(s, tcp_flags(1, 1, 0, 0, 0), m_rcv[s], m_una[s], 16'd30000,
-                                     30, 16'd0);
-      else if (r < 100) drive_segment(s, tcp_flags(1, 0, 1, 0, 0), m_rcv[s] - 32'd1, m_una[s],
-                                      16'd30000, 0, 16'd0);
+      else if (r < 90)
+        drive_segment(s, tcp_flags(1, 1, 0, 0, 0), m_rcv[s], m_una[s], 16'd30000, 30, 16'd0);
+      else if (r < 100)
+        drive_segment(s, tcp_flags(1, 0, 1, 0, 0), m_rcv[s] - 32'd1, m_una[s], 16'd30000, 0, 16'd0);
       else if (r < 115) begin
         if ($urandom_range(0, 1) != 0) set_busy(s, 1'b1);
         drive_command(s, OE_CMD_CLOSE);
@@ -359,10 +361,10 @@ task automatic run_random(bit proto);
       resets_done++;
       hit(C_RESET);
       for (int k = 0; k < NS; k++) check_view(k);
-      next_reset = n + $urandom_range(50, 150);
-      last_event = cyc - EVENT_GAP;
+      next_reset   = n + $urandom_range(50, 150);
+      last_event   = cyc - EVENT_GAP;
       last_segment = cyc - SEG_GAP;
-      last_frame = cyc - FRAME_GAP;
+      last_frame   = cyc - FRAME_GAP;
       for (int k = 0; k < NS; k++) last_ev[k] = cyc - EVENT_GAP;
       drive_command($urandom_range(0, sessions_used - 1), OE_CMD_OPEN);
       continue;
@@ -370,7 +372,9 @@ task automatic run_random(bit proto);
     if ($urandom_range(0, 3) == 0) step();
     s = $urandom_range(0, sessions_used - 1);
     tries = 0;
-    while (proto && !can_touch(s) && tries < 4 * NS) begin
+    while (proto && !can_touch(
+        s
+    ) && tries < 4 * NS) begin
       s = (s + 1) % sessions_used;
       tries++;
       if (tries % sessions_used == 0) step();
@@ -925,12 +929,12 @@ task automatic drain();
   missing = 0;
   for (int s = 0; s < NS; s++) begin
     if (ev_exp[s].size() != 0)
-      fail($sformatf("session %0d: %0d events missing, first %0d", s, ev_exp[s].size(),
-                     ev_exp[s][0]));
+      fail($sformatf("session %0d: %0d events missing, first %0d", s, ev_exp[s].size(), ev_exp[s][0]
+           ));
   end
   if (got_drops < drops_lo || got_drops > drops_hi)
-    fail($sformatf("%0d segment drops counted, expected %0d to %0d", got_drops, drops_lo,
-                   drops_hi));
+    fail($sformatf("%0d segment drops counted, expected %0d to %0d", got_drops, drops_lo, drops_hi
+         ));
 endtask
 
 // Cover points that a test fails without.
@@ -943,7 +947,8 @@ function automatic bit required(cover_e point);
                          C_FIN_SENT, C_FW2, C_CLOSING, C_TW_FROM_FW1, C_TW_FROM_FW2,
                          C_TW_FROM_CLOSING, C_LAST_ACK_CLOSED, C_TW_EXPIRY, C_PEER_FIN,
                          C_FIN_AGAIN, C_LATE_PAYLOAD};
-    "abort": return point inside {C_ABORT, C_ABORT_SYN_SENT, C_PARITY_RESET, C_RST_SENT,
+    "abort":
+    return point inside {C_ABORT, C_ABORT_SYN_SENT, C_PARITY_RESET, C_RST_SENT,
                                   C_RST_CLEARED_BY_OPEN};
     "rst5961":
     return point inside {C_RST_CLOSE, C_RST_CHALLENGE, C_RST_OUTSIDE, C_RST_CLOSED, C_RST_SYN_SENT,
@@ -983,8 +988,8 @@ initial begin
   configure();
   sessions_used = NS;
   if (test_name == "proto") begin
-    set_timers($urandom_range(0, 3), $urandom_range(20, 60), $urandom_range(4, 10),
-               $urandom_range(80, 200), $urandom_range(2, 6), $urandom_range(10, 40));
+    set_timers($urandom_range(0, 3), $urandom_range(20, 60), $urandom_range(4, 10), $urandom_range(
+               80, 200), $urandom_range(2, 6), $urandom_range(10, 40));
     csr_ack_delay = 16'($urandom_range(2, 20));
   end
   $display("test %0s, %0d sessions, ACK_DELAY %0d, PRESCALE %0d, RTO %0d/%0d/%0d, RETRY_MAX %0d",
