@@ -28,6 +28,7 @@ bind sptr_oe_txfrm sptr_oe_txfrm_checker u_txfrm_checker (
     .htx_perr    (htx_perr),
     .ip_id_q     (ip_id_q),
     .out_host_q  (out_host_q),
+    .frm_rtx_done(frm_rtx_done),
     .frm_cnt_host(frm_cnt_host),
     .chunk_beat  (chunk_beat),
     .pay_valid   (pay_valid),

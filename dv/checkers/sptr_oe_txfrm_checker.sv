@@ -31,6 +31,7 @@ module sptr_oe_txfrm_checker (
     input logic        htx_perr,
     input logic [15:0] ip_id_q,
     input logic        out_host_q,
+    input logic        frm_rtx_done,
     input logic        frm_cnt_host,
     input logic        chunk_beat,
     input logic        pay_valid,
@@ -106,6 +107,21 @@ module sptr_oe_txfrm_checker (
   assert property (sched_go && sched_cls == OE_CLS_HOST |=> $stable(ip_id_q));
   a_other_ip_id :
   assert property (sched_go && sched_cls != OE_CLS_HOST |=> ip_id_q == $past(ip_id_q) + 16'd1);
+
+  // RETRANSMISSIONS
+  // Every retransmission go is answered by exactly one done, in go order.
+  logic [1:0] rtx_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rtx_open_q <= 2'd0;
+    else
+      rtx_open_q <= rtx_open_q + {1'b0, sched_go && sched_cls == OE_CLS_RTX} - {1'b0, frm_rtx_done};
+  end
+
+  a_rtx_done_after_go :
+  assert property (frm_rtx_done |-> rtx_open_q != 2'd0);
+  a_rtx_open_bounded :
+  assert property (rtx_open_q <= 2'd2);
 
   // CONTROL FRAMES
   // A FIN is never launched while another FIN of its session waits in a slot, so the flag
