@@ -7,7 +7,9 @@ localparam RC_REG_WRITE = 3;  // a write whose address was taken, its data not y
 localparam RC_REG_READ = 4;  // a read taken, its data not yet taken
 localparam RC_STS = 5;  // records owed with m_sts held off
 localparam RC_RX = 6;  // a packet half given on m_rx
-localparam RC_COUNT = 7;
+localparam RC_SHOST = 7;  // a frame half taken on s_host
+localparam RC_MHOST = 8;  // a frame half given on m_host
+localparam RC_COUNT = 9;
 
 function automatic string reset_case_name(int c);
   case (c)
@@ -18,6 +20,8 @@ function automatic string reset_case_name(int c);
     RC_REG_READ: return "register read with its data not taken";
     RC_STS: return "records owed with m_sts held off";
     RC_RX: return "packet half given on m_rx";
+    RC_SHOST: return "frame half taken on s_host";
+    RC_MHOST: return "frame half given on m_host";
     default: return "unknown";
   endcase
 endfunction
@@ -123,6 +127,28 @@ task automatic reset_case_setup(int c, output bit reached);
         end
       end
     end
+    RC_SHOST: begin
+      for (int i = 0; i < 4; i++) shost_send(host_tx_frame(600 + $urandom % 900), $urandom % 4);
+      while (rst_n && cyc - start < 4000) begin
+        @(posedge clk);
+        if (shost_acc.size() >= 40 && s_host_tvalid) begin
+          reached = 1;
+          break;
+        end
+      end
+    end
+    RC_MHOST: begin
+      host_mode = BP_RANDOM;
+      host_pct  = 60;
+      for (int i = 0; i < 4; i++) inject_rx(host_rx_frame($urandom % 3, 400 + $urandom % 1100));
+      while (rst_n && cyc - start < 6000) begin
+        @(posedge clk);
+        if (hrx_bytes.size() >= 24 && m_host_tvalid) begin
+          reached = 1;
+          break;
+        end
+      end
+    end
     default: ;
   endcase
   if (reached) reset_case_hits[c]++;
@@ -139,11 +165,20 @@ task automatic first_cycle_probe(int c);
   bit [1:0] rresp, bresp;
   bit early;
 
-  // a plain and a speculative message and a verdict waiting from the first edge
+  // A speculative message and its verdict, an s_host frame and a frame for the host on s_mac,
+  // all waiting from the first edge. Receive is disabled after reset, so the s_mac frame must
+  // be ignored whole; the s_host frame leaves once transmit is enabled.
   m = new_msg(0, 1, 24);
   build_beats(m);
   send(m);
   give_verdict(m, 1, VM_NOW, 0);
+  shost_send(host_tx_frame(60 + $urandom % 200));
+  begin
+    oe_frame f;
+    f = host_rx_frame($urandom % 3, 60 + $urandom % 200);
+    f.to_host = 0;
+    inject_rx(f);
+  end
   early = reset_case_hits[c] % 2;
   @(posedge clk);
   e1 = cyc;
@@ -327,8 +362,9 @@ task automatic t_reset_ports();
     $display("reset at cycle %0d: %s (messages %0d, records %0d, frame on m_mac %0d, s_mac beat %0d of %0d)",
              cyc, reset_case_name(c), msgs.size(), sts_idx, mtx_in_frame, rxd_idx, rxd_n);
     pulse_reset(2 + $urandom % 6, first);
-    sts_mode = BP_READY;
-    rx_mode  = BP_READY;
+    sts_mode  = BP_READY;
+    rx_mode   = BP_READY;
+    host_mode = BP_READY;
     first_cycle_probe(c);
     wait_records();
     after_reset_checks(c);
@@ -351,12 +387,32 @@ int ev_words;
 
 // Pop the event FIFO until it reads empty
 task automatic drain_events();
-  int unsigned d;
+  int unsigned d, expected;
   for (int i = 0; i < 32; i++) begin
     reg_rd(OE_REG_EVENT, d);
     if (!d[OE_EVW_VALID]) break;
     ev_words++;
     ev_seen[d[OE_EVW_SESS_LSB+:4]][d[OE_EVW_CODE_LSB+:4]]++;
+    if (!sptr_oe_event(d, cyc, expected))
+      tb_fail($sformatf("events: EVENT %h at cycle %0d, the model expects %h", d, cyc, expected));
+  end
+endtask
+
+// Every counter register against the model's range
+task automatic model_counters_check(string what);
+  int unsigned d, least, most;
+  int addresses[$];
+  for (int o = 0; o < OE_OUT_COUNT; o++) addresses.push_back(OE_REG_CNT_OUTCOME + 4 * o);
+  for (int c = 0; c < OE_DROP_COUNT; c++) addresses.push_back(OE_REG_CNT_DROP + 4 * c);
+  for (int a = OE_REG_CNT_HOST_RX; a <= OE_REG_CNT_PAIRING + 4; a += 4) addresses.push_back(a);
+  for (int s = 0; s < SESSIONS; s++)
+    for (int k = 0; k < 3; k++) addresses.push_back(OE_REG_CNT_SESSION + 16 * s + 4 * k);
+  foreach (addresses[i]) begin
+    sptr_oe_m_counter(addresses[i], least, most);
+    reg_rd(addresses[i], d);
+    if (d < least || d > most)
+      tb_fail($sformatf("%s: counter %03h reads %0d, the model allows %0d to %0d", what,
+                        addresses[i], d, least, most));
   end
 endtask
 
@@ -430,17 +486,43 @@ endtask
 // Venue behaviour of one session: ACK delay, segment sizes, window changes
 task automatic stress_venue(int s);
   sptr_oe_v_set_ack_delay(s, ($urandom % 3 == 0) ? 0 : $urandom % 1500);
-  sptr_oe_v_set_segment_max(s, 1 + $urandom % 1460);
+  // Short segments now and then; a venue cut to a few bytes a segment would take longer than
+  // the run to send its backlog.
+  sptr_oe_v_set_segment_max(s, ($urandom % 4 == 0) ? 16 + $urandom % 100 : 100 + $urandom % 1361);
   sptr_oe_v_set_rto(s, 3000 + $urandom % 3000, 30000);
+endtask
+
+// Loss, duplication, reordering and corruption both ways, and MAC errors towards the engine,
+// all at once on every session
+// (+impair_kinds takes a mask of kind + 5 x to_engine, to narrow a failure down)
+task automatic stress_impair(int percent);
+  int mask;
+  if (!$value$plusargs("impair_kinds=%d", mask)) mask = 'h3FF;
+  for (int s = 0; s < SESSIONS; s++)
+    for (int to_engine = 0; to_engine < 2; to_engine++)
+      for (int kind = 0; kind < 5; kind++)
+        if ((kind < 4 || to_engine) && mask[kind+5*to_engine])
+          sptr_oe_v_set_impair(s, to_engine, kind, (percent > 0) ? 1 + $urandom % percent : 0);
 endtask
 
 int zero_until[16];
 
 task automatic t_stress_random();
-  int n, mac_errors, zero_windows, holds;
+  int n, mac_errors, zero_windows, holds, impair;
   if (!$value$plusargs("messages=%d", n)) n = 4000;
+  if (!$value$plusargs("impair=%d", impair)) impair = 3;
   space_check = 0;  // receive drops hide which venue ACKs the engine took
   open_sessions(SESSIONS);
+
+  // Ticks of 16 cycles keep the retransmission timeout near the venues' ACK delays. Without
+  // impairments the timers stay at their reset values, which no run reaches.
+  if (impair > 0) begin
+    reg_wr(OE_REG_PRESCALE, 15);
+    reg_wr(OE_REG_RTO_INIT, 200);
+    reg_wr(OE_REG_RTO_MIN, 60);
+    reg_wr(OE_REG_RTO_MAX, 3000);
+    stress_impair(impair);
+  end
   ev_words = 0;
   foreach (ev_seen[s, code]) ev_seen[s][code] = 0;
   for (int s = 0; s < SESSIONS; s++) begin
@@ -503,14 +585,159 @@ task automatic t_stress_random();
   for (int z = 0; z < SESSIONS; z++)
     if (zero_until[z] >= 0) sptr_oe_v_set_rcv_window(z, venue_window[z], cyc);
   wait_records();
+
+  // Impairments end with the messages, so that the streams settle.
+  stress_impair(0);
   sts_mode = BP_READY;
   rx_mode  = BP_READY;
   wait_quiet();
-  $display("long run: %0d messages, %0d MAC errors marked (%0d driven), %0d zero windows, %0d hold-offs, %0d events popped",
-           n, mac_errors, rxd_error_frames, zero_windows, holds, ev_words);
+  $display("long run: %0d messages, impairments up to %0d%%, %0d MAC errors driven, %0d zero windows, %0d hold-offs, %0d events popped",
+           n, impair, rxd_error_frames, zero_windows, holds, ev_words);
+  for (int s = 0; s < SESSIONS; s++) begin
+    int least, most;
+    sptr_oe_m_rto(s, least, most);
+    $display("session %0d: %0d segments retransmitted (model), venue retransmitted %0d, RTO %0d to %0d ticks",
+             s, sptr_oe_m_retransmits(s), sptr_oe_v_count(s, VC_RETRANSMITS), least, most);
+  end
   check_run_events();
   check_port_counters();
+  model_counters_check("long run");
   reg_check(OE_REG_CNT_DROP + 4 * OE_DROP_MAC_ERROR, 32'hFFFF_FFFF, rxd_error_frames, "CNT_DROP MAC_ERROR");
+  for (int s = 0; s < SESSIONS; s++) begin
+    state_check(s, OE_ST_ESTABLISHED, "long run");
+    seq_check(s, "long run");
+  end
+endtask
+
+// HOST FRAMES UNDER LOAD
+
+bit bg_run;  // background processes of a test run while it is set
+
+int guard_worst;  // most higher-class frames seen to start while an s_host frame waited
+int guard_samples;
+
+// Each s_host frame waits from 8 cycles after its last beat was taken, or from the end of the
+// host frame before it; from then on at most 8 frames of higher classes may start before it.
+task automatic host_guard_monitor();
+  longint whole_q[$];
+  longint higher_start[$];
+  longint prev_host_end;
+  int taken, long_seen, frames, counts[8];
+  taken = shost_taken;
+  long_seen = shost_long;
+  frames = mtx_frames;
+  foreach (counts[i]) counts[i] = mtx_class_count[i];
+  prev_host_end = -1;
+  while (bg_run && rst_n) begin
+    @(posedge clk);
+    if (shost_taken != taken) begin
+      if (shost_long == long_seen) whole_q.push_back(cyc);
+      taken = shost_taken;
+      long_seen = shost_long;
+    end
+    if (mtx_frames != frames) begin
+      frames = mtx_frames;
+      if (mtx_class_count[TX_OTHER] != counts[TX_OTHER]) begin
+        longint since;
+        int higher;
+        if (whole_q.size() == 0) tb_fail("host guard: an s_host frame left before it was taken whole");
+        else begin
+          since = whole_q.pop_front() + 8;
+          if (prev_host_end > since) since = prev_host_end;
+          higher = 0;
+          foreach (higher_start[i]) if (higher_start[i] > since && higher_start[i] < mtx_first_offer) higher++;
+          guard_samples++;
+          if (higher > guard_worst) guard_worst = higher;
+          if (higher > OE_GUARD_FRAMES)
+            tb_fail($sformatf("host guard: s_host frame offered at cycle %0d after %0d frames of higher classes started while it waited from cycle %0d",
+                              mtx_first_offer, higher, since));
+        end
+        prev_host_end = cyc;
+        higher_start.delete();
+      end else higher_start.push_back(mtx_first_offer);
+      foreach (counts[i]) counts[i] = mtx_class_count[i];
+    end
+  end
+endtask
+
+task automatic t_host_load();
+  int unsigned d;
+  int flood, rx_frames, long_frames;
+  open_sessions(SESSIONS);
+  guard_worst = 0;
+  guard_samples = 0;
+
+  // receive side, m_host ready: back-to-back minimum frames for the host between venue frames,
+  // none of them may be lost
+  host_mode = BP_READY;
+  host_drop_ok = 0;
+  for (int i = 0; i < 300; i++) begin
+    inject_rx(host_rx_frame($urandom % 3, (i % 4 == 0) ? 60 + $urandom % 1455 : 60));
+    if (i % 10 == 0) venue_reports(1, 600);
+    if (i % 5 == 0) send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 0, 1, VM_FIXED, 48);
+  end
+  wait_host_quiet();
+  rx_frames = host_rx_frames;
+  $display("host receive, m_host ready: %0d frames delivered, %0d flagged, %0d missing", rx_frames,
+           host_rx_flagged, host_rx_missing);
+  if (host_rx_missing != 0) tb_fail("host receive: frames lost with m_host ready");
+
+  // receive side, m_host held off and random: the FIFO fills and frames are dropped whole
+  host_drop_ok = 1;
+  for (int round = 0; round < 3; round++) begin
+    host_mode = BP_HOLD;
+    for (int i = 0; i < 80; i++) begin
+      inject_rx(host_rx_frame($urandom % 3, 60 + $urandom % 1455));
+      if (i % 8 == 0) venue_reports(1, 1460);
+    end
+    while (rxi_q.size() > 0 || rxi_cur != null) @(posedge clk);
+    wait_cycles(200);
+    host_mode = BP_RANDOM;
+    host_pct = 40;
+    wait_host_quiet();
+  end
+  host_mode = BP_READY;
+  reg_rd(OE_REG_CNT_DROP + 4 * OE_DROP_HOST_FULL, d);
+  $display("host receive, m_host held: %0d frames delivered in all, %0d dropped for room (DROP_HOST_FULL %0d)",
+           host_rx_frames, host_rx_missing, d);
+  if (d != host_rx_missing)
+    tb_fail($sformatf("host receive: DROP_HOST_FULL %0d, %0d frames missing on m_host", d, host_rx_missing));
+  if (d == 0) tb_fail("host receive: no frame was dropped for room");
+  host_drop_ok = 0;
+
+  // transmit side: frames of 14 to 1,514 bytes and over-long ones from s_host while plain
+  // 512-byte messages keep the MAC busy, so host frames get out only by the guard
+  bg_run = 1;
+  fork
+    host_guard_monitor();
+  join_none
+  long_frames = 0;
+  flood = 0;
+  for (int i = 0; i < 120; i++) begin
+    int length;
+    length = (i % 10 == 3) ? 1515 + $urandom % 600 : 14 + $urandom % 1501;
+    if (length > 1514) long_frames++;
+    shost_send(host_tx_frame(length), $urandom % 3 == 0 ? $urandom % 40 : 0);
+    for (int k = 0; k < 4; k++) begin
+      send_msg($urandom % SESSIONS, 0, 512, 0);
+      flood++;
+    end
+    if (i % 6 == 0) venue_reports(2, 400);
+    while (msgs.size() - sts_idx > 40) @(posedge clk);
+  end
+  wait_records();
+  wait_host_quiet();
+  bg_run = 0;
+  wait_cycles(2);
+  $display("host transmit: %0d frames sent, %0d over 1,514 bytes taken and dropped, %0d messages beside them; guard %0d samples, at most %0d higher-class frames while one waited",
+           host_tx_frames, shost_long, flood, guard_samples, guard_worst);
+  if (shost_long != long_frames)
+    tb_fail($sformatf("host transmit: %0d over-long frames taken, %0d sent", shost_long, long_frames));
+  if (guard_samples == 0) tb_fail("host transmit: no s_host frame left");
+  if (guard_worst < OE_GUARD_FRAMES)
+    $display("host transmit: the guard was never reached (at most %0d frames ahead)", guard_worst);
+  wait_quiet();
+  counters_check("host");
 endtask
 
 task automatic run_stress(input string name, output bit found);
@@ -518,6 +745,7 @@ task automatic run_stress(input string name, output bit found);
   case (name)
     "reset_ports": t_reset_ports();
     "stress_random": t_stress_random();
+    "host_load": t_host_load();
     default: found = 0;
   endcase
 endtask
