@@ -331,39 +331,71 @@ module sptr_oe_ctl_tmr #(
   endgenerate
 
   // EXPIRY SCAN
-  // One session is read per cycle and compared in the next. An offer waits for the arbiter
-  // and the scan waits with it, so no expiry is passed over. Stage 2 of the pipeline drops an
-  // offer whose generation is no longer the session's.
-  reg  [SESS_AW-1:0] scan_ptr;
-  reg                rd_armed;
-  reg  [SESS_AW-1:0] rd_sess;
-  reg  [     KW-1:0] rd_deadline;
-  reg  [     GW-1:0] rd_gen;
-  wire [     KW-1:0] rd_late;
-  wire               scan_stall;
+  // One session is read and compared per cycle and never waits. An expiry found sets a flag of
+  // its session, which a rewrite of the session's deadline clears, and the flags feed a
+  // one-entry offer, lowest session first. Stage 2 of the pipeline drops an offer whose
+  // generation is no longer the session's.
+  reg     [SESS_AW-1:0] scan_ptr;
+  reg     [     NS-1:0] due_q;
+  reg     [SESS_AW-1:0] pick_sess;
+  wire    [     KW-1:0] scan_late;
+  wire                  scan_due;
+  wire                  offer_load;
+  integer               pick_index;
 
-  assign rd_late = tmr_tick - rd_deadline;
-  assign scan_stall = tmr_valid && !tmr_ready;
+  assign scan_late  = tmr_tick - deadline_arr[scan_ptr];
+  assign scan_due   = armed_arr[scan_ptr] && !scan_late[KW-1];
+  assign offer_load = due_q != {NS{1'b0}} && (!tmr_valid || tmr_ready);
+
+  always @(*) begin
+    pick_sess = {SESS_AW{1'b0}};
+    for (pick_index = NS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (due_q[pick_index]) begin
+        pick_sess = pick_index[SESS_AW-1:0];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_ptr  <= {SESS_AW{1'b0}};
-      rd_armed  <= 1'b0;
+      scan_ptr <= {SESS_AW{1'b0}};
+    end else begin
+      scan_ptr <= scan_ptr + SESS_ONE;
+    end
+  end
+
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_due
+      localparam [SESS_AW-1:0] SESS_ID = sess_index;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          due_q[sess_index] <= 1'b0;
+        end else if (s5_valid && s5_sess == SESS_ID) begin
+          due_q[sess_index] <= 1'b0;
+        end else if (offer_load && pick_sess == SESS_ID) begin
+          due_q[sess_index] <= 1'b0;
+        end else if (scan_due && scan_ptr == SESS_ID) begin
+          due_q[sess_index] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       tmr_valid <= 1'b0;
-    end else if (!scan_stall) begin
-      scan_ptr  <= scan_ptr + SESS_ONE;
-      rd_armed  <= armed_arr[scan_ptr];
-      tmr_valid <= rd_armed && !rd_late[KW-1];
+    end else if (offer_load) begin
+      tmr_valid <= 1'b1;
+    end else if (tmr_ready) begin
+      tmr_valid <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (!scan_stall) begin
-      rd_sess     <= scan_ptr;
-      rd_deadline <= deadline_arr[scan_ptr];
-      rd_gen      <= gen_arr[scan_ptr];
-      tmr_sess    <= rd_sess;
-      tmr_gen     <= rd_gen;
+    if (offer_load) begin
+      tmr_sess <= pick_sess;
+      tmr_gen  <= gen_arr[pick_sess];
     end
   end
 
