@@ -68,6 +68,7 @@ module tb_sptr_oe_ctl #(
   logic [  32*NS-1:0] frm_snd_nxt;
   logic [     NS-1:0] txin_busy;
   logic [     NS-1:0] sess_rst;
+  logic [     NS-1:0] rtx_hold;
   logic [   4*NS-1:0] ctl_state;
   logic [     NS-1:0] ctl_data_ok;
   logic [     NS-1:0] ctl_send_ok;
@@ -119,7 +120,7 @@ module tb_sptr_oe_ctl #(
       .cmd_ready       (cmd_ready),
       .sess_rst        (sess_rst),
       .txin_busy       (txin_busy),
-      .rtx_hold        ({NS{1'b0}}),
+      .rtx_hold        (rtx_hold),
       .seg_valid       (seg_valid),
       .seg_sess        (seg_sess),
       .seg_flags       (seg_flags),
@@ -212,6 +213,7 @@ module tb_sptr_oe_ctl #(
     frm_sent_ack = 32'd0;
     frm_sent_end = 32'd0;
     sess_rst = '0;
+    rtx_hold = '0;
   endtask
 
   // The monitor looks at each falling edge before the drivers act on it.
@@ -453,10 +455,11 @@ module tb_sptr_oe_ctl #(
 
   // MONITORS
   bit     [NS-1:0] prev_syn;
+  longint          hold_until    [NS];
   bit     [NS-1:0] prev_fin;
   bit     [NS-1:0] prev_rst;
   bit     [NS-1:0] prev_probe;
-  longint          req_high_since[NS][5];
+  longint          req_high_since[NS] [5];
 
   function automatic bit expiry_event(int code);
     return code == OE_EV_RETRY_RESET || code == OE_EV_OPEN_FAILED || code == OE_EV_CLOSED;
@@ -489,6 +492,9 @@ module tb_sptr_oe_ctl #(
         int s;
         s = int'(ctl_rtx_sess) % NS;
         checks++;
+        // the walker holds the session from the next cycle while it resends
+        rtx_hold[s]   = 1'b1;
+        hold_until[s] = cyc + 1 + $urandom_range(1, 30);
         if (ctl_rtx_one) begin
           if (m_fast_pend[s]) begin
             m_fast_pend[s] = 1'b0;
@@ -554,6 +560,9 @@ module tb_sptr_oe_ctl #(
           apply_expiry(s, "the RST request");
         end
         if (m_probe_free[s] && ctl_req_probe[s] !== 1'b1) m_probe_free[s] = 1'b0;
+        if (rtx_hold[s] && (cyc >= hold_until[s] || m_state[s] == OE_ST_CLOSED)) rtx_hold[s] = 1'b0;
+        if (ctl_req_fin[s] === 1'b1 && !prev_fin[s] && m_fin_again[s] && rtx_hold[s])
+          fail($sformatf("session %0d: FIN requested again while the walk holds it", s));
         prev_syn[s]   = ctl_req_syn[s] === 1'b1;
         prev_probe[s] = ctl_req_probe[s] === 1'b1;
         prev_fin[s]   = ctl_req_fin[s] === 1'b1;
@@ -678,7 +687,7 @@ module tb_sptr_oe_ctl #(
       fail($sformatf("session %0d: epoch %b, expected %b", s, ctl_epoch[s], m_epoch[s]));
     if ((ctl_req_syn[s] === 1'b1) != m_syn[s])
       fail($sformatf("session %0d: SYN request %b, expected %b", s, ctl_req_syn[s], m_syn[s]));
-    if ((ctl_req_fin[s] === 1'b1) != m_fin[s])
+    if ((ctl_req_fin[s] === 1'b1) != (m_fin[s] && !(m_fin_again[s] && rtx_hold[s])))
       fail($sformatf("session %0d: FIN request %b, expected %b", s, ctl_req_fin[s], m_fin[s]));
     if ((ctl_req_rst[s] === 1'b1) != m_rst[s])
       fail($sformatf("session %0d: RST request %b, expected %b", s, ctl_req_rst[s], m_rst[s]));

@@ -12,6 +12,7 @@ longint m_ack_at[NS];
 bit m_ack_free[NS];  // closed: an ACK request is not judged
 bit m_syn[NS];
 bit m_fin[NS];
+bit m_fin_again[NS];  // owed again by an expiry: held while the walk runs
 bit m_rst[NS];
 bit m_probe[NS];
 bit m_probe_free[NS];  // a probe owed when the window opened may be dropped
@@ -319,6 +320,7 @@ task automatic go_closed(int s);
   m_state[s] = OE_ST_CLOSED;
   m_syn[s] = 1'b0;
   m_fin[s] = 1'b0;
+  m_fin_again[s] = 1'b0;
   m_probe[s] = 1'b0;
   m_probe_free[s] = 1'b0;
   m_close_pend[s] = 1'b0;
@@ -461,7 +463,10 @@ task automatic apply_expiry(int s, string seen_on);
       m_rtx_by[s] = cyc + SLACK;
       hit(C_FIN_EXPIRY);
     end
-    if (fin_unacked(s)) m_fin[s] = 1'b1;
+    if (fin_unacked(s)) begin
+      m_fin[s] = 1'b1;
+      m_fin_again[s] = data_in_flight(s);
+    end
   end else begin
     hit(C_PROBE);
     m_probe[s] = 1'b1;
@@ -576,6 +581,7 @@ task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, lo
       OE_CTL_FIN: begin
         hit(C_FIN_SENT);
         m_fin[s] = 1'b0;
+        m_fin_again[s] = 1'b0;
         if (!m_fin_sent[s]) begin
           timer_on_commit(s);
           m_fin_sent[s] = 1'b1;
@@ -741,6 +747,7 @@ task automatic model_segment(int s, logic [7:0] flags, logic [31:0] seq, logic [
     else if (!t_wait[s]) timer_stop(s);
     if (m_fin_sent[s] && ack == m_fin_seq[s] + 32'd1) begin
       m_fin[s] = 1'b0;
+      m_fin_again[s] = 1'b0;
       case (st)
         OE_ST_FIN_WAIT_1: begin
           m_state[s] = OE_ST_FIN_WAIT_2;
