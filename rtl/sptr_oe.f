@@ -16,6 +16,8 @@ rtl/sptr_oe_rx_opt.v
 rtl/sptr_oe_rx.v
 rtl/sptr_oe_rbuf.v
 rtl/sptr_oe_rxdel.v
+rtl/sptr_oe_hostrx.v
+rtl/sptr_oe_hosttx.v
 rtl/sptr_oe_ctl_tmr.v
 rtl/sptr_oe_ctl_rule.v
 rtl/sptr_oe_ctl_arb.v

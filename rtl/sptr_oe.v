@@ -4,10 +4,7 @@ module sptr_oe #(
     parameter SBUF_AW = 8,
     parameter DESC_AW = 6,
     parameter RBUF_AW = 10,
-    // The host FIFOs are not built yet, so their size and the host ports are unused.
-    /* verilator lint_off UNUSEDPARAM */
     parameter HOST_AW = 8,
-    /* verilator lint_on UNUSEDPARAM */
     parameter LQ_AW   = 4,
     parameter VRD_AW  = 4
 ) (
@@ -51,20 +48,17 @@ module sptr_oe #(
     output wire        m_rx_tuser,
 
     output wire        m_host_tvalid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire        m_host_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [63:0] m_host_tdata,
     output wire [ 7:0] m_host_tkeep,
     output wire        m_host_tlast,
+    output wire        m_host_tuser,
 
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire        s_host_tvalid,
     output wire        s_host_tready,
     input  wire [63:0] s_host_tdata,
     input  wire [ 7:0] s_host_tkeep,
     input  wire        s_host_tlast,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input  wire [11:0] s_axil_awaddr,
     input  wire        s_axil_awvalid,
@@ -143,11 +137,18 @@ module sptr_oe #(
   wire [             NS-1:0] ctl_req_fin;
   wire [             NS-1:0] ctl_req_rst;
   wire [             NS-1:0] ctl_req_probe;
+  // The walker replaces this request; it goes with session control's next change.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NS-1:0] ctl_rtx_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Consumers of these land with the retransmission walker and the launch queue's epochs.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NS-1:0] ctl_epoch;
   wire                       ctl_rtx_valid;
   wire [                3:0] ctl_rtx_sess;
   wire [               31:0] ctl_rtx_limit;
   wire                       ctl_rtx_one;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       ctl_ev_valid;
   wire [                3:0] ctl_ev_sess;
   wire [                3:0] ctl_ev_code;
@@ -179,14 +180,12 @@ module sptr_oe #(
   wire [               15:0] rtx_sum;
   wire                       rtx_take;
   // Parity reports of the fate reads, for the parity merge and the session resets.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                       rcl_perr_valid;
   wire [                3:0] rcl_perr_sess;
   wire [SESS_AW+DESC_AW-1:0] rcl_perr_addr;
   wire                       rtx_perr_valid;
   wire [                3:0] rtx_perr_sess;
   wire [SESS_AW+DESC_AW-1:0] rtx_perr_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // LAUNCH QUEUE AND VERDICTS
   wire                       lq_valid;
@@ -269,13 +268,13 @@ module sptr_oe #(
   // Framer outputs whose consumers land with retransmission, close and the host path.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [               31:0] frm_sent_end;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                       frm_cnt_rtx;
   wire [                3:0] frm_cnt_rtx_sess;
   wire                       frm_cnt_host;
   wire                       frm_rtx_perr;
   wire [                3:0] frm_rtx_perr_sess;
   wire                       htx_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                       frm_rtx_done;
   wire [                3:0] frm_rtx_done_sess;
 
@@ -311,25 +310,139 @@ module sptr_oe #(
   wire [        RBUF_AW-1:0] dlv_end;
   wire                       rxdel_par_valid;
   wire [        RBUF_AW-1:0] rxdel_par_addr;
-
-  // PARITY RECORD
-  // The send buffer's report wins over the receive buffer's in the same cycle.
-  wire                       perr_valid;
-  wire [                3:0] perr_ram;
-  wire [               23:0] perr_addr;
-
-  assign perr_valid = frm_perr_valid | rxdel_par_valid;
-  assign perr_ram = frm_perr_valid ? 4'd1 : 4'd2;
-  assign perr_addr  = frm_perr_valid ? {{(24 - SESS_AW - SBUF_AW) {1'b0}}, frm_perr_addr} :
-                                       {{(24 - RBUF_AW) {1'b0}}, rxdel_par_addr};
+  wire [                3:0] rxdel_par_sess;
 
   // HOST PATH
-  // The host FIFOs are not built yet: nothing is offered on m_host and s_host takes nothing.
-  assign m_host_tvalid = 1'b0;
-  assign m_host_tdata = 64'd0;
-  assign m_host_tkeep = 8'd0;
-  assign m_host_tlast = 1'b0;
-  assign s_host_tready = 1'b0;
+  wire                       rx_host_valid;
+  wire [               63:0] rx_host_data;
+  wire [                7:0] rx_host_keep;
+  wire                       rx_host_last;
+  wire                       rx_host_end;
+  wire                       rx_host_commit;
+  wire                       hrx_cnt_frame;
+  wire                       hrx_cnt_full;
+  wire                       hrx_perr_valid;
+  wire [        HOST_AW-1:0] hrx_perr_addr;
+  wire                       hrx_ev_valid;
+  wire                       host_valid;
+  wire [               10:0] host_bytes;
+  wire                       htx_valid;
+  wire [               63:0] htx_data;
+  wire [                7:0] htx_keep;
+  wire                       htx_last;
+  wire                       htx_perr;
+  wire                       htx_cnt_drop;
+  wire                       htx_perr_valid;
+  wire [        HOST_AW-1:0] htx_perr_addr;
+  wire                       htx_ev_valid;
+
+  // PARITY RECORD
+  // The lowest RAM code of a cycle is recorded. The transmit-side host FIFO sets address bit 23.
+  localparam [3:0] PRAM_SEND_BUF = 4'd1;
+  localparam [3:0] PRAM_RECV_BUF = 4'd2;
+  localparam [3:0] PRAM_DESC = 4'd3;
+  localparam [3:0] PRAM_HOST_FIFO = 4'd4;
+
+  wire        perr_valid;
+  wire [ 3:0] perr_ram;
+  wire [23:0] perr_addr;
+
+  assign perr_valid = frm_perr_valid | rxdel_par_valid | rcl_perr_valid | rtx_perr_valid |
+      hrx_perr_valid | htx_perr_valid;
+  assign perr_ram = frm_perr_valid ? PRAM_SEND_BUF : rxdel_par_valid ? PRAM_RECV_BUF :
+      (rcl_perr_valid || rtx_perr_valid) ? PRAM_DESC : PRAM_HOST_FIFO;
+  assign perr_addr =
+      frm_perr_valid ? {{(24 - SESS_AW - SBUF_AW) {1'b0}}, frm_perr_addr} :
+      rxdel_par_valid ? {{(24 - RBUF_AW) {1'b0}}, rxdel_par_addr} :
+      rcl_perr_valid ? {{(24 - SESS_AW - DESC_AW) {1'b0}}, rcl_perr_addr} :
+      rtx_perr_valid ? {{(24 - SESS_AW - DESC_AW) {1'b0}}, rtx_perr_addr} :
+      hrx_perr_valid ? {{(24 - HOST_AW) {1'b0}}, hrx_perr_addr} :
+      {1'b1, {(23 - HOST_AW) {1'b0}}, htx_perr_addr};
+
+  // SESSION RESETS BY PARITY
+  wire [NS-1:0] sess_rst;
+
+  genvar sess_index;
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_sess_rst
+      assign sess_rst[sess_index] =
+          (frm_rtx_perr && frm_rtx_perr_sess[SESS_AW-1:0] == sess_index) ||
+          (rxdel_par_valid && rxdel_par_sess[SESS_AW-1:0] == sess_index) ||
+          (rcl_perr_valid && rcl_perr_sess[SESS_AW-1:0] == sess_index) ||
+          (rtx_perr_valid && rtx_perr_sess[SESS_AW-1:0] == sess_index);
+    end
+  endgenerate
+
+  // HOST EVENTS
+  // Both FIFOs can end a frame that failed parity in one cycle, and csr takes one event of
+  // this source per cycle, so a second one waits in a small count.
+  localparam [3:0] HOST_EV_SESS = 4'd0;
+  reg  [1:0] host_ev_owed;
+  wire [1:0] host_ev_new;
+  wire [2:0] host_ev_sum;
+  wire       top_ev_valid;
+
+  assign host_ev_new  = {1'b0, hrx_ev_valid} + {1'b0, htx_ev_valid};
+  assign top_ev_valid = (host_ev_owed != 2'd0) | (host_ev_new != 2'd0);
+  assign host_ev_sum  = {1'b0, host_ev_owed} + {1'b0, host_ev_new} - {2'b00, top_ev_valid};
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      host_ev_owed <= 2'd0;
+    end else begin
+      host_ev_owed <= host_ev_sum[2] ? 2'd3 : host_ev_sum[1:0];
+    end
+  end
+
+  sptr_oe_hostrx #(
+      .HOST_AW(HOST_AW)
+  ) u_hostrx (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .rx_host_valid (rx_host_valid),
+      .rx_host_data  (rx_host_data),
+      .rx_host_keep  (rx_host_keep),
+      .rx_host_last  (rx_host_last),
+      .rx_host_end   (rx_host_end),
+      .rx_host_commit(rx_host_commit),
+      .m_host_tvalid (m_host_tvalid),
+      .m_host_tready (m_host_tready),
+      .m_host_tdata  (m_host_tdata),
+      .m_host_tkeep  (m_host_tkeep),
+      .m_host_tlast  (m_host_tlast),
+      .m_host_tuser  (m_host_tuser),
+      .hrx_cnt_frame (hrx_cnt_frame),
+      .hrx_cnt_full  (hrx_cnt_full),
+      .hrx_perr_valid(hrx_perr_valid),
+      .hrx_perr_addr (hrx_perr_addr),
+      .hrx_ev_valid  (hrx_ev_valid)
+  );
+
+  sptr_oe_hosttx #(
+      .HOST_AW(HOST_AW)
+  ) u_hosttx (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .s_host_tvalid (s_host_tvalid),
+      .s_host_tready (s_host_tready),
+      .s_host_tdata  (s_host_tdata),
+      .s_host_tkeep  (s_host_tkeep),
+      .s_host_tlast  (s_host_tlast),
+      .host_valid    (host_valid),
+      .host_bytes    (host_bytes),
+      .sched_go      (sched_go),
+      .sched_cls     (sched_cls),
+      .htx_valid     (htx_valid),
+      .htx_data      (htx_data),
+      .htx_keep      (htx_keep),
+      .htx_last      (htx_last),
+      .htx_perr      (htx_perr),
+      .htx_ready     (htx_ready),
+      .htx_cnt_drop  (htx_cnt_drop),
+      .htx_perr_valid(htx_perr_valid),
+      .htx_perr_addr (htx_perr_addr),
+      .htx_ev_valid  (htx_ev_valid)
+  );
 
   // UNITS
   sptr_oe_csr #(
@@ -395,22 +508,27 @@ module sptr_oe #(
       .frm_ev_valid     (frm_ev_valid),
       .frm_ev_sess      (frm_ev_sess),
       .frm_ev_code      (frm_ev_code),
+      .top_ev_valid     (top_ev_valid),
+      .top_ev_sess      (HOST_EV_SESS),
+      .top_ev_code      (OE_EV_PARITY),
       .perr_valid       (perr_valid),
       .perr_ram         (perr_ram),
       .perr_addr        (perr_addr),
       .frm_cnt_valid    (frm_cnt_valid),
       .frm_cnt_outcome  (frm_cnt_outcome),
       .frm_cnt_sess     (frm_cnt_sess),
-      .frm_cnt_rtx      (1'b0),
-      .frm_cnt_rtx_sess (4'd0),
-      .frm_cnt_host     (1'b0),
+      .frm_cnt_rtx      (frm_cnt_rtx),
+      .frm_cnt_rtx_sess (frm_cnt_rtx_sess),
+      .frm_cnt_host     (frm_cnt_host),
       .frm_cnt_pairing  (frm_cnt_pairing),
       .rx_cnt_drop      (rx_cnt_drop),
       .rx_cnt_drop_cause(rx_cnt_drop_cause),
       .rx_cnt_seg       (rx_cnt_seg),
       .rx_cnt_seg_sess  (rx_cnt_seg_sess),
-      .rx_cnt_host      (1'b0),
-      .ctl_cnt_drop_seg (ctl_cnt_drop_seg)
+      .rx_cnt_host      (hrx_cnt_frame),
+      .ctl_cnt_drop_seg (ctl_cnt_drop_seg),
+      .hrx_cnt_full     (hrx_cnt_full),
+      .htx_cnt_drop     (htx_cnt_drop)
   );
 
   sptr_oe_txin #(
@@ -433,7 +551,7 @@ module sptr_oe #(
       .s_vrd_tdata    (s_vrd_tdata),
       .csr_spec_delay (csr_spec_delay),
       .ctl_data_ok    (ctl_data_ok),
-      .ctl_epoch      (ctl_epoch),
+      .ctl_epoch      ({NS{1'b0}}),       // until ctl drives it
       .rcl_free       (rcl_free),
       .rcl_free_sess  (rcl_free_sess),
       .rcl_free_words (rcl_free_words),
@@ -517,7 +635,7 @@ module sptr_oe #(
       .vrd_in_send      (vrd_in_send),
       .vrd_in_tag       (vrd_in_tag),
       .ctl_send_ok      (ctl_send_ok),
-      .ctl_epoch        (ctl_epoch),
+      .ctl_epoch        ({NS{1'b0}}),         // until ctl drives it
       .ctl_snd_una      (ctl_snd_una),
       .ctl_snd_wnd      (ctl_snd_wnd),
       .ctl_peer_mss     (ctl_peer_mss),
@@ -538,8 +656,8 @@ module sptr_oe #(
       .rtx_seq          (rtx_seq),
       .rtx_sum          (rtx_sum),
       .rtx_take         (rtx_take),
-      .host_valid       (1'b0),               // until hosttx drives it
-      .host_bytes       (11'd0),              // until hosttx drives it
+      .host_valid       (host_valid),
+      .host_bytes       (host_bytes),
       .frm_ready        (frm_ready),
       .frm_msg_open     (frm_msg_open),
       .frm_fate_valid   (frm_fate_valid),
@@ -617,11 +735,11 @@ module sptr_oe #(
       .sbuf_rd_perr     (sbuf_rd_perr),
       .frm_perr_valid   (frm_perr_valid),
       .frm_perr_addr    (frm_perr_addr),
-      .htx_valid        (1'b0),               // until hosttx drives it
-      .htx_data         (64'd0),              // until hosttx drives it
-      .htx_keep         (8'd0),               // until hosttx drives it
-      .htx_last         (1'b0),               // until hosttx drives it
-      .htx_perr         (1'b0),               // until hosttx drives it
+      .htx_valid        (htx_valid),
+      .htx_data         (htx_data),
+      .htx_keep         (htx_keep),
+      .htx_last         (htx_last),
+      .htx_perr         (htx_perr),
       .htx_ready        (htx_ready),
       .m_mac_tvalid     (m_mac_tvalid),
       .m_mac_tready     (m_mac_tready),
@@ -696,15 +814,12 @@ module sptr_oe #(
       .rx_cnt_drop_cause(rx_cnt_drop_cause),
       .rx_cnt_seg       (rx_cnt_seg),
       .rx_cnt_seg_sess  (rx_cnt_seg_sess),
-      // The host FIFO comes with the host path.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .rx_host_valid    (),
-      .rx_host_data     (),
-      .rx_host_keep     (),
-      .rx_host_last     (),
-      .rx_host_end      (),
-      .rx_host_commit   (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .rx_host_valid    (rx_host_valid),
+      .rx_host_data     (rx_host_data),
+      .rx_host_keep     (rx_host_keep),
+      .rx_host_last     (rx_host_last),
+      .rx_host_end      (rx_host_end),
+      .rx_host_commit   (rx_host_commit),
       .rbuf_wr_phase    (rbuf_wr_phase),
       .rbuf_head        (rbuf_head),
       .rbuf_wr_en       (rbuf_wr_en),
@@ -751,7 +866,8 @@ module sptr_oe #(
       .m_rx_tdest     (m_rx_tdest),
       .m_rx_tuser     (m_rx_tuser),
       .rxdel_par_valid(rxdel_par_valid),
-      .rxdel_par_addr (rxdel_par_addr)
+      .rxdel_par_addr (rxdel_par_addr),
+      .rxdel_par_sess (rxdel_par_sess)
   );
 
   sptr_oe_ctl #(
@@ -774,9 +890,9 @@ module sptr_oe #(
       .cmd_sess        (cmd_sess),
       .cmd_code        (cmd_code),
       .cmd_ready       (cmd_ready),
-      .sess_rst        ({NS{1'b0}}),       // until the parity merge drives it
-      .txin_busy       (txin_busy),
-      .rtx_hold        (rtx_hold),
+      .sess_rst        (sess_rst),
+      .txin_busy       ({NS{1'b0}}),       // until txin drives it
+      .rtx_hold        ({NS{1'b0}}),       // until the walker drives it
       .seg_valid       (seg_valid),
       .seg_sess        (seg_sess),
       .seg_flags       (seg_flags),
@@ -824,6 +940,9 @@ module sptr_oe #(
       .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
   );
 
+  // The walker replaces the scheduler's retransmission request.
+  assign ctl_rtx_req = {NS{1'b0}};
+
   sptr_oe_ctl_rcl #(
       .SESS_AW(SESS_AW),
       .SBUF_AW(SBUF_AW),
@@ -858,10 +977,10 @@ module sptr_oe #(
   ) u_rtx (
       .clk              (clk),
       .rst_n            (rst_n_sync),
-      .ctl_rtx_valid    (ctl_rtx_valid),
-      .ctl_rtx_sess     (ctl_rtx_sess),
-      .ctl_rtx_limit    (ctl_rtx_limit),
-      .ctl_rtx_one      (ctl_rtx_one),
+      .ctl_rtx_valid    (1'b0),               // until ctl drives it
+      .ctl_rtx_sess     (4'd0),               // until ctl drives it
+      .ctl_rtx_limit    (32'd0),              // until ctl drives it
+      .ctl_rtx_one      (1'b0),               // until ctl drives it
       .ctl_state        (ctl_state),
       .ctl_snd_una      (ctl_snd_una),
       .frm_res_count    (frm_res_count),

@@ -71,6 +71,9 @@ module sptr_oe_csr #(
     input wire       frm_ev_valid,
     input wire [3:0] frm_ev_sess,
     input wire [3:0] frm_ev_code,
+    input wire       top_ev_valid,
+    input wire [3:0] top_ev_sess,
+    input wire [3:0] top_ev_code,
 
     input wire        perr_valid,
     input wire [ 3:0] perr_ram,
@@ -88,7 +91,9 @@ module sptr_oe_csr #(
     input wire       rx_cnt_seg,
     input wire [3:0] rx_cnt_seg_sess,
     input wire       rx_cnt_host,
-    input wire       ctl_cnt_drop_seg
+    input wire       ctl_cnt_drop_seg,
+    input wire       hrx_cnt_full,
+    input wire       htx_cnt_drop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -109,7 +114,7 @@ module sptr_oe_csr #(
   localparam [EV_AW:0] EV_FULL = 5'd16;
   localparam PAR_RAM_W = 4;
   localparam PAR_ADDR_W = 24;
-  localparam PAR_ADDR_LSB = 8;
+  localparam PAR_ADDR_LSB = OE_PAR_ADDR_LSB;
   localparam IPCFG_DSCP_LSB = 8;
   localparam DSCP_W = 6;
   localparam SESS_WORDS = 16;
@@ -157,6 +162,17 @@ module sptr_oe_csr #(
   // RESET VALUES
   localparam [15:0] RST_INFLIGHT = 16'hFFFF;
 
+  // RESET
+  reg up;  // low in the first cycle after reset, when no access is taken
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up <= 1'b0;
+    end else begin
+      up <= 1'b1;
+    end
+  end
+
   // WRITE CHANNEL
   // The address is taken first and the data only when the write can be done at once, so a
   // command that finds the previous one still waiting for ctl is held off at its data phase.
@@ -172,9 +188,9 @@ module sptr_oe_csr #(
   wire [        3:0] aw_offset;
   wire               aw_command;
 
-  assign s_axil_awready = rst_n & ~aw_full & ~s_axil_bvalid;
+  assign s_axil_awready = up & ~aw_full & ~s_axil_bvalid;
   assign aw_fire = s_axil_awvalid & s_axil_awready;
-  assign s_axil_wready = rst_n & aw_full & ~s_axil_bvalid & ~wr_stall;
+  assign s_axil_wready = up & aw_full & ~s_axil_bvalid & ~wr_stall;
   assign wr_fire = s_axil_wvalid & s_axil_wready;
   assign s_axil_bresp = RESP_OKAY;
   assign wr_mask = {
@@ -405,6 +421,8 @@ module sptr_oe_csr #(
   reg [EV_W-1:0] ctl_hold;
   reg            frm_hold_valid;
   reg [EV_W-1:0] frm_hold;
+  reg            top_hold_valid;
+  reg [EV_W-1:0] top_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,17 +430,21 @@ module sptr_oe_csr #(
       ctl_hold       <= {EV_W{1'b0}};
       frm_hold_valid <= 1'b0;
       frm_hold       <= {EV_W{1'b0}};
+      top_hold_valid <= 1'b0;
+      top_hold       <= {EV_W{1'b0}};
     end else begin
       ctl_hold_valid <= ctl_ev_valid;
       ctl_hold       <= {ctl_ev_sess, ctl_ev_code};
       frm_hold_valid <= frm_ev_valid;
       frm_hold       <= {frm_ev_sess, frm_ev_code};
+      top_hold_valid <= top_ev_valid;
+      top_hold       <= {top_ev_sess, top_ev_code};
     end
   end
 
   // EVENT FIFO
-  // Both holding registers may push in one cycle, ctl first. An event that finds the FIFO
-  // full is lost, and a pop in the same cycle does not make room for it.
+  // The three holding registers may push in one cycle, in the order ctl, frm, top. An event
+  // that finds the FIFO full is lost, and a pop in the same cycle does not make room for it.
   reg     [EV_DEPTH*EV_W-1:0] ev_mem;
   reg     [        EV_AW-1:0] ev_wr_ptr;
   reg     [        EV_AW-1:0] ev_rd_ptr;
@@ -430,22 +452,34 @@ module sptr_oe_csr #(
   reg                         ev_lost;
   wire                        ev_push_first;
   wire                        ev_push_second;
+  wire                        ev_push_third;
   wire    [         EV_W-1:0] ev_first;
+  wire    [         EV_W-1:0] ev_second;
   wire                        ev_take_first;
   wire                        ev_take_second;
+  wire                        ev_take_third;
+  wire    [              1:0] ev_takes;
   wire                        ev_drop;
   wire                        ev_pop;
   wire    [        EV_AW-1:0] ev_wr_next;
+  wire    [        EV_AW-1:0] ev_wr_third;
   wire    [         EV_W-1:0] ev_head;
   integer                     entry;
 
-  assign ev_push_first = ctl_hold_valid | frm_hold_valid;
-  assign ev_push_second = ctl_hold_valid & frm_hold_valid;
-  assign ev_first = ctl_hold_valid ? ctl_hold : frm_hold;
+  assign ev_push_first = ctl_hold_valid | frm_hold_valid | top_hold_valid;
+  assign ev_push_second = (ctl_hold_valid & frm_hold_valid) | (ctl_hold_valid & top_hold_valid) |
+      (frm_hold_valid & top_hold_valid);
+  assign ev_push_third = ctl_hold_valid & frm_hold_valid & top_hold_valid;
+  assign ev_first = ctl_hold_valid ? ctl_hold : frm_hold_valid ? frm_hold : top_hold;
+  assign ev_second = (ctl_hold_valid && frm_hold_valid) ? frm_hold : top_hold;
   assign ev_take_first = ev_push_first && ev_count < EV_FULL;
-  assign ev_take_second = ev_push_second && ev_count < EV_FULL - 1'b1;
-  assign ev_drop = (ev_push_first && !ev_take_first) || (ev_push_second && !ev_take_second);
+  assign ev_take_second = ev_push_second && ev_count < EV_FULL - 5'd1;
+  assign ev_take_third = ev_push_third && ev_count < EV_FULL - 5'd2;
+  assign ev_takes = {1'b0, ev_take_first} + {1'b0, ev_take_second} + {1'b0, ev_take_third};
+  assign ev_drop = (ev_push_first && !ev_take_first) || (ev_push_second && !ev_take_second) ||
+      (ev_push_third && !ev_take_third);
   assign ev_wr_next = ev_wr_ptr + 1'b1;
+  assign ev_wr_third = ev_wr_ptr + {{(EV_AW - 2) {1'b0}}, 2'd2};
   assign ev_head = ev_mem[{ev_rd_ptr, 3'd0}+:EV_W];
 
   always @(posedge clk) begin
@@ -454,7 +488,10 @@ module sptr_oe_csr #(
         ev_mem[entry*EV_W+:EV_W] <= ev_first;
       end
       if (ev_take_second && ev_wr_next == entry[EV_AW-1:0]) begin
-        ev_mem[entry*EV_W+:EV_W] <= frm_hold;
+        ev_mem[entry*EV_W+:EV_W] <= ev_second;
+      end
+      if (ev_take_third && ev_wr_third == entry[EV_AW-1:0]) begin
+        ev_mem[entry*EV_W+:EV_W] <= top_hold;
       end
     end
   end
@@ -466,11 +503,9 @@ module sptr_oe_csr #(
       ev_count  <= {(EV_AW + 1) {1'b0}};
       ev_lost   <= 1'b0;
     end else begin
-      ev_wr_ptr <= ev_wr_ptr + {{(EV_AW - 1) {1'b0}}, ev_take_first} +
-          {{(EV_AW - 1) {1'b0}}, ev_take_second};
+      ev_wr_ptr <= ev_wr_ptr + {{(EV_AW - 2) {1'b0}}, ev_takes};
       ev_rd_ptr <= ev_rd_ptr + {{(EV_AW - 1) {1'b0}}, ev_pop};
-      ev_count <= ev_count + {{EV_AW{1'b0}}, ev_take_first} + {{EV_AW{1'b0}}, ev_take_second} -
-          {{EV_AW{1'b0}}, ev_pop};
+      ev_count  <= ev_count + {{(EV_AW - 1) {1'b0}}, ev_takes} - {{EV_AW{1'b0}}, ev_pop};
       if (ev_drop) begin
         ev_lost <= 1'b1;
       end else if (sticky_clear) begin
@@ -526,6 +561,8 @@ module sptr_oe_csr #(
       .rx_cnt_seg_sess  (rx_cnt_seg_sess),
       .rx_cnt_host      (rx_cnt_host),
       .ctl_cnt_drop_seg (ctl_cnt_drop_seg),
+      .hrx_cnt_full     (hrx_cnt_full),
+      .htx_cnt_drop     (htx_cnt_drop),
       .csr_cnt_rd_word  (ar_word),
       .cnt_rd_hit       (cnt_rd_hit),
       .cnt_rd_data      (cnt_rd_data)
@@ -540,7 +577,7 @@ module sptr_oe_csr #(
   wire [SESS_AW-1:0] ar_sess;
   wire [        3:0] ar_offset;
 
-  assign s_axil_arready = rst_n & ~ar_pending & ~s_axil_rvalid;
+  assign s_axil_arready = up & ~ar_pending & ~s_axil_rvalid;
   assign ar_fire = s_axil_arvalid & s_axil_arready;
   assign s_axil_rresp = RESP_OKAY;
   assign ar_sess_hit = ar_word >= A_SESSION && ar_word < A_SESSION_END;
@@ -601,8 +638,8 @@ module sptr_oe_csr #(
           read_data[OE_STAT_PARITY]  = parity_seen;
         end
         A_PARITY: begin
-          read_data[PAR_ADDR_LSB+:PAR_ADDR_W] = parity_addr;
-          read_data[0+:PAR_RAM_W] = parity_ram;
+          read_data[PAR_ADDR_LSB+:PAR_ADDR_W]  = parity_addr;
+          read_data[OE_PAR_RAM_LSB+:PAR_RAM_W] = parity_ram;
         end
         A_LOCAL_MAC_HI: read_data[MAC_HI_W-1:0] = csr_local_mac[MAC_LO_W+:MAC_HI_W];
         A_LOCAL_MAC_LO: read_data = csr_local_mac[0+:MAC_LO_W];

@@ -21,6 +21,8 @@ module sptr_oe_csr_cnt #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire       rx_cnt_host,
     input wire       ctl_cnt_drop_seg,
+    input wire       hrx_cnt_full,
+    input wire       htx_cnt_drop,
 
     input  wire [ 9:0] csr_cnt_rd_word,
     output reg         cnt_rd_hit,
@@ -43,6 +45,7 @@ module sptr_oe_csr_cnt #(
   localparam [WORD_AW-1:0] A_HOST_RX = OE_REG_CNT_HOST_RX[OE_AXIL_AW-1:2];
   localparam [WORD_AW-1:0] A_HOST_TX = OE_REG_CNT_HOST_TX[OE_AXIL_AW-1:2];
   localparam [WORD_AW-1:0] A_PAIRING = OE_REG_CNT_PAIRING[OE_AXIL_AW-1:2];
+  localparam [WORD_AW-1:0] A_HOST_TX_DROP = OE_REG_CNT_HOST_TX_DROP[OE_AXIL_AW-1:2];
   localparam [WORD_AW-1:0] A_SESSION = OE_REG_CNT_SESSION[OE_AXIL_AW-1:2];
   localparam [WORD_AW-1:0] A_OUTCOME_END = A_OUTCOME + OE_OUT_COUNT[WORD_AW-1:0];
   localparam [WORD_AW-1:0] A_DROP_END = A_DROP + OE_DROP_COUNT[WORD_AW-1:0];
@@ -59,6 +62,7 @@ module sptr_oe_csr_cnt #(
   reg                         host_rx_hit;
   reg                         host_tx_hit;
   reg                         pairing_hit;
+  reg                         host_drop_hit;
   reg     [           NS-1:0] sent_hit;
   reg     [           NS-1:0] rtx_hit;
   reg     [           NS-1:0] rcvd_hit;
@@ -67,25 +71,28 @@ module sptr_oe_csr_cnt #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outcome_hit <= {OE_OUT_COUNT{1'b0}};
-      drop_hit    <= {OE_DROP_COUNT{1'b0}};
-      host_rx_hit <= 1'b0;
-      host_tx_hit <= 1'b0;
-      pairing_hit <= 1'b0;
-      sent_hit    <= {NS{1'b0}};
-      rtx_hit     <= {NS{1'b0}};
-      rcvd_hit    <= {NS{1'b0}};
+      outcome_hit   <= {OE_OUT_COUNT{1'b0}};
+      drop_hit      <= {OE_DROP_COUNT{1'b0}};
+      host_rx_hit   <= 1'b0;
+      host_tx_hit   <= 1'b0;
+      pairing_hit   <= 1'b0;
+      host_drop_hit <= 1'b0;
+      sent_hit      <= {NS{1'b0}};
+      rtx_hit       <= {NS{1'b0}};
+      rcvd_hit      <= {NS{1'b0}};
     end else begin
       for (code = 0; code < OE_OUT_COUNT; code = code + 1) begin
         outcome_hit[code] <= frm_cnt_valid && frm_cnt_outcome == code[OE_OUT_W-1:0];
       end
       for (code = 0; code < OE_DROP_COUNT; code = code + 1) begin
         drop_hit[code] <= (rx_cnt_drop && rx_cnt_drop_cause == code[OE_DROP_W-1:0]) ||
-            (ctl_cnt_drop_seg && code[OE_DROP_W-1:0] == OE_DROP_SEGMENT);
+            (ctl_cnt_drop_seg && code[OE_DROP_W-1:0] == OE_DROP_SEGMENT) ||
+            (hrx_cnt_full && code[OE_DROP_W-1:0] == OE_DROP_HOST_FULL);
       end
-      host_rx_hit <= rx_cnt_host;
-      host_tx_hit <= frm_cnt_host;
-      pairing_hit <= frm_cnt_pairing;
+      host_rx_hit   <= rx_cnt_host;
+      host_tx_hit   <= frm_cnt_host;
+      pairing_hit   <= frm_cnt_pairing;
+      host_drop_hit <= htx_cnt_drop;
       for (sess = 0; sess < NS; sess = sess + 1) begin
         sent_hit[sess] <= frm_cnt_valid && frm_cnt_outcome == OE_OUT_SENT &&
             frm_cnt_sess[SESS_AW-1:0] == sess[SESS_AW-1:0];
@@ -96,26 +103,28 @@ module sptr_oe_csr_cnt #(
   end
 
   // COUNTERS
-  // Every counter has its own incrementer, because up to seven sources can pulse in one cycle.
+  // Every counter has its own incrementer, because up to nine sources can pulse in one cycle.
   reg [OE_OUT_COUNT*CNT_W-1:0] outcome_count;
   reg [OE_DROP_COUNT*CNT_W-1:0] drop_count;
   reg [CNT_W-1:0] host_rx_count;
   reg [CNT_W-1:0] host_tx_count;
   reg [CNT_W-1:0] pairing_count;
+  reg [CNT_W-1:0] host_drop_count;
   reg [NS*CNT_W-1:0] sent_count;
   reg [NS*CNT_W-1:0] rtx_count;
   reg [NS*CNT_W-1:0] rcvd_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outcome_count <= {(OE_OUT_COUNT * CNT_W) {1'b0}};
-      drop_count    <= {(OE_DROP_COUNT * CNT_W) {1'b0}};
-      host_rx_count <= {CNT_W{1'b0}};
-      host_tx_count <= {CNT_W{1'b0}};
-      pairing_count <= {CNT_W{1'b0}};
-      sent_count    <= {(NS * CNT_W) {1'b0}};
-      rtx_count     <= {(NS * CNT_W) {1'b0}};
-      rcvd_count    <= {(NS * CNT_W) {1'b0}};
+      outcome_count   <= {(OE_OUT_COUNT * CNT_W) {1'b0}};
+      drop_count      <= {(OE_DROP_COUNT * CNT_W) {1'b0}};
+      host_rx_count   <= {CNT_W{1'b0}};
+      host_tx_count   <= {CNT_W{1'b0}};
+      pairing_count   <= {CNT_W{1'b0}};
+      host_drop_count <= {CNT_W{1'b0}};
+      sent_count      <= {(NS * CNT_W) {1'b0}};
+      rtx_count       <= {(NS * CNT_W) {1'b0}};
+      rcvd_count      <= {(NS * CNT_W) {1'b0}};
     end else begin
       for (code = 0; code < OE_OUT_COUNT; code = code + 1) begin
         if (outcome_hit[code]) begin
@@ -135,6 +144,9 @@ module sptr_oe_csr_cnt #(
       end
       if (pairing_hit) begin
         pairing_count <= pairing_count + 1'b1;
+      end
+      if (host_drop_hit) begin
+        host_drop_count <= host_drop_count + 1'b1;
       end
       for (sess = 0; sess < NS; sess = sess + 1) begin
         if (sent_hit[sess]) begin
@@ -202,6 +214,10 @@ module sptr_oe_csr_cnt #(
     if (csr_cnt_rd_word == A_PAIRING) begin
       cnt_rd_hit  = 1'b1;
       cnt_rd_data = pairing_count;
+    end
+    if (csr_cnt_rd_word == A_HOST_TX_DROP) begin
+      cnt_rd_hit  = 1'b1;
+      cnt_rd_data = host_drop_count;
     end
     if (csr_cnt_rd_word >= A_SESSION && csr_cnt_rd_word < A_SESSION_END) begin
       case (rd_field)

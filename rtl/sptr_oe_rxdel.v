@@ -24,10 +24,11 @@ module sptr_oe_rxdel #(
     output reg  [ 7:0] m_rx_tkeep,
     output reg         m_rx_tlast,
     output reg  [ 3:0] m_rx_tdest,
-    output wire        m_rx_tuser,
+    output reg         m_rx_tuser,
 
     output reg               rxdel_par_valid,
-    output reg [RBUF_AW-1:0] rxdel_par_addr
+    output reg [RBUF_AW-1:0] rxdel_par_addr,
+    output reg [        3:0] rxdel_par_sess
 );
 
   `include "sptr_oe_defs.vh"
@@ -295,25 +296,35 @@ module sptr_oe_rxdel #(
   assign out_perr_pair = {wf_perr[wf_next_ptr], wf_perr[wf_rd_ptr]};
   assign out_perr = out_perr_pair[{1'b0, out_shift}+:8] & out_keep;
 
+  // A packet that took a byte failing parity carries m_rx_tuser on its last beat.
+  reg  out_bad;
+  wire out_bad_beat;
+
+  assign out_bad_beat = out_perr != 8'd0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_started     <= 1'b0;
       out_shift_r     <= 4'd0;
       out_left_r      <= {LEN_W{1'b0}};
+      out_bad         <= 1'b0;
       m_rx_tvalid     <= 1'b0;
+      m_rx_tuser      <= 1'b0;
       rxdel_par_valid <= 1'b0;
     end else begin
       if (out_load) begin
         out_started <= ~out_last;
         out_shift_r <= out_shift + 4'd8;
         out_left_r  <= out_left - 11'd8;
+        out_bad     <= ~out_last & (out_bad | out_bad_beat);
+        m_rx_tuser  <= out_last & (out_bad | out_bad_beat);
       end
       if (out_load) begin
         m_rx_tvalid <= 1'b1;
       end else if (m_rx_tready) begin
         m_rx_tvalid <= 1'b0;
       end
-      rxdel_par_valid <= out_load & (out_perr != 8'd0);
+      rxdel_par_valid <= out_load & out_bad_beat;
     end
   end
 
@@ -323,12 +334,10 @@ module sptr_oe_rxdel #(
       m_rx_tkeep <= out_keep;
       m_rx_tlast <= out_last;
       m_rx_tdest <= pq_sess[pq_rd_ptr];
+      rxdel_par_sess <= pq_sess[pq_rd_ptr];
       rxdel_par_addr <= ((out_perr & out_from_lo) != 8'd0) ? wf_addr[wf_rd_ptr] :
           wf_addr[wf_next_ptr];
     end
   end
-
-  // The failed-parity flag of a packet joins m_rx_tuser with the parity path.
-  assign m_rx_tuser = 1'b0;
 
 endmodule

@@ -24,3 +24,7 @@ dv/checkers/sptr_oe_txfrm_bind.sv
 dv/checkers/sptr_oe_ctl_tmr_checker.sv
 dv/checkers/sptr_oe_rtx_checker.sv
 dv/checkers/sptr_oe_rtx_bind.sv
+dv/checkers/sptr_oe_hostrx_checker.sv
+dv/checkers/sptr_oe_hostrx_bind.sv
+dv/checkers/sptr_oe_hosttx_checker.sv
+dv/checkers/sptr_oe_hosttx_bind.sv

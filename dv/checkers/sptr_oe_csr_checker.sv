@@ -35,8 +35,11 @@ module sptr_oe_csr_checker #(
     input logic [(1<<SESS_AW)*16-1:0] csr_inflight,
     input logic                       ev_take_first,
     input logic                       ev_take_second,
+    input logic                       ev_take_third,
     input logic                       ev_push_first,
     input logic                       ev_push_second,
+    input logic                       ev_push_third,
+    input logic                       up,
     input logic                       ev_drop,
     input logic                       ev_pop,
     input logic [                4:0] ev_count,
@@ -54,6 +57,10 @@ module sptr_oe_csr_checker #(
   // RESET
   // Ports are checked while reset is asserted too, from the second edge in reset, because
   // from a random start state the flops clear only at the first clock edge.
+  a_not_ready_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !up |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
   a_not_ready_in_reset :
   assert property (@(posedge clk)
       !rst_n |=> !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
@@ -137,7 +144,7 @@ module sptr_oe_csr_checker #(
 
   a_ev_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_count + ev_take_first + ev_take_second <= EV_DEPTH);
+      ev_count + ev_take_first + ev_take_second + ev_take_third <= EV_DEPTH);
 
   a_ev_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) ev_pop |-> ev_count != 0);
@@ -147,6 +154,11 @@ module sptr_oe_csr_checker #(
 
   a_ev_second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) ev_take_second |-> ev_take_first);
+  a_ev_third_after_second :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_take_third |-> ev_take_second);
+  a_ev_third_taken_unless_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_push_third && ev_count < EV_DEPTH - 2 |-> ev_take_third);
 
   a_ev_first_taken_unless_full :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,6 +23,8 @@ module sptr_oe_csr_cnt_checker #(
     input logic                       host_tx_hit,
     input logic [               31:0] pairing_count,
     input logic                       pairing_hit,
+    input logic [               31:0] host_drop_count,
+    input logic                       host_drop_hit,
     input logic [(1<<SESS_AW)*32-1:0] sent_count,
     input logic [   (1<<SESS_AW)-1:0] sent_hit,
     input logic [(1<<SESS_AW)*32-1:0] rtx_count,
@@ -100,6 +102,13 @@ module sptr_oe_csr_cnt_checker #(
       host_tx_count
   ) + $past(
       host_tx_hit
+  )));
+
+  a_host_drop_step :
+  assert property (@(posedge clk) disable iff (!rst_n) host_drop_count == 32'($past(
+      host_drop_count
+  ) + $past(
+      host_drop_hit
   )));
 
   a_pairing_step :

@@ -16,6 +16,8 @@ bind sptr_oe_rxdel sptr_oe_rxdel_checker #(
     .m_rx_tkeep   (m_rx_tkeep),
     .m_rx_tlast   (m_rx_tlast),
     .m_rx_tdest   (m_rx_tdest),
+    .m_rx_tuser   (m_rx_tuser),
+    .rxdel_par_valid(rxdel_par_valid),
     .cmd_stored   (cmd_stored),
     .cmd_take     (cmd_take),
     .head_valid   (head_valid),

@@ -20,6 +20,9 @@ module sptr_oe_rxdel_checker #(
     input logic [ 7:0] m_rx_tkeep,
     input logic        m_rx_tlast,
     input logic [ 3:0] m_rx_tdest,
+    input logic        m_rx_tuser,
+
+    input logic               rxdel_par_valid,
 
     input logic [RBUF_AW-2:0] cmd_stored,
     input logic               cmd_take,
@@ -52,6 +55,10 @@ module sptr_oe_rxdel_checker #(
   assert property (m_rx_tvalid && !m_rx_tready |=> $stable(out_payload));
   a_out_keep_full :
   assert property (m_rx_tvalid && !m_rx_tlast |-> m_rx_tkeep == 8'hFF);
+  a_out_user_on_last :
+  assert property (m_rx_tvalid && m_rx_tuser |-> m_rx_tlast);
+  a_out_user_stable :
+  assert property (m_rx_tvalid && !m_rx_tready |=> $stable(m_rx_tuser));
   a_out_keep_last :
   assert property (m_rx_tvalid && m_rx_tlast |->
       m_rx_tkeep != 8'h00 && ((m_rx_tkeep + 8'd1) & m_rx_tkeep) == 8'h00);
@@ -87,6 +94,7 @@ module sptr_oe_rxdel_checker #(
   logic [RBUF_AW-1:0] end_q[$];
   int out_bytes;
   int out_count;
+  bit par_seen;  // a parity report since the last packet's last beat left
 
   assign out_count = $countones(m_rx_tkeep);
 
@@ -95,7 +103,9 @@ module sptr_oe_rxdel_checker #(
       pkt_q.delete();
       end_q.delete();
       out_bytes <= 0;
+      par_seen  <= 1'b0;
     end else begin
+      if (rxdel_par_valid) par_seen <= 1'b1;
       if (dlv_valid) begin
         end_q.push_back(dlv_end);
         if (dlv_len != 11'd0) begin
@@ -111,6 +121,10 @@ module sptr_oe_rxdel_checker #(
       end
       if (m_rx_tvalid && m_rx_tready) begin
         if (m_rx_tlast) begin
+          a_user_reported :
+          assert (!m_rx_tuser || par_seen || rxdel_par_valid)
+          else $error("m_rx packet flagged with no parity report");
+          par_seen <= 1'b0;
           a_packet_expected :
           assert (pkt_q.size() != 0)
           else $error("m_rx packet without a command");

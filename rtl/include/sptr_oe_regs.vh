@@ -39,6 +39,15 @@ localparam OE_STAT_EVENT = 0;  // event FIFO not empty
 localparam OE_STAT_EV_LOST = 1;  // an event found the FIFO full, sticky until CONTROL bit 2
 localparam OE_STAT_PARITY = 2;
 
+// PARITY RECORD
+localparam OE_PAR_RAM_LSB = 0;  // 4 bits
+localparam OE_PAR_ADDR_LSB = 8;  // 24 bits
+localparam OE_PAR_HOST_TX_BIT = 31;  // host FIFO word on the transmit side
+localparam [3:0] OE_PRAM_SEND_BUF = 4'd1;
+localparam [3:0] OE_PRAM_RECV_BUF = 4'd2;
+localparam [3:0] OE_PRAM_DESC = 4'd3;
+localparam [3:0] OE_PRAM_HOST_FIFO = 4'd4;
+
 // EVENT WORD
 localparam OE_EVW_CODE_LSB = 0;  // 4 bits
 localparam OE_EVW_SESS_LSB = 8;  // 4 bits
@@ -63,6 +72,7 @@ localparam [11:0] OE_REG_CNT_DROP = 12'h140;  // + 4 x drop cause
 localparam [11:0] OE_REG_CNT_HOST_RX = 12'h180;  // frames delivered on m_host
 localparam [11:0] OE_REG_CNT_HOST_TX = 12'h184;  // frames sent from s_host
 localparam [11:0] OE_REG_CNT_PAIRING = 12'h188;
+localparam [11:0] OE_REG_CNT_HOST_TX_DROP = 12'h18C;  // frames from s_host over 1,514 bytes
 localparam [11:0] OE_REG_CNT_SESSION = 12'h200;  // + 16 x session
 localparam [3:0] OE_CNT_SESS_SENT = 4'h0;  // messages sent
 localparam [3:0] OE_CNT_SESS_RTX = 4'h4;  // segments retransmitted

@@ -1,0 +1,31 @@
+bind sptr_oe_hostrx sptr_oe_hostrx_checker #(
+    .HOST_AW(HOST_AW)
+) u_oe_hostrx_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rx_host_end   (rx_host_end),
+    .rx_host_commit(rx_host_commit),
+    .m_host_tvalid (m_host_tvalid),
+    .m_host_tready (m_host_tready),
+    .m_host_tdata  (m_host_tdata),
+    .m_host_tkeep  (m_host_tkeep),
+    .m_host_tlast  (m_host_tlast),
+    .m_host_tuser  (m_host_tuser),
+    .hrx_cnt_frame (hrx_cnt_frame),
+    .hrx_cnt_full  (hrx_cnt_full),
+    .hrx_perr_valid(hrx_perr_valid),
+    .hrx_ev_valid  (hrx_ev_valid),
+    .in_valid      (in_valid),
+    .in_last       (in_last),
+    .in_data       (in_data),
+    .in_keep       (in_keep),
+    .frame_keep    (frame_keep),
+    .full_now      (full_now),
+    .word_write    (word_write),
+    .tail          (tail),
+    .head          (head),
+    .rd_ptr        (rd_ptr),
+    .q_count       (q_count),
+    .q_push        (q_push),
+    .q_pop         (q_pop)
+);

@@ -1,0 +1,31 @@
+bind sptr_oe_hosttx sptr_oe_hosttx_checker #(
+    .HOST_AW(HOST_AW)
+) u_oe_hosttx_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_host_tvalid (s_host_tvalid),
+    .s_host_tready (s_host_tready),
+    .s_host_tdata  (s_host_tdata),
+    .s_host_tkeep  (s_host_tkeep),
+    .s_host_tlast  (s_host_tlast),
+    .host_valid    (host_valid),
+    .host_bytes    (host_bytes),
+    .sched_go      (sched_go),
+    .sched_cls     (sched_cls),
+    .htx_valid     (htx_valid),
+    .htx_data      (htx_data),
+    .htx_keep      (htx_keep),
+    .htx_last      (htx_last),
+    .htx_perr      (htx_perr),
+    .htx_ready     (htx_ready),
+    .htx_cnt_drop  (htx_cnt_drop),
+    .htx_perr_valid(htx_perr_valid),
+    .up            (up),
+    .tail          (tail),
+    .head          (head),
+    .rd_ptr        (rd_ptr),
+    .launched      (launched),
+    .q_count       (q_count),
+    .q_push        (q_push),
+    .q_pop         (q_pop)
+);

@@ -1,0 +1,403 @@
+// Transmit-side host FIFO: whole frames from s_host, launched by the scheduler and streamed to the framer.
+module sptr_oe_hosttx #(
+    parameter HOST_AW = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        s_host_tvalid,
+    output wire        s_host_tready,
+    input  wire [63:0] s_host_tdata,
+    input  wire [ 7:0] s_host_tkeep,
+    input  wire        s_host_tlast,
+
+    output reg         host_valid,
+    output reg  [10:0] host_bytes,
+    input  wire        sched_go,
+    input  wire [ 1:0] sched_cls,
+
+    output wire        htx_valid,
+    output wire [63:0] htx_data,
+    output wire [ 7:0] htx_keep,
+    output wire        htx_last,
+    output wire        htx_perr,
+    input  wire        htx_ready,
+
+    output reg htx_cnt_drop,
+
+    output reg               htx_perr_valid,
+    output reg [HOST_AW-1:0] htx_perr_addr,
+    output reg               htx_ev_valid
+);
+
+  `include "sptr_oe_defs.vh"
+
+  // SIZES
+  localparam PTR_W = HOST_AW + 1;  // word pointers with a lap bit
+  localparam BYTES_W = 11;  // bytes of a frame less one
+  localparam LEN_W = BYTES_W + 1;  // length word with its parity
+  localparam RAM_W = OE_WORD_W + OE_WORD_PAR_W;
+  localparam [PTR_W-1:0] CAPACITY = 1 << HOST_AW;
+  localparam BEAT_W = 8;
+  localparam [BEAT_W-1:0] BEAT_LIMIT = 8'd189;  // beat index that can still hold byte 1,514
+  localparam Q_AW = 2;
+  localparam [Q_AW:0] Q_DEPTH = 1 << Q_AW;
+
+  // RESET
+  reg up;  // low in the first cycle after reset
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up <= 1'b0;
+    end else begin
+      up <= 1'b1;
+    end
+  end
+
+  // POINTERS
+  reg  [PTR_W-1:0] base;  // first word of the frame coming in
+  reg  [PTR_W-1:0] in_ptr;  // word of the next beat
+  reg  [PTR_W-1:0] tail;  // end of the whole frames, one cycle behind base
+  reg  [PTR_W-1:0] head;  // first word not yet streamed
+  wire [PTR_W-1:0] in_used;
+
+  assign in_used = in_ptr - head;
+
+  // INTAKE
+  // A beat that starts a word needs a free word; the upper half of a word is already taken.
+  // A frame past 1,514 bytes gives its words back at once and takes the rest without storing.
+  reg                   in_hi;
+  reg                   in_over;
+  reg     [ BEAT_W-1:0] in_beat;  // beat index in the frame, saturating
+  reg     [       63:0] in_lo;
+  reg     [        2:0] keep_top;
+  wire                  take;
+  wire                  over_now;
+  wire                  drop_beat;
+  wire                  keep_zero;
+  wire                  frame_empty;
+  wire    [  PTR_W-1:0] base_next;
+  wire    [BYTES_W-1:0] bytes_m1;
+  integer               keep_lane;
+
+  assign s_host_tready = up & (in_hi | (in_used < CAPACITY));
+  assign take = s_host_tvalid & s_host_tready;
+  assign over_now = (in_beat == BEAT_LIMIT && s_host_tkeep[2]) || in_beat > BEAT_LIMIT;
+  assign drop_beat = in_over | over_now;
+
+  always @(*) begin
+    keep_top = 3'd0;
+    for (keep_lane = 1; keep_lane < 8; keep_lane = keep_lane + 1) begin
+      if (s_host_tkeep[keep_lane]) begin
+        keep_top = keep_lane[2:0];
+      end
+    end
+  end
+
+  // A last beat whose tkeep is zero adds no byte, and a frame of no bytes is not kept.
+  assign keep_zero = s_host_tkeep == 8'd0;
+  assign bytes_m1 = keep_zero ? {in_beat[BYTES_W-4:0], 3'b000} - 1'b1 :
+      {in_beat[BYTES_W-4:0], keep_top};
+  assign frame_empty = keep_zero & (in_beat == {BEAT_W{1'b0}});
+  assign base_next = in_ptr + {{(PTR_W - 1) {1'b0}}, in_hi | ~keep_zero};
+
+  // WRITE STAGE
+  reg                 wr_en;
+  reg [  HOST_AW-1:0] wr_ptr;
+  reg [OE_WORD_W-1:0] wr_data;
+  reg                 commit;
+  reg [  HOST_AW-1:0] commit_base;
+  reg [    PTR_W-1:0] commit_tail;
+  reg [  BYTES_W-1:0] commit_bytes_m1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base         <= {PTR_W{1'b0}};
+      in_ptr       <= {PTR_W{1'b0}};
+      tail         <= {PTR_W{1'b0}};
+      in_hi        <= 1'b0;
+      in_over      <= 1'b0;
+      in_beat      <= {BEAT_W{1'b0}};
+      wr_en        <= 1'b0;
+      commit       <= 1'b0;
+      htx_cnt_drop <= 1'b0;
+    end else begin
+      wr_en        <= take & ~drop_beat & (in_hi | s_host_tlast);
+      commit       <= take & s_host_tlast & ~drop_beat & ~frame_empty;
+      htx_cnt_drop <= take & s_host_tlast & drop_beat;
+      if (commit) begin
+        tail <= commit_tail;
+      end
+      if (take) begin
+        if (s_host_tlast) begin
+          in_hi   <= 1'b0;
+          in_over <= 1'b0;
+          in_beat <= {BEAT_W{1'b0}};
+          if (!drop_beat) begin
+            base   <= base_next;
+            in_ptr <= base_next;
+          end else begin
+            in_ptr <= base;
+          end
+        end else begin
+          if (in_beat != {BEAT_W{1'b1}}) begin
+            in_beat <= in_beat + 1'b1;
+          end
+          if (drop_beat) begin
+            in_over <= 1'b1;
+            in_hi   <= 1'b0;
+            in_ptr  <= base;
+          end else begin
+            in_hi <= ~in_hi;
+            if (in_hi) begin
+              in_ptr <= in_ptr + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take && !in_hi) begin
+      in_lo <= s_host_tdata;
+    end
+    if (take) begin
+      wr_ptr          <= in_ptr[HOST_AW-1:0];
+      wr_data         <= in_hi ? {s_host_tdata, in_lo} : {64'd0, s_host_tdata};
+      commit_base     <= base[HOST_AW-1:0];
+      commit_tail     <= base_next;
+      commit_bytes_m1 <= bytes_m1;
+    end
+  end
+
+  // RAMS
+  wire [OE_WORD_PAR_W-1:0] wr_par;
+  reg  [        PTR_W-1:0] rd_ptr;
+  wire                     rd_issue;
+  wire [        RAM_W-1:0] ram_rdata;
+  wire [        LEN_W-1:0] len_rdata;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < OE_WORD_BYTES; lane = lane + 1) begin : g_wr_par
+      assign wr_par[lane] = ^wr_data[8*lane+:8];
+    end
+  endgenerate
+
+  sptr_ram_2p #(
+      .DEPTH(1 << HOST_AW),
+      .WIDTH(RAM_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_ptr),
+      .wr_data({wr_par, wr_data}),
+      .rd_en  (rd_issue),
+      .rd_addr(rd_ptr[HOST_AW-1:0]),
+      .rd_data(ram_rdata)
+  );
+
+  sptr_ram_2p #(
+      .DEPTH(1 << HOST_AW),
+      .WIDTH(LEN_W)
+  ) u_len_ram (
+      .clk    (clk),
+      .wr_en  (commit),
+      .wr_addr(commit_base),
+      .wr_data({^commit_bytes_m1, commit_bytes_m1}),
+      .rd_en  (rd_issue),
+      .rd_addr(rd_ptr[HOST_AW-1:0]),
+      .rd_data(len_rdata)
+  );
+
+  // READ SIDE
+  // The reader runs ahead into one frame that is not launched yet, so that its first words
+  // wait in the queue and its length is offered to the scheduler.
+  reg  [  PTR_W-1:0] rd_left;  // words of the frame not yet read
+  reg                pend_valid;  // a word read last cycle
+  reg                pend_first;  // ... the first of its frame
+  reg                pend_last;  // ... the last of its frame, not being the first
+  reg  [HOST_AW-1:0] pend_addr;
+  reg                frame_hi;  // the frame's last word has an upper beat
+  reg  [        2:0] frame_keep_top;
+  reg                ahead;  // the reader has started a frame that is not launched
+  reg  [        1:0] launched;  // launched frames whose last beat has not left
+  reg  [     Q_AW:0] q_count;
+  wire [BYTES_W-1:0] ret_bytes_m1;
+  wire               ret_len_perr;
+  wire [  PTR_W-1:0] ret_words_m1;
+  wire [  PTR_W-1:0] cur_left;
+  wire               more;
+  wire               q_room;
+  wire               issue_next;
+  wire               issue_first;
+  wire               go_host;
+  wire               frame_out;
+
+  assign ret_bytes_m1 = len_rdata[BYTES_W-1:0];
+  assign ret_len_perr = ^len_rdata;
+  assign ret_words_m1 = {{(PTR_W - BYTES_W + 4) {1'b0}}, ret_bytes_m1[BYTES_W-1:4]};
+  assign cur_left = pend_first ? ret_words_m1 : rd_left;
+  assign more = cur_left != {PTR_W{1'b0}};
+  assign q_room = ({1'b0, q_count} + {{(Q_AW + 1) {1'b0}}, pend_valid}) < {1'b0, Q_DEPTH};
+  assign issue_next = more & q_room;
+  assign issue_first = ~more & ~ahead & (rd_ptr != tail) & q_room;
+  assign rd_issue = issue_next | issue_first;
+  assign go_host = sched_go & (sched_cls == OE_CLS_HOST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr     <= {PTR_W{1'b0}};
+      rd_left    <= {PTR_W{1'b0}};
+      pend_valid <= 1'b0;
+      pend_first <= 1'b0;
+      pend_last  <= 1'b0;
+      ahead      <= 1'b0;
+      host_valid <= 1'b0;
+      host_bytes <= 11'd0;
+      launched   <= 2'd0;
+    end else begin
+      if (rd_issue) begin
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+      rd_left    <= cur_left - {{(PTR_W - 1) {1'b0}}, issue_next};
+      pend_valid <= rd_issue;
+      pend_first <= issue_first;
+      pend_last  <= issue_next & (cur_left == {{(PTR_W - 1) {1'b0}}, 1'b1});
+      if (issue_first) begin
+        ahead <= 1'b1;
+      end else if (go_host) begin
+        ahead <= 1'b0;
+      end
+      if (pend_first) begin
+        host_valid <= 1'b1;
+        host_bytes <= ret_bytes_m1 + 1'b1;
+      end else if (go_host) begin
+        host_valid <= 1'b0;
+      end
+      launched <= launched + {1'b0, go_host} - {1'b0, frame_out};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_issue) begin
+      pend_addr <= rd_ptr[HOST_AW-1:0];
+    end
+    if (pend_first) begin
+      frame_hi       <= ret_bytes_m1[3];
+      frame_keep_top <= ret_bytes_m1[2:0];
+    end
+  end
+
+  // RETURNED WORD
+  wire                     ret_last;
+  wire                     ret_hi;
+  wire [              2:0] ret_keep_top;
+  wire [OE_WORD_PAR_W-1:0] ret_perr;
+  wire                     ret_bad;
+
+  assign ret_last = pend_first ? (ret_words_m1 == {PTR_W{1'b0}}) : pend_last;
+  assign ret_hi = ~ret_last | (pend_first ? ret_bytes_m1[3] : frame_hi);
+  assign ret_keep_top = pend_first ? ret_bytes_m1[2:0] : frame_keep_top;
+
+  generate
+    for (lane = 0; lane < OE_WORD_BYTES; lane = lane + 1) begin : g_rd_par
+      assign ret_perr[lane] = ^{ram_rdata[8*lane+:8], ram_rdata[OE_WORD_W+lane]};
+    end
+  endgenerate
+
+  assign ret_bad = pend_valid & ((ret_perr[7:0] != 8'd0) | (ret_hi & (ret_perr[15:8] != 8'd0)) |
+      (pend_first & ret_len_perr));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      htx_perr_valid <= 1'b0;
+      htx_perr_addr  <= {HOST_AW{1'b0}};
+    end else begin
+      htx_perr_valid <= ret_bad;
+      if (ret_bad) begin
+        htx_perr_addr <= pend_addr;
+      end
+    end
+  end
+
+  // WORD QUEUE
+  reg  [OE_WORD_W-1:0] q_data    [0:Q_DEPTH-1];
+  reg  [  Q_DEPTH-1:0] q_bad;
+  reg  [  Q_DEPTH-1:0] q_last;
+  reg  [  Q_DEPTH-1:0] q_hi;
+  reg  [          2:0] q_keep_top[0:Q_DEPTH-1];
+  reg  [     Q_AW-1:0] q_wr_ptr;
+  reg  [     Q_AW-1:0] q_rd_ptr;
+  wire                 q_push;
+  wire                 q_pop;
+
+  assign q_push = pend_valid;
+
+  always @(posedge clk) begin
+    if (q_push) begin
+      q_data[q_wr_ptr]     <= ram_rdata[OE_WORD_W-1:0];
+      q_keep_top[q_wr_ptr] <= ret_keep_top;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_bad    <= {Q_DEPTH{1'b0}};
+      q_last   <= {Q_DEPTH{1'b0}};
+      q_hi     <= {Q_DEPTH{1'b0}};
+      q_wr_ptr <= {Q_AW{1'b0}};
+      q_rd_ptr <= {Q_AW{1'b0}};
+      q_count  <= {(Q_AW + 1) {1'b0}};
+    end else begin
+      if (q_push) begin
+        q_bad[q_wr_ptr]  <= ret_bad;
+        q_last[q_wr_ptr] <= ret_last;
+        q_hi[q_wr_ptr]   <= ret_hi;
+        q_wr_ptr         <= q_wr_ptr + 1'b1;
+      end
+      if (q_pop) begin
+        q_rd_ptr <= q_rd_ptr + 1'b1;
+      end
+      q_count <= q_count + {{Q_AW{1'b0}}, q_push} - {{Q_AW{1'b0}}, q_pop};
+    end
+  end
+
+  // STREAM
+  // Only launched frames stream. Their words are ahead of the one frame read in advance.
+  reg  out_half;  // the next beat is the upper half of the head word
+  reg  out_bad;  // a word of the frame streaming failed parity
+  wire out_end;
+  wire out_take;
+
+  assign htx_valid = (q_count != {(Q_AW + 1) {1'b0}}) & (launched != 2'd0);
+  assign out_end = out_half | ~q_hi[q_rd_ptr];
+  assign htx_last = out_end & q_last[q_rd_ptr];
+  assign htx_data = out_half ? q_data[q_rd_ptr][127:64] : q_data[q_rd_ptr][63:0];
+  assign htx_perr = q_bad[q_rd_ptr];
+  assign out_take = htx_valid & htx_ready;
+  assign q_pop = out_take & out_end;
+  assign frame_out = out_take & htx_last;
+
+  assign htx_keep = htx_last ? 8'hFF >> (3'd7 - q_keep_top[q_rd_ptr]) : 8'hFF;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_half     <= 1'b0;
+      out_bad      <= 1'b0;
+      head         <= {PTR_W{1'b0}};
+      htx_ev_valid <= 1'b0;
+    end else begin
+      if (out_take) begin
+        out_half <= ~out_end;
+        out_bad  <= ~htx_last & (out_bad | htx_perr);
+      end
+      if (q_pop) begin
+        head <= head + 1'b1;
+      end
+      htx_ev_valid <= frame_out & (out_bad | htx_perr);
+    end
+  end
+
+endmodule
