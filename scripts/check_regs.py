@@ -22,6 +22,8 @@ OE_INCLUDES = ["rtl/include/sptr_oe_regs.vh", "rtl/include/sptr_oe_defs.vh"]
 OE_HEADER = "sw/sptr_oe_regs.h"
 OE_INDEXED = {"CNT_OUTCOME", "CNT_DROP", "CNT_SESSION", "SESSION"}
 OE_CODES = ["OUT", "ST", "EV", "DROP", "CMD"]
+OE_RAM_CODES = {"OE_PRAM_SEND_BUF": "SPTR_OE_RAM_SEND_BUF", "OE_PRAM_RECV_BUF": "SPTR_OE_RAM_RECV_BUF",
+                "OE_PRAM_DESC": "SPTR_OE_RAM_DESC", "OE_PRAM_HOST_FIFO": "SPTR_OE_RAM_HOST_FIFO"}
 OE_BITS = {"CTRL": "CONTROL", "STAT": "STATUS"}
 STATUS_BITS = {"ST_READY": "SPTR_STATUS_READY", "ST_PARITY": "SPTR_STATUS_PARITY",
                "ST_INS_BUSY": "SPTR_STATUS_INS_BUSY", "ST_ACC_BUSY": "SPTR_STATUS_ACC_BUSY",
@@ -117,8 +119,14 @@ def oe_checks(values):
         for prefix, register in OE_BITS.items():
             if name.startswith(f"OE_{prefix}_"):
                 items.append((name, f"SPTR_OE_{register}_{name[len(prefix) + 4:]}", 1 << value))
-    # Strides of the indexed blocks, as the register map gives them.
+    for name, macro in OE_RAM_CODES.items():
+        items.append((name, macro, values[name]))
+    # Fields of the PARITY record and strides of the indexed blocks, as the map gives them.
     items += [
+        ("OE_PAR_RAM_LSB", f"SPTR_OE_PARITY_RAM({0xF << values['OE_PAR_RAM_LSB']}u)", 0xF),
+        ("OE_PAR_ADDR_LSB", f"SPTR_OE_PARITY_ADDR({0xFFFFFF << values['OE_PAR_ADDR_LSB']}u)",
+         0xFFFFFF),
+        ("OE_PAR_HOST_TX_BIT", "SPTR_OE_PARITY_HOST_TX", 1 << values["OE_PAR_HOST_TX_BIT"]),
         ("OE_EVW_VALID", "SPTR_OE_EVENT_VALID", 1 << values["OE_EVW_VALID"]),
         ("OE_EVW_SESS_LSB", f"SPTR_OE_EVENT_SESS({0xF << values['OE_EVW_SESS_LSB']}u)", 0xF),
         ("OE_EVW_CODE_LSB", f"SPTR_OE_EVENT_CODE({0xF << values['OE_EVW_CODE_LSB']}u)", 0xF),

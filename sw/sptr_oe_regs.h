@@ -33,6 +33,7 @@
 #define SPTR_OE_CNT_HOST_RX    0x180u
 #define SPTR_OE_CNT_HOST_TX    0x184u
 #define SPTR_OE_CNT_PAIRING    0x188u
+#define SPTR_OE_CNT_HOST_TX_DROP 0x18Cu  /* frames from s_host over 1,514 bytes, dropped */
 #define SPTR_OE_CNT_SESSION(s) (0x200u + 16u * (uint32_t)(s))
 #define SPTR_OE_CNT_SESS_SENT  0x0u
 #define SPTR_OE_CNT_SESS_RTX   0x4u
@@ -69,6 +70,7 @@
 /* PARITY */
 #define SPTR_OE_PARITY_RAM(v)  ((uint32_t)(v) & 0xFu)
 #define SPTR_OE_PARITY_ADDR(v) (((uint32_t)(v) >> 8) & 0xFFFFFFu)
+#define SPTR_OE_PARITY_HOST_TX (1u << 31)  /* host FIFO word on the transmit side */
 #define SPTR_OE_RAM_SEND_BUF   1u
 #define SPTR_OE_RAM_RECV_BUF   2u
 #define SPTR_OE_RAM_DESC       3u
