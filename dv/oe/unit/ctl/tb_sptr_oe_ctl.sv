@@ -531,7 +531,7 @@ module tb_sptr_oe_ctl #(
         checks++;
         if (trace) $display("%0d: event %0d session %0d", cyc, code, s);
         if ((ev_exp[s].size() == 0 || ev_exp[s][0] != code) && expiry_event(code) && t_run[s]) begin
-          if (expiry_hidden(s) && cyc >= expiry_lo(s)) apply_hidden_expiry(s);
+          catch_up_hidden(s);
           apply_expiry(s, "an event");
         end
         if (ev_exp[s].size() != 0 && ev_exp[s][0] == code) void'(ev_exp[s].pop_front());
@@ -556,7 +556,7 @@ module tb_sptr_oe_ctl #(
           apply_expiry(s, "the FIN request");
         if (ctl_req_rst[s] === 1'b1 && !prev_rst[s] && !m_rst[s] && t_run[s] && !t_wait[s] &&
             m_state[s] != OE_ST_SYN_SENT) begin
-          if (expiry_hidden(s) && cyc >= expiry_lo(s)) apply_hidden_expiry(s);
+          catch_up_hidden(s);
           apply_expiry(s, "the RST request");
         end
         if (m_probe_free[s] && ctl_req_probe[s] !== 1'b1) m_probe_free[s] = 1'b0;

@@ -372,23 +372,30 @@ function automatic bit expiry_hidden(int s);
   return !data_in_flight(s) && m_fin[s];
 endfunction
 
+// A reset that ends the retries may come after hidden expiries whose number the RTO interval
+// leaves open; they are taken as passed.
+task automatic catch_up_hidden(int s);
+  while (expiry_hidden(s) && cyc >= expiry_lo(s)) apply_hidden_expiry(s);
+endtask
+
 task automatic apply_hidden_expiry(int s);
   longint window_lo;
   window_lo = expiry_lo(s);
   t_late_told[s] = 1'b1;
-  apply_expiry(s, "nothing");
+  apply_expiry(s, "nothing", 1'b1);
   t_base_lo[s]   = window_lo;
   m_rtx_maybe[s] = 1'b0;
 endtask
 
-task automatic apply_expiry(int s, string seen_on);
+task automatic apply_expiry(int s, string seen_on, bit hidden = 1'b0);
   if (!t_run[s]) begin
     fail($sformatf(
          "session %0d: expiry seen on %0s with no timer running (state %0d)", s, seen_on, m_state[s]
          ));
     return;
   end
-  if (cyc < expiry_lo(s))
+  if (hidden) ;
+  else if (cyc < expiry_lo(s))
     fail($sformatf(
          "session %0d: expiry seen on %0s at %0d, earliest %0d (RTO %0.0f..%0.0f ticks)",
          s,
