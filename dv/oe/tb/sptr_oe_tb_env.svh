@@ -80,6 +80,7 @@ class oe_frame;
   bit       error;                // s_mac: MAC error flag on the last beat
   bit       to_host;              // s_mac: its fate is host, so it must come out on m_host
   bit       bad_fcs;              // s_host: sent with a bad FCS (parity)
+  int       kind;                 // s_mac: the model's kind of frame for the host, -1 for none
   int       gap;                  // idle cycles before its first beat
   longint   first_cyc;
   longint   last_cyc;
@@ -87,7 +88,22 @@ class oe_frame;
   function new();
     first_cyc = -1;
     last_cyc  = -1;
+    kind      = -1;
   endfunction
+endclass
+
+// A session frame seen on m_mac or s_mac, for the tests of session control
+class oe_seg;
+  int          session;
+  int          cls;               // model's class, m_mac only
+  bit [7:0]    flags;
+  int unsigned seq;
+  int unsigned ack;
+  int          window;
+  int          length;            // payload bytes
+  longint      offered;           // m_mac: first beat offered; s_mac: first beat
+  longint      last;              // m_mac: T; s_mac: last beat
+  bit          bad;               // m_mac: bad FCS; s_mac: MAC error flag
 endclass
 
 // frame classes returned by the model
@@ -269,6 +285,10 @@ bit          tx_enabled;        // CONTROL bit 0 as last written
 bit          rx_parity_ok;      // m_rx packets may end with m_rx_tuser
 string       rx_packet_errors[$];  // byte mismatches of the packet being taken
 int          rx_parity_packets;
+
+// session frames both ways, in order
+oe_seg       tx_segs[$];
+oe_seg       rx_segs[$];
 
 // expected events, by session in the order they must come; sessions interleave freely
 int          ev_exp_session[$];
@@ -775,7 +795,22 @@ task automatic frame_done(int cls, bit bad);
     $display("trace: frame session %0d class %0d payload %0d flags %h offered %0d taken %0d T %0d bad %0d",
              s, cls, plen, flags, mtx_first_offer, mtx_first_take, mtx_offer_cur, bad);
   if (s < 0) tb_fail($sformatf("m_mac: frame with ports %0d %0d of no session", lport, rport));
-  else check_headers(s, total);
+  else begin
+    oe_seg g;
+    check_headers(s, total);
+    g = new();
+    g.session = s;
+    g.cls     = cls;
+    g.flags   = flags;
+    g.seq     = {mtx_bytes[38], mtx_bytes[39], mtx_bytes[40], mtx_bytes[41]};
+    g.ack     = {mtx_bytes[42], mtx_bytes[43], mtx_bytes[44], mtx_bytes[45]};
+    g.window  = {mtx_bytes[48], mtx_bytes[49]};
+    g.length  = plen;
+    g.offered = mtx_first_offer;
+    g.last    = mtx_offer_cur;
+    g.bad     = bad;
+    tx_segs.push_back(g);
+  end
   if (plen == 0 && flags == (1 << OE_TCP_ACK) && s >= 0) begin
     ack_frames[s]++;
     if (app_cur != null && app_cur.spec && app_acc_beat > 0) cover_hit("c_ack_during_speculative_intake");
@@ -970,11 +1005,40 @@ endfunction
 
 // MAC RECEIVE SIDE
 
+// A venue-side frame whose fate is host by the receive checks, as far as the testbench can
+// tell from the frame alone: not IPv4, IPv4 to our address that is not TCP, or TCP to ports of
+// no session. The model checks every m_host frame in any case.
+task automatic rx_host_candidate();
+  bit host;
+  int lport, rport;
+  oe_frame f;
+  if (rxd_error || rxd_bytes.size() < 14) return;
+  host = 0;
+  if ({rxd_bytes[12], rxd_bytes[13]} != OE_ETYPE_IPV4) host = 1;
+  else if (rxd_bytes.size() >= 38 && rxd_bytes[14] == OE_IP_VER_IHL &&
+           {rxd_bytes[30], rxd_bytes[31], rxd_bytes[32], rxd_bytes[33]} == local_ip) begin
+    if (rxd_bytes[23] != OE_IP_PROTO_TCP) host = 1;
+    else begin
+      rport = {rxd_bytes[34], rxd_bytes[35]};
+      lport = {rxd_bytes[36], rxd_bytes[37]};
+      host = session_of_ports(lport, rport) < 0;
+    end
+  end
+  if (!host) return;
+  f = new();
+  f.bytes = rxd_bytes;
+  f.to_host = 1;
+  f.first_cyc = rxd_first_cyc;
+  f.last_cyc = rxd_last_cyc;
+  host_exp.push_back(f);
+endtask
+
 task automatic rx_frame_done();
   int total, doff, plen, poff, s, lport, rport;
   int unsigned seq;
   bit [7:0] flags;
   rxd_frames++;
+  rx_host_candidate();
   if (rxd_bytes.size() < 54 || rxd_error) return;
   total = {rxd_bytes[16], rxd_bytes[17]};
   rport = {rxd_bytes[34], rxd_bytes[35]};
@@ -987,6 +1051,19 @@ task automatic rx_frame_done();
   s     = session_of_ports(lport, rport);
   if (s < 0) return;
   rx_session_frames[s]++;
+  begin
+    oe_seg g;
+    g = new();
+    g.session = s;
+    g.flags   = flags;
+    g.seq     = seq;
+    g.ack     = {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]};
+    g.window  = {rxd_bytes[48], rxd_bytes[49]};
+    g.length  = plen;
+    g.offered = rxd_first_cyc;
+    g.last    = rxd_last_cyc;
+    rx_segs.push_back(g);
+  end
   if (flags[OE_TCP_ACK]) begin
     venue_ack[s] = {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]};
     for (int i = 0; i < unacked.size(); i++) begin
@@ -1004,6 +1081,8 @@ task automatic rx_frame_done();
     $display("trace: venue ack session %0d ack %h window %0d at %0d", s,
              {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]},
              {rxd_bytes[48], rxd_bytes[49]}, rxd_last_cyc);
+  // A SYN in a synchronized state is only challenged, so only a SYN-ACK starts the stream.
+  if (flags[OE_TCP_SYN] && !flags[OE_TCP_ACK]) return;
   if (flags[OE_TCP_SYN]) begin
     rx_base_known[s] = 1;
     rx_next[s] = seq + 1;
@@ -1245,6 +1324,7 @@ task automatic mon_host();
                       cyc));
   if (!(m_host_tvalid && m_host_tready)) return;
   last_progress = cyc;
+  sptr_oe_host_rx_beat(m_host_tdata, m_host_tkeep, m_host_tlast, m_host_tuser === 1'b1, cyc);
   for (int i = 0; i < 8; i++) if (m_host_tkeep[i]) hrx_bytes.push_back(m_host_tdata[8*i+:8]);
   if (!m_host_tlast) return;
   n_host_frames++;
@@ -1277,6 +1357,7 @@ endtask
 task automatic mon_shost();
   if (!(s_host_tvalid && s_host_tready)) return;
   last_progress = cyc;
+  sptr_oe_host_tx_beat(s_host_tdata, s_host_tkeep, s_host_tlast, cyc);
   for (int i = 0; i < 8; i++) if (s_host_tkeep[i]) shost_acc.push_back(s_host_tdata[8*i+:8]);
   if (!s_host_tlast) return;
   shost_taken++;
@@ -1416,6 +1497,8 @@ task automatic flush_tb_state();
   tx_enabled = 0;
   ev_exp_session.delete();
   ev_exp_code.delete();
+  tx_segs.delete();
+  rx_segs.delete();
   rx_packet_errors.delete();
   rx_parity_packets = 0;
   host_rx_frames = 0;
@@ -1468,6 +1551,7 @@ always @(posedge clk) begin
       sptr_oe_reset(SESS_AW, SBUF_AW, DESC_AW, tb_seed + n_resets);
       model_errors_seen = 0;
       sptr_oe_set_rx_buffer(RBUF_AW);
+      sptr_oe_set_host_fifo(HOST_AW);
       if ($test$plusargs("verbose")) sptr_oe_set_verbose(1);
     end else if (s_app_tready !== 1'b0 || s_vrd_tready !== 1'b0 || m_sts_tvalid !== 1'b0 ||
                  m_mac_tvalid !== 1'b0 || m_rx_tvalid !== 1'b0 || m_host_tvalid !== 1'b0 ||

@@ -159,6 +159,7 @@ task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output b
     if (s_axil_rvalid && s_axil_rready && cyc > arcyc) begin
       data = s_axil_rdata;
       resp = s_axil_rresp;
+      reg_read_model(addr, data);
       break;
     end
     @(posedge clk);
@@ -167,6 +168,23 @@ task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output b
   s_axil_arvalid <= 0;
   s_axil_rready  <= 0;
   axil_busy = 0;
+endtask
+
+// Every register read goes to the model, which knows the values the specification allows at
+// that cycle; EVENT reads are checked as events.
+task automatic reg_read_model(bit [11:0] addr, bit [31:0] data);
+  int unsigned expected;
+  int ok;
+  if (addr == OE_REG_EVENT) begin
+    ok = sptr_oe_event(data, cyc, expected);
+    if (!ok)
+      tb_fail($sformatf("EVENT reads %h at cycle %0d, the model expects %h", data, cyc, expected));
+  end else begin
+    ok = sptr_oe_reg_read(addr, data, cyc, expected);
+    if (!ok)
+      tb_fail($sformatf("register %03h reads %h at cycle %0d, the model expects %h", addr, data,
+                        cyc, expected));
+  end
 endtask
 
 task automatic reg_wr(bit [11:0] addr, int unsigned data);
@@ -687,16 +705,13 @@ task automatic state_read(int s, output int st);
   if (d[31:4] != 0) tb_fail($sformatf("session %0d: STATE %h has bits above 3:0", s, d));
 endtask
 
-// STATE against the expected value and against the model
+// STATE against the expected value; the model judges the read as every read
 task automatic state_check(int s, int expected, string what);
   int st;
   state_read(s, st);
   if (st != expected)
     tb_fail($sformatf("%s: session %0d is %s, expected %s at cycle %0d", what, s, state_name(st),
                       state_name(expected), cyc));
-  if (sptr_oe_m_state(s) != st)
-    tb_fail($sformatf("%s: session %0d STATE %s, model %s at cycle %0d", what, s, state_name(st),
-                      state_name(sptr_oe_m_state(s)), cyc));
 endtask
 
 // Wait deadline STATE reads the given state, reading it every 32 cycles
@@ -747,6 +762,8 @@ task automatic counters_check(string what);
   reg_check(OE_REG_CNT_HOST_TX, 32'hFFFF_FFFF, host_tx_frames, $sformatf("%s: CNT_HOST_TX", what));
   reg_check(OE_REG_CNT_HOST_TX + 8, 32'hFFFF_FFFF, shost_long,
             $sformatf("%s: CNT_HOST_TX_DROP", what));
+  if (sptr_oe_m_events_left() != 0)
+    tb_fail($sformatf("%s: the model still expects %0d events", what, sptr_oe_m_events_left()));
   for (int s = 0; s < SESSIONS; s++) sent[s] = 0;
   foreach (msgs[i]) if (msgs[i].has_rec && msgs[i].outcome == OE_OUT_SENT) sent[msgs[i].session]++;
   for (int s = 0; s < SESSIONS; s++) begin
@@ -839,11 +856,18 @@ function automatic oe_frame host_rx_frame(int kind, int length);
                           7000, 39999);
   endcase
   f.to_host = 1;
+  f.kind = kind;
   return f;
 endfunction
 
-// A frame on s_mac that the testbench builds itself
+// A frame on s_mac. A frame for the host is made by the model from its kind and length and
+// driven ahead of the venues' frames, so that the model checks it on m_host; the testbench
+// compares it too. Any other frame is driven as built, unknown to the model.
 task automatic inject_rx(oe_frame f);
+  if (f.kind >= 0) begin
+    sptr_oe_v_host_frame(f.kind, f.bytes.size(), cyc);
+    return;
+  end
   f.id = rxi_frames + rxi_q.size();
   rxi_q.push_back(f);
 endtask
@@ -864,6 +888,7 @@ endtask
 // Host traffic settled: every frame driven, every frame for the host taken
 task automatic wait_host_quiet(int limit = 100000);
   longint deadline;
+  repeat (8) @(posedge clk);
   deadline = cyc + limit;
   while (rst_n && cyc < deadline && (shost_cur != null || shost_q.size() > 0 || rxi_q.size() > 0 ||
          rxi_cur != null || (shost_exp.size() > 0 && tx_enabled) ||
