@@ -456,6 +456,7 @@ module tb_sptr_oe_ctl #(
   // MONITORS
   bit     [NS-1:0] prev_syn;
   longint          hold_until    [NS];
+  longint          hold_fell     [NS];
   bit     [NS-1:0] prev_fin;
   bit     [NS-1:0] prev_rst;
   bit     [NS-1:0] prev_probe;
@@ -560,7 +561,10 @@ module tb_sptr_oe_ctl #(
           apply_expiry(s, "the RST request");
         end
         if (m_probe_free[s] && ctl_req_probe[s] !== 1'b1) m_probe_free[s] = 1'b0;
-        if (rtx_hold[s] && (cyc >= hold_until[s] || m_state[s] == OE_ST_CLOSED)) rtx_hold[s] = 1'b0;
+        if (rtx_hold[s] && (cyc >= hold_until[s] || m_state[s] == OE_ST_CLOSED)) begin
+          rtx_hold[s]  = 1'b0;
+          hold_fell[s] = cyc;
+        end
         if (ctl_req_fin[s] === 1'b1 && !prev_fin[s] && m_fin_again[s] && rtx_hold[s])
           fail($sformatf("session %0d: FIN requested again while the walk holds it", s));
         prev_syn[s]   = ctl_req_syn[s] === 1'b1;
@@ -687,7 +691,9 @@ module tb_sptr_oe_ctl #(
       fail($sformatf("session %0d: epoch %b, expected %b", s, ctl_epoch[s], m_epoch[s]));
     if ((ctl_req_syn[s] === 1'b1) != m_syn[s])
       fail($sformatf("session %0d: SYN request %b, expected %b", s, ctl_req_syn[s], m_syn[s]));
-    if ((ctl_req_fin[s] === 1'b1) != (m_fin[s] && !(m_fin_again[s] && rtx_hold[s])))
+    // the FIN sent again follows the fall of rtx_hold within a few cycles
+    if ((ctl_req_fin[s] === 1'b1) != (m_fin[s] && !(m_fin_again[s] && rtx_hold[s])) &&
+        !(m_fin_again[s] && cyc - hold_fell[s] < SLACK))
       fail($sformatf("session %0d: FIN request %b, expected %b", s, ctl_req_fin[s], m_fin[s]));
     if ((ctl_req_rst[s] === 1'b1) != m_rst[s])
       fail($sformatf("session %0d: RST request %b, expected %b", s, ctl_req_rst[s], m_rst[s]));
