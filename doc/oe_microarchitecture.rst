@@ -3,8 +3,8 @@ Order-entry engine microarchitecture
 
 The engine is a set of one-clock pipelines sized for back-to-back minimum frames in both
 directions. ``sptr_oe`` is the top. It holds the two-stage reset synchronizer
-(``sptr_rst_sync``) and the merge of the parity reports, ties off the host ports, and wires
-the units below. The send buffer and the receive buffer are modules of their own, placed
+(``sptr_rst_sync``), the merge of the parity reports with the session resets they cause and
+the count of the host FIFOs' events, and wires the units below. The send buffer and the receive buffer are modules of their own, placed
 between their writer and their reader. The descriptor fate RAM sits inside the framer. Every
 RAM is behind the project's wrappers (``sptr_ram_sp``, ``sptr_ram_2p``), whose read data is
 registered.
@@ -47,6 +47,10 @@ module                  instantiated in   job
                                           phases
 ``sptr_oe_rxdel``       ``sptr_oe``       delivery command FIFO, receive buffer reads,
                                           realignment, ``m_rx``, ring head
+``sptr_oe_hostrx``      ``sptr_oe``       receive-side host FIFO, frame lengths, parity,
+                                          ``m_host``
+``sptr_oe_hosttx``      ``sptr_oe``       transmit-side host FIFO from ``s_host``, frame
+                                          lengths, parity, offer and stream of host frames
 ``sptr_oe_ctl``         ``sptr_oe``       session variables in flops, event pipeline,
                                           ACK, control-frame and retransmission requests,
                                           delivery commands, events
@@ -117,10 +121,18 @@ descriptor fates  2\ :sup:`SESS_AW+DESC_AW` × 60  sptr_ram_2p  sptr_oe_txfrm_re
 receive buffer    2\ :sup:`RBUF_AW` × 144         sptr_ram_sp  sptr_oe_rbuf      rx writes, rxdel reads
 delivery commands 2\ :sup:`RBUF_AW−2` ×           sptr_ram_2p  sptr_oe_rxdel     ctl writes, rxdel reads
                   (2 × RBUF_AW + 19)
+host words        2\ :sup:`HOST_AW` × 144         sptr_ram_2p  sptr_oe_hostrx,   the FIFO's writer and
+                  (one per direction)                          sptr_oe_hosttx    reader
+host lengths      2\ :sup:`HOST_AW` × (HOST_AW+5) sptr_ram_2p  sptr_oe_hostrx    written once a frame is
+(receive)                                                                        whole, read with its first
+                                                                                 word
+host lengths      2\ :sup:`HOST_AW` × 12          sptr_ram_2p  sptr_oe_hosttx    as above
+(transmit)
 ================= =============================== ============ ================= =========================
 
-The send and receive buffer words hold 128 data bits and one parity bit per byte above them.
-A fate word carries one parity bit. The command RAM carries none.
+The send, receive and host buffer words hold 128 data bits and one parity bit per byte above
+them. A fate word and a host length word carry one parity bit each. The command RAM carries
+none.
 
 Send buffer
 ~~~~~~~~~~~
@@ -208,8 +220,42 @@ status records      4                             txfrm_res
 write queue         2 words                       rx
 packet queue        4 packets                     rxdel
 delivery words      4 words                       rxdel
+host words read     4 words                       hostrx, hosttx
 events              16                            csr
 =================== ============================= ============
+
+Host FIFOs
+~~~~~~~~~~
+
+Each direction has a FIFO of 2\ :sup:`HOST_AW` words with a lap bit on its pointers. A frame
+is stored from a word boundary, two beats to a word, and takes ``ceil(bytes / 16)`` words. A
+second RAM, indexed by the frame's first word, holds its bytes less one and a parity bit. It
+is written once the frame is whole and read together with the frame's first word, so the
+reader knows at once how many words follow and what the last beat's ``tkeep`` is. A word is
+free again when its last beat leaves the FIFO. The reader keeps a queue of four words, reads
+one word per cycle while the queue and the reads in flight leave room, and moves on to the
+next whole frame without a gap. Parity is checked on the beats that leave (the upper half of a
+frame's last word is not checked when the frame ends in its lower half), and a failed length
+word marks the frame's first word. Each failed word is reported with its address, the frame is
+flagged on its last beat, and one event pulse follows when that beat is taken.
+
+hostrx delays rx's beats by two cycles, so that a frame's last beat meets ``rx_host_end``. A
+frame is written at the tail as it arrives, word by word while each word fits beside the words
+held, and is kept only when ``rx_host_commit`` comes and every word fitted. A frame that did
+not fit pulses ``hrx_cnt_full``. The next frame starts at the tail as this decision leaves it,
+so a dropped frame is simply overwritten. The reader follows the tail, and ``m_host`` is a
+registered output that takes a beat whenever it is empty or its beat leaves. Back-to-back
+frames therefore leave at one beat per cycle while ``m_host_tready`` is high.
+
+hosttx takes a beat of ``s_host`` when it fills the upper half of an open word, or when a word
+is free. A frame past 1,514 bytes (beat 189 with more than two bytes, or any later beat) gives
+its words back at once, takes the rest of its beats without storing them, and pulses
+``htx_cnt_drop`` at its last beat. A whole frame is visible to the reader one cycle after its
+last write. The reader runs ahead into exactly one frame that has not been launched. When that
+frame's first word returns, ``host_valid`` rises with ``host_bytes``, and it falls in the cycle
+after the HOST go. ``htx_valid`` is high while a launched frame has a word in the queue. Because
+the first words of a frame are already queued at its go and the reader refills a word per
+cycle, a launched frame has a beat in every cycle from its first to its last.
 
 Transmit scheduling
 -------------------
@@ -592,14 +638,25 @@ session configuration write lands only while ``ctl_state`` shows the session CLO
 write cycle. A read registers the address, and the data is selected and registered in the
 next cycle. A read of EVENT pops the event FIFO.
 
-The event sources each pass a one-cycle register, and the FIFO takes both in one cycle, ctl's
-first. An event that finds the FIFO full is lost and sets the lost bit, and a pop in the same
-cycle does not make room for it. The parity record keeps the latest error, and an error in
-the cycle of a clear wins. Writing CONTROL bit 2 clears the lost bit and the parity record.
-The top gives the send buffer's report precedence over the receive buffer's in the same cycle.
+A flop that rises one cycle after reset ends holds ``awready``, ``wready`` and ``arready``
+low in the first cycle after reset.
+
+The three event sources (ctl, txfrm and the top) each pass a one-cycle register, and the FIFO
+takes all three in one cycle, in that order. An event that finds the FIFO full is lost and
+sets the lost bit, and a pop in the same cycle does not make room for it. The top's source
+carries the PARITY events of the host FIFOs with session 0. Both FIFOs can end a flagged frame
+in one cycle, so the top keeps a count of up to three such events and passes one per cycle.
+
+The parity record keeps the latest error, and an error in the cycle of a clear wins. Writing
+CONTROL bit 2 clears the lost bit and the parity record. Among the reports of one cycle the
+top keeps the lowest RAM code: 1 send buffer (``frm_perr_*``), 2 receive buffer
+(``rxdel_par_*``), 3 descriptors (``rcl_perr_*``, then ``rtx_perr_*``), 4 host FIFOs
+(``hrx_perr_*``, then ``htx_perr_*`` with address bit 23 set, which the register shows as bit
+31). The top also forms ``sess_rst``, one bit per session, from ``frm_rtx_perr``,
+``rxdel_par_valid``, ``rcl_perr_valid`` and ``rtx_perr_valid`` with their sessions.
 
 Counter pulses are decoded into one hit per counter and registered, so a pulse in cycle ``c``
-is in the count from ``c + 2``. Every counter has its own incrementer because up to seven
+is in the count from ``c + 2``. Every counter has its own incrementer because up to nine
 sources can pulse in one cycle.
 
 Unit interfaces
@@ -667,8 +724,13 @@ signal                   width    from     meaning
 ``frm_ev_sess``          4        txfrm
 ``frm_ev_code``          4        txfrm
 ``perr_valid``           1        top      a RAM word failed parity
-``perr_ram``             4        top      1 send buffer, 2 receive buffer
-``perr_addr``            24       top      word address, zero-extended
+``perr_ram``             4        top      1 send buffer, 2 receive buffer, 3 descriptors,
+                                           4 host FIFOs
+``perr_addr``            24       top      word address, zero-extended, bit 23 set for the
+                                           transmit-side host FIFO
+``top_ev_valid``         1        top      a PARITY event of a host FIFO
+``top_ev_sess``          4        top      zero
+``top_ev_code``          4        top      PARITY
 ``frm_cnt_valid``        1        txfrm    one pulse per status record, in the cycle it is
                                            written
 ``frm_cnt_outcome``      4        txfrm    its outcome (SENT pulses also count per session)
@@ -681,7 +743,9 @@ signal                   width    from     meaning
 ``rx_cnt_drop_cause``    4        rx       its cause, MAC_ERROR (0) to NO_ROOM (6)
 ``rx_cnt_seg``           1        rx       a frame passed every receive check, at ``t + 3``
 ``rx_cnt_seg_sess``      4        rx
-``rx_cnt_host``          1        top      tied low
+``rx_cnt_host``          1        hostrx   ``hrx_cnt_frame``: ``m_host`` took a last beat
+``hrx_cnt_full``         1        hostrx   a host frame dropped for room (HOST_FULL, 7)
+``htx_cnt_drop``         1        hosttx   a frame from ``s_host`` over 1,514 bytes dropped
 ``ctl_cnt_drop_seg``     1        ctl      a segment dropped by session control (SEGMENT, 8)
 ======================== ======== ======== ==================================================
 
@@ -891,8 +955,7 @@ rx to the host FIFO
 
 rx offers every frame's beats on ``rx_host_valid``, ``rx_host_data`` (64), ``rx_host_keep`` (8)
 and ``rx_host_last`` one cycle after ``s_mac``, without a ready. ``rx_host_end`` pulses at
-``t + 3`` with ``rx_host_commit`` set when the frame goes to the host. The top leaves these
-open until the host FIFO is built.
+``t + 3`` with ``rx_host_commit`` set when the frame goes to the host. hostrx takes them.
 
 Receive buffer ports
 ~~~~~~~~~~~~~~~~~~~~
@@ -934,9 +997,10 @@ packet starting at byte ``b`` of its first word takes bytes ``b + 8n`` onwards.
 rxdel to the top: parity
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``rxdel_par_valid`` (1) and ``rxdel_par_addr`` (RBUF_AW) report a beat loaded for ``m_rx``
-that took a byte that failed parity, with the word's address. The top merges them into
-``perr_*`` with RAM code 2. ``m_rx_tuser`` is tied low.
+``rxdel_par_valid`` (1), ``rxdel_par_addr`` (RBUF_AW) and ``rxdel_par_sess`` (4) report a
+beat loaded for ``m_rx`` that took a byte that failed parity, with the word's address and the
+packet's session. The top merges them into ``perr_*`` with RAM code 2 and into ``sess_rst``.
+``m_rx_tuser`` is set on the last beat of a packet that had such a beat.
 
 Rules between units
 -------------------
