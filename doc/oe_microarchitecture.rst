@@ -24,7 +24,8 @@ module                  instantiated in   job
 ``sptr_oe_txin``        ``sptr_oe``       message intake and checks, payload sum,
                                           pending-word queue, launch queue, verdict FIFO
                                           with the owed count, verdict view behind open
-                                          frames, buffer and descriptor free counts
+                                          frames, buffer and descriptor free counts,
+                                          queued messages per session
 ``sptr_oe_sbuf``        ``sptr_oe``       send buffer RAM, byte parity, write and read
                                           phases
 ``sptr_oe_txsched``     ``sptr_oe``       frame choice, launch cycle, wire-time count,
@@ -59,7 +60,10 @@ module                  instantiated in   job
 ``sptr_oe_ctl_rule``    ``sptr_oe_ctl``   stage-2 rules
 ``sptr_oe_ctl_tmr``     ``sptr_oe_ctl``   tick prescaler, RTT estimate, RTO, deadlines,
                                           expiry scan
-``sptr_oe_ctl_rcl``     ``sptr_oe_ctl``   descriptor reclaimer
+``sptr_oe_ctl_rcl``     ``sptr_oe``       descriptor reclaimer, head and word head per
+                                          session
+``sptr_oe_rtx``         ``sptr_oe``       retransmission walker, one waiting request per
+                                          session, reclaimer hold
 ``sptr_oe_csr``         ``sptr_oe``       AXI4-Lite registers, session configuration,
                                           commands, event FIFO, parity record
 ``sptr_oe_csr_cnt``     ``sptr_oe_csr``   counter bank
@@ -276,10 +280,19 @@ count goes up by one for each message go while a control frame waits, the retran
 count for each message or control go, and the host count for every other go. A count clears
 when its class goes or has nothing waiting.
 
+Retransmissions come from the walker as one offer at a time (``rtx_valid`` and its fields),
+and host frames from hosttx (``host_valid``, ``host_bytes``). Their wire time is formed from a
+registered product, so txsched takes an offer only from its second cycle, and both sources
+drop their offer for at least the cycle after its go. ``rtx_take`` is the go of class RTX
+itself. That go carries the offer's session, length, descriptor, first word and sum on the
+``sched_*`` fields and its sequence number on ``sched_seq``, which is zero for the other
+classes.
+
 The head is resolved without a frame with its intake outcome when it was refused, with
 DROPPED or PAIRING when its verdict is known and drops or carries another tag, and otherwise,
 once it is free to leave and no message frame of its session is open, with CLOSED when
-``ctl_send_ok`` is low or with WINDOW when it does not fit. Every such resolution waits until no
+``ctl_send_ok`` is low or the entry's ``lq_epoch`` differs from the session's ``ctl_epoch``
+(the message was queued before the latest open), or with WINDOW when it does not fit. Every such resolution waits until no
 message frame is open, so that status records and verdict takes stay in message order. A
 resolution and a go both need ``frm_sts_room``. The fit uses three room registers per session,
 one cycle behind the session variables and clamped to 1,024 bytes: the peer's window and the
@@ -617,16 +630,80 @@ six stages plus an offer's wait. An expiry is taken within 2\ :sup:`SESS_AW` + 2
 deadline plus the offer's wait behind segments, commits and other offers, and shows three
 cycles later.
 
+Reclaimer and retransmission walker
+-----------------------------------
+
+Both sit in the top and read their own copy of the fate RAM.
+
 Reclaimer
 ~~~~~~~~~
 
 The reclaimer visits one session per cycle. It reads the fate of the session's head
 descriptor when the head differs from ``frm_res_count`` and that head is not already on its
 way through the read. The segment's end is formed in the next cycle and compared with
-``snd_una`` in the one after. The descriptor is freed when it is dead or the end is at or below
-``snd_una`` (modulo 2\ :sup:`32`), and ``rcl_free`` pulses a cycle later with the session and
-``ceil(length / 16)`` words. Descriptors are freed one at a time, within 2\ :sup:`SESS_AW` + 3
-cycles of becoming freeable in ctl's view.
+``snd_una`` in the one after. The descriptor is freed when it is dead, when the end is at or
+below ``snd_una`` (modulo 2\ :sup:`32`), or when its session drains, and ``rcl_free`` pulses a
+cycle later with the session and ``ceil(length / 16)`` words. Descriptors are freed one at a
+time, within 2\ :sup:`SESS_AW` + 3 cycles of becoming freeable in ctl's view.
+
+While ``rtx_hold`` is high for a session nothing of it is freed, and its head is read again on
+a later visit. The head and word head a walk starts from therefore stay put for the whole
+walk, and no word goes back to txin while a retransmission may still read it.
+
+A session drains while ``ctl_state`` shows it CLOSED: every resolved descriptor is freed,
+acknowledged or not. We also keep the resolution count of the session's last cycle in CLOSED
+and go on draining up to it after the session opens again, so that a quick reopen does not
+judge the old descriptors against the new ``snd_una``. Old messages still queued at the open
+resolve with CLOSED and are dead anyway.
+
+Beside each head (``rcl_head``) the reclaimer keeps the first word of that descriptor
+(``rcl_whead``), advanced by the words of every descriptor freed. A fate word that fails
+parity is reported on ``rcl_perr_*`` with its ``{session, descriptor}`` address, and its
+descriptor is freed with ``rcl_free_words`` zero, so its words stay taken until reset. Its
+length cannot be trusted, so the word head is repaired from txin instead: whenever
+``txin_ring_empty`` shows that the session holds no descriptor, the word head takes txin's word
+tail (``txin_word_tail``). Without a fault this changes nothing.
+
+Retransmission walker
+~~~~~~~~~~~~~~~~~~~~~
+
+``sptr_oe_rtx`` takes ctl's requests (``ctl_rtx_valid`` with the session, the limit and the
+one-segment flag). One request waits per session, and a newer one replaces its limit and flag.
+A request for the session being walked restarts that walk from the reclaimer's head. A scan
+visits one session per cycle and starts the walk of a waiting session that is not CLOSED
+whenever no walk is on, so sessions are served in turn, one walk at a time. Retransmissions
+leave one frame at a time at the wire's pace anyway.
+
+A walk loads its read pointer from ``rcl_head`` and its word pointer from ``rcl_whead`` in the
+cycle after it starts, when the hold has already stopped the reclaimer. It reads one descriptor
+per cycle while the pointer is short of ``frm_res_count``. The fate word comes back in the next
+cycle, where the segment's end and the comparison of its sequence number with the limit are
+formed, and is decided in the cycle after that against ``snd_una`` (registered from the session
+view):
+
+=================================================== ==============================================
+fate                                                action
+=================================================== ==============================================
+parity failed                                       ``rtx_perr_*`` pulses, the walk is abandoned
+dead, or its end at or below ``snd_una``            passed over, word pointer advanced
+sent and starting below the limit                   offered, word pointer advanced
+sent and starting at or beyond the limit            the walk ends
+=================================================== ==============================================
+
+An offer or an end discards the read behind it, and the read pointer goes back to the
+descriptor after the offered one. The walk goes on from the cycle after ``rtx_take``, or ends
+there when the request had the one-segment flag. It also ends when the pointer reaches
+``frm_res_count`` with no read in flight, and is abandoned when the session becomes CLOSED.
+Passing over costs one cycle per descriptor, and an offer shows three cycles after its read.
+
+``rtx_hold`` is high for a session while its request waits, while it is walked, and while one
+of its retransmissions is between its go and its ``T``. Two bits per session count the last:
+``rtx_take`` adds one and ``frm_rtx_done`` takes one. Because a waiting request holds too,
+ctl sees the hold from the cycle after its request until the last segment the walk resent has
+reached ``T``.
+
+An offer is not withdrawn when ``snd_una`` passes it before its go. Such a segment is resent
+and the peer drops it as a duplicate.
 
 Registers
 ---------
@@ -770,9 +847,14 @@ signal                 width    meaning
 ``lq_remain``          7        beats still to arrive by the stated length, saturating at 127
 ``lq_due``             1        the countdown is zero (from ``F + SPEC_DELAY − 2``)
 ``lq_countdown``       8        cycles until ``lq_due``
+``lq_epoch``           1        the session's ``ctl_epoch`` bit at the message's first beat
 ``lq_pop``             1        from txsched, the head left (``sched_res`` or a message go)
 ``txin_first``         1        a first beat accepted into an empty launch queue
 ====================== ======== ==============================================================
+
+txin also drives ``txin_busy`` (NS, to ctl), high while the launch queue holds an entry of the
+session from its first beat to its pop, whatever its outcome, and ``txin_ring_empty`` (NS) and
+``txin_word_tail`` (NS × SBUF_AW) for the reclaimer's word heads.
 
 Verdicts
 ~~~~~~~~
@@ -848,22 +930,51 @@ ctl takes ``txin_busy`` (NS, from txin) for the FIN, ``rtx_hold`` (NS, from the 
 FIN owed again, ``sess_rst`` (NS, from the top) and ``csr_rcv_wnd``. It sends
 ``ctl_rtx_valid``, ``ctl_rtx_sess``, ``ctl_rtx_limit`` and ``ctl_rtx_one`` to the walker.
 
-Reclaimer ports
-~~~~~~~~~~~~~~~
+Reclaimer and walker ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-===================== ====================== ============= ==============================================
-signal                width                  from → to     meaning
-===================== ====================== ============= ==============================================
-``rcl_fate_rd``       1                      ctl → txfrm   read of the fate RAM
-``rcl_fate_addr``     SESS_AW + DESC_AW      ctl → txfrm   ``{session, descriptor}``
-``fate_rd_data``      59                     txfrm → ctl   fate word without parity, the cycle after the
-                                                           read
-``fate_rd_perr``      1                      txfrm → ctl   its parity failed
-``frm_res_count``     NS × (DESC_AW + 1)     txfrm → ctl   resolutions per session with a lap bit
-``rcl_free``          1                      ctl → txin    one descriptor freed
-``rcl_free_sess``     4                      ctl → txin
-``rcl_free_words``    6                      ctl → txin    its words, 1 to 32
-===================== ====================== ============= ==============================================
+===================== ====================== ============== ==============================================
+signal                width                  from → to      meaning
+===================== ====================== ============== ==============================================
+``rcl_fate_rd``       1                      rcl → txfrm    read of the reclaimer's fate copy
+``rcl_fate_addr``     SESS_AW + DESC_AW      rcl → txfrm    ``{session, descriptor}``
+``fate_rd_data``      59                     txfrm → rcl    fate word without parity, the cycle after the
+                                                            read
+``fate_rd_perr``      1                      txfrm → rcl    its parity failed
+``rtx_fate_rd``       1                      rtx → txfrm    read of the walker's fate copy
+``rtx_fate_addr``     SESS_AW + DESC_AW      rtx → txfrm
+``rtx_fate_data``     59                     txfrm → rtx    the cycle after the read
+``rtx_fate_perr``     1                      txfrm → rtx
+``frm_res_count``     NS × (DESC_AW + 1)     txfrm → both   resolutions per session with a lap bit
+``ctl_state``         NS × 4                 ctl → both     CLOSED drains the ring and stops walks
+``ctl_snd_una``       NS × 32                ctl → both
+``rcl_head``          NS × (DESC_AW + 1)     rcl → rtx      oldest unfreed descriptor, with a lap bit
+``rcl_whead``         NS × SBUF_AW           rcl → rtx      its first send buffer word
+``rtx_hold``          NS                     rtx → rcl, ctl request waiting, walk on, or a retransmission
+                                                            between go and ``T``
+``rcl_free``          1                      rcl → txin     one descriptor freed
+``rcl_free_sess``     4                      rcl → txin
+``rcl_free_words``    6                      rcl → txin     its words, 1 to 32, or 0 after a parity error
+``rcl_perr_valid``    1                      rcl → top      a fate word failed parity, with
+                                                            ``rcl_perr_sess`` (4) and ``rcl_perr_addr``
+                                                            (SESS_AW + DESC_AW)
+``rtx_perr_valid``    1                      rtx → top      likewise for the walker's copy, with
+                                                            ``rtx_perr_sess`` and ``rtx_perr_addr``
+``ctl_rtx_valid``     1                      ctl → rtx      a retransmission request
+``ctl_rtx_sess``      4                      ctl → rtx
+``ctl_rtx_limit``     32                     ctl → rtx      only segments starting below it are resent
+``ctl_rtx_one``       1                      ctl → rtx      the oldest unacknowledged segment only
+``rtx_valid``         1                      rtx → txsched  an offer, fields steady while it is high
+``rtx_sess``          4                      rtx → txsched
+``rtx_len``           10                     rtx → txsched
+``rtx_desc``          DESC_AW                rtx → txsched
+``rtx_start``         SBUF_AW                rtx → txsched  first word in the session's ring
+``rtx_seq``           32                     rtx → txsched
+``rtx_sum``           16                     rtx → txsched  payload sum
+``rtx_take``          1                      txsched → rtx  the RTX go, in the cycle of ``sched_go``
+``frm_rtx_done``      1                      txfrm → rtx    at ``T`` of every retransmission, with
+                                                            ``frm_rtx_done_sess`` (4)
+===================== ====================== ============== ==============================================
 
 txsched to txfrm: frames and resolutions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -895,9 +1006,9 @@ signal                 width    direction     meaning
 ====================== ======== ============= ====================================================
 
 txsched has two more outputs that the top leaves open, ``sched_ctl_sent`` (a go of class CTL)
-and ``sched_cyc`` (a free-running 16-bit cycle count). Its inputs ``rtx_len`` (10),
-``host_valid`` (1) and ``host_bytes`` (11) are tied to zero until retransmission and the host
-path are built.
+and ``sched_cyc`` (a free-running 16-bit cycle count). It takes the walker's offer (see
+Reclaimer and walker ports) and hosttx's ``host_valid`` (1) and ``host_bytes`` (11), and
+``ctl_epoch`` with ``lq_epoch`` for the CLOSED check.
 
 txfrm to ctl: commits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1031,6 +1142,16 @@ txfrm relies on txsched and txin:
 
 txfrm relies on hosttx: after the first beat of a host frame is taken, ``htx_valid`` is high
 in every cycle until the last beat is taken.
+
+txsched relies on the walker and hosttx: an offer keeps its fields while it is shown, and is
+withdrawn for at least the cycle after its go.
+
+The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
+aborted frames included, and on the reclaimer for a head and word head that stay put while
+``rtx_hold`` is high.
+
+The reclaimer relies on txin: while the session's free descriptor count is full, its word
+tail is the first word of the next descriptor.
 
 txin relies on txsched and txfrm for the verdict view: ``lq_pop`` of a speculative head
 counts a launched frame, and its ``vrd_take`` comes as stated above.

@@ -353,7 +353,10 @@ module sptr_oe_rtx #(
         end
       end
 
-      assign rtx_hold[sess_index] = (walk_q && walk_sess_q == SESS_ID) || flight_any[sess_index];
+      // A waiting request holds too, so that session control sees the hold from the cycle
+      // after its request until the last retransmission of the walk has reached T.
+      assign rtx_hold[sess_index] = pend_q[sess_index] || (walk_q && walk_sess_q == SESS_ID) ||
+          flight_any[sess_index];
     end
   endgenerate
 
