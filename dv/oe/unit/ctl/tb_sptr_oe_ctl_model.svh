@@ -144,6 +144,7 @@ typedef enum int {
   C_PROBE_RESET,
   C_FIN_EXPIRY,
   C_SHOWN_IN_TIME,
+  C_FIN_RACE,
   C_COUNT
 } cover_e;
 int cover_hits[C_COUNT];
@@ -394,7 +395,7 @@ task automatic apply_expiry(int s, string seen_on, bit hidden = 1'b0);
          ));
     return;
   end
-  if (hidden) ;
+  if (hidden);
   else if (cyc < expiry_lo(s))
     fail($sformatf(
          "session %0d: expiry seen on %0s at %0d, earliest %0d (RTO %0.0f..%0.0f ticks)",

@@ -920,6 +920,56 @@ task automatic test_e5_probe();
   expect_state(s, OE_ST_ESTABLISHED);
 endtask
 
+// FIN RACES
+// The FIN owed again by an expiry must not outlive the ACK of the FIN, and a FIN commit must be
+// taken before a segment of its session two cycles later.
+task automatic test_fin_race();
+  int s;
+  set_timers(1, 30, 10, 200, 8, 1000);
+  csr_ack_delay = 16'd20;
+
+  // the ACK of the FIN before the FIN is sent again, from FIN_WAIT_1 and LAST_ACK
+  s = 0;
+  open_session(s, 16'd20000);
+  commit(s, 100);
+  drive_command(s, OE_CMD_CLOSE);
+  serve(s, OE_CTL_FIN);
+  wait_expiry(s);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  expect_state(s, OE_ST_FIN_WAIT_2);
+  s = 1 % NS;
+  reach_state(s, OE_ST_CLOSE_WAIT);
+  commit(s, 50);
+  drive_command(s, OE_CMD_CLOSE);
+  serve(s, OE_CTL_FIN);
+  wait_expiry(s);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  expect_state(s, OE_ST_CLOSED);
+
+  // the first FIN commits just after an expiry and its ACK follows two cycles later
+  for (int k = 0; k < 2; k++) begin
+    s = (2 + k) % NS;
+    if (k == 0) open_session(s, 16'd20000);
+    else reach_state(s, OE_ST_CLOSE_WAIT);
+    commit(s, 80);
+    drive_command(s, OE_CMD_CLOSE);
+    while (!dut_req(s, OE_CTL_FIN)) step();
+    // launched now, committed after the expiry
+    req_mask[s][OE_CTL_FIN]   = 1'b1;
+    req_served[s][OE_CTL_FIN] = cyc + 64'd1_000_000;
+    wait_expiry(s);
+    req_served[s][OE_CTL_FIN] = cyc;
+    drive_frame(s, OE_CLS_CTL, OE_CTL_FIN, 0, m_rcv[s]);
+    hit(C_FIN_RACE);
+    peer_ack(s, snd_nxt[s], 16'd20000);
+    expect_state(s, (k == 0) ? OE_ST_FIN_WAIT_2 : OE_ST_CLOSED);
+    if (k == 0) begin
+      drive_command(s, OE_CMD_ABORT);
+      serve(s, OE_CTL_RST);
+    end
+  end
+endtask
+
 // END OF RUN
 task automatic drain();
   int missing;
@@ -957,6 +1007,7 @@ function automatic bit required(cover_e point);
     return point inside {C_RTO_EXPIRY, C_RTO_BACKOFF_MAX, C_RETRY_RESET, C_COUNT_CLEARED,
                          C_FIN_EXPIRY};
     "rtt_karn": return point inside {C_RTT_SAMPLE, C_KARN_DROP, C_RTO_EXPIRY};
+    "fin_race": return point inside {C_FIN_RACE, C_FW2, C_LAST_ACK_CLOSED};
     "fast_rtx": return point inside {C_FAST_RTX};
     "syn_retry": return point inside {C_SYN_EXPIRY, C_OPEN_FAILED};
     "e5_probe":
@@ -1016,6 +1067,7 @@ initial begin
     "fast_rtx": test_fast_rtx();
     "syn_retry": test_syn_retry();
     "e5_probe": test_e5_probe();
+    "fin_race": test_fin_race();
     "proto": begin
       directed = 1'b0;
       guard_expiry = 1'b1;
