@@ -303,6 +303,155 @@ builds.
        before it. Every counter at the end.
      -
 
+Session control unit testbench
+------------------------------
+
+Session control (``sptr_oe_ctl``) has a testbench of its own in ``dv/oe/unit/ctl``, because
+its rules and timers are hard to reach from the top. It is the ``oe_ctl`` suite of
+``make test-sim`` (``dv/oe/unit/ctl/tests.list``, selected with ``ONLY=oe_ctl:NAME``). The
+bench stands in for rx, txin, the scheduler, the framer and csr. It drives segment events,
+commits (``frm_sent`` with ``frm_sent_end``, and ``frm_snd_nxt`` as the commits give it),
+commands, parity resets (``sess_rst``), ``txin_busy`` and the timer registers, and serves
+each raised control request once with a control frame that carries the current
+``rcv_nxt``. Events of one session are driven at least two cycles apart and events of
+different sessions in consecutive cycles; segments and commits are at least seven cycles
+apart.
+
+A model in the bench, written from the Session control section, holds for every session the
+state, ``snd_una``, the peer window and MSS, ``rcv_nxt``, the owed ACK with its deadline, the
+SYN, FIN, RST and probe requests, the epoch, the count of unanswered expiries, the duplicate
+ACK count and the retransmission timer. The timer is kept as a window of cycles and ``RTO``
+as an interval of ticks, because the tick phase and the pipeline delays are not seen at the
+ports: a sample is taken as the ticks between the commit and the covering ACK, give or take
+10 cycles, RFC 6298 is applied to the interval, and 2 ticks are allowed either way for the
+rounding. An expiry is taken from the first port that shows it (``ctl_rtx_valid``, an event,
+or a SYN, FIN, probe or RST request that rises with no driven cause). One that nothing can
+show, because its request is still raised, is applied when its window ends.
+
+Checks in every run:
+
+* the session view of every quiet session (no event for 10 + 2\ :sup:`SESS_AW` cycles and no
+  expiry due): state, ``snd_una``, ``rcv_nxt``, window, MSS, ``ctl_send_ok``,
+  ``ctl_data_ok``, ``ctl_not_closed``, ``ctl_epoch`` and the SYN, FIN, RST and probe requests
+* an owed ACK requested no earlier than its deadline and within 8 cycles after it
+* a served request low again within 15 cycles of its commit
+* every event, in order per session, and no other
+* every delivery command with its session's bytes, in segment order
+* one drop-count pulse for each segment the rules drop, within 5 cycles of its event
+* the state, ``snd_una``, ``rcv_nxt``, window, ``ctl_data_ok`` and ``ctl_epoch`` showing the
+  session's last event by its bound: 8 cycles after a command is taken or a commit, 5 after a
+  segment event (``t + 8`` with the event at ``t + 3``)
+* every expiry inside its window: no earlier than ``RTO − 1`` ticks after the event that
+  started the timer and no later than ``RTO + 1`` ticks plus 2\ :sup:`SESS_AW` + 10 cycles
+  after it, and none while no timer runs
+* a retransmission walk after every expiry with data in flight, its limit equal to
+  ``snd_nxt`` at the expiry; a fast retransmit (``ctl_rtx_one``) after the third duplicate
+  ACK and at no other time
+* a probe request only in ESTABLISHED or CLOSE_WAIT
+* a FIN owed again by an expiry not requested while the walker's ``rtx_hold`` is high (the
+  bench raises it from the cycle after each walk request for 2 to 31 cycles)
+* the bound checkers of ctl and its arbiter and timer scan
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 74 10
+
+   * - test
+     - scenario and what it adds
+     - review
+   * - mixed, delay, short, reset
+     - The first-step runs: open, SYN-ACKs good and bad, data in order, overlapping, beyond
+       and old, ACKs of every kind, SYN challenges, commits with current and stale ACK
+       numbers, an ACK one to four cycles after a commit of its session, on every session at
+       once, with timers far beyond the run. ``delay`` uses ``ACK_DELAY`` 2 to 62, ``short``
+       0 and 1, ``reset`` resets every 50 to 150 events and opens in the first cycle after.
+       Changed for the second step: all sessions instead of one, and the reclaimer checks are
+       gone because the reclaimer left session control.
+     -
+   * - close
+     - Active close held by ``txin_busy`` (FIN only once it falls, a message committed
+       meanwhile), FIN_WAIT_1, FIN_WAIT_2 with data in, TIME_WAIT and its expiry; FIN_WAIT_1
+       straight to TIME_WAIT on a FIN that acknowledges ours; simultaneous close through
+       CLOSING; passive close through CLOSE_WAIT with the peer's FIN again and late payload,
+       then LAST_ACK to CLOSED; close in SYN_SENT; ignored closes in CLOSED, FIN_WAIT_1,
+       FIN_WAIT_2, CLOSING and TIME_WAIT.
+     -
+   * - abort
+     - Abort from all eight states (RST owed except from SYN_SENT), with a close waiting for
+       the launch queue, in CLOSED (ignored); an open that clears an RST still owed; parity
+       resets from ESTABLISHED, SYN_SENT, FIN_WAIT_2 and CLOSE_WAIT, and of two sessions in
+       one cycle beside a segment of a third.
+     -
+   * - rst5961
+     - RSTs at ``rcv_nxt`` (PEER_RST, nothing sent), inside the window (challenge ACK),
+       at ``rcv_nxt + RCV_WND``, below ``rcv_nxt`` and half the space away (dropped), SYNs
+       (challenge ACK), RSTs in SYN_SENT with and without the ACK of the SYN, in CLOSED,
+       across the wrap of ``rcv_nxt``, and in CLOSE_WAIT, FIN_WAIT_1, FIN_WAIT_2, CLOSING,
+       TIME_WAIT and LAST_ACK.
+     -
+   * - rto
+     - Expiries with data in flight backing off to ``RTO_MAX``, a commit between two of
+       them (the next walk's limit), a segment that clears the count, then ``RETRY_MAX``
+       expiries to the reset; an ACK that restarts the timer and one that stops it; the FIN
+       alone in flight sent again; data and the FIN; the FIN alone in LAST_ACK and data in
+       CLOSE_WAIT, each left to the reset.
+     -
+   * - rtt_karn
+     - A sample that brings ``RTO`` down to ``RTO_MIN``, seen as an expiry long before
+       ``RTO_INIT``; Karn's rule: the ACK of a resent segment leaves the doubled ``RTO``,
+       which the next expiry shows (a sample there would give about 1.5 times as long, and
+       a backoff cleared by the ACK a quarter as long); four samples inside the limits, each seen
+       through the expiry after it.
+     -
+   * - fast_rtx
+     - Two duplicates (nothing), an advance that clears the count, three (one fast
+       retransmit), three more (another), duplicates with nothing in flight (none), and two
+       sessions interleaved.
+     -
+   * - syn_retry
+     - SYN expiries with backoff to OPEN_FAILED after ``RETRY_MAX`` SYNs, ``RETRY_MAX`` 0
+       acting as 1, and a SYN-ACK after a retry followed by data on the timer.
+     -
+   * - e5_probe
+     - A zero window with everything acknowledged and every probe answered for 14 probes,
+       about ten ``RTO_MAX`` periods: the session must stay up. Then a silent peer: reset
+       after ``RETRY_MAX`` expiries. Then a window that opens (no probe after it), and a zero
+       window from the SYN-ACK on.
+     - E5
+   * - fin_race
+     - The ACK of the FIN arriving after an expiry has owed the FIN again, before it is sent
+       (FIN_WAIT_1 to FIN_WAIT_2, LAST_ACK to CLOSED): the FIN request must fall. The first
+       FIN committed in the cycle after an expiry shows, and its ACK two cycles later: the
+       view must show FIN_WAIT_2 or CLOSED within the segment's bound.
+     -
+   * - proto
+     - Random runs of every event on every session with short timers (``PRESCALE`` 0 to 3,
+       ``RTO_INIT`` 20 to 60 ticks, ``RETRY_MAX`` 2 to 6, ``TIME_WAIT`` 10 to 40): opens,
+       SYN-ACKs, RSTs at, in and outside the window, SYNs, data, FINs, closes with and without
+       a busy launch queue, aborts, parity resets, commits within the peer's window, and
+       every request served at random, so that expiries of every kind happen. An event is
+       never driven within 20 cycles before an expiry window of its session, so that their
+       order is known. Fails unless opens, peer FINs, FINs, PEER_RST, challenges, aborts,
+       parity resets, data expiries, TIME_WAIT expiries and busy closes all occur.
+     -
+
+Not covered by the unit testbench:
+
+* The exact ``RTO`` of the specification's arithmetic: the bench allows the interval above,
+  so an error of a tick or two in the rounding is not caught.
+* Commands are timed from ``cmd_ready``, so their bound is looser than the specification's,
+  which counts from the register port. The lower bound (nothing shown before ``c + 1``) is
+  not checked.
+* ``ctl_rtx_limit`` of a fast retransmit, and the retransmission walk itself (the walker is
+  not in the bench).
+* A parity reset of a CLOSED session is never driven.
+* Readings the bench leaves open accept either outcome: whether a payload or a FIN breaks a
+  run of duplicate ACKs, whether a probe owed when the window opens is still sent, whether
+  probes go on while a FIN waits for the launch queue, whether a zero-window answer restarts
+  the probe timer, the ``RTO`` after SYN retries, and a walk on an expiry with only the FIN in
+  flight.
+* The reclaimer, which has left session control, is not instantiated.
+
 Targets
 -------
 
