@@ -260,34 +260,34 @@ task automatic rto_clamp(int s);
   if (rto_hi[s] > real'(csr_rto_max)) rto_hi[s] = real'(csr_rto_max);
 endtask
 
-// RFC 6298 on intervals, with the sample known to within the tick and the pipeline
+// RFC 6298 on intervals, with the sample known to within the tick and the pipeline. The
+// specification keeps SRTT and RTTVAR in whole ticks with every division rounded down, so
+// the interval bounds are the integers those roundings can give.
 task automatic rtt_sample(int s);
   longint delta;
-  real r_lo, r_hi, d_lo, d_hi, v_lo, v_hi;
+  real r_lo, r_hi, d_lo, d_hi;
   delta = cyc - time_at[s];
   r_lo  = (delta > SLACK) ? real'((delta - SLACK) / tick()) : 0.0;
   r_hi  = real'((delta + SLACK) / tick() + 1);
   if (!has_sample[s]) begin
     srtt_lo[s] = r_lo;
     srtt_hi[s] = r_hi;
-    var_lo[s]  = r_lo / 2.0;
-    var_hi[s]  = r_hi / 2.0;
+    var_lo[s]  = $floor(r_lo / 2.0);
+    var_hi[s]  = $floor(r_hi / 2.0);
   end else begin
     d_lo = r_lo - srtt_hi[s];
     if (srtt_lo[s] - r_hi > d_lo) d_lo = srtt_lo[s] - r_hi;
     if (d_lo < 0.0) d_lo = 0.0;
     d_hi = srtt_hi[s] - r_lo;
     if (r_hi - srtt_lo[s] > d_hi) d_hi = r_hi - srtt_lo[s];
-    v_lo = 0.75 * var_lo[s] + 0.25 * d_lo;
-    v_hi = 0.75 * var_hi[s] + 0.25 * d_hi;
-    var_lo[s] = v_lo;
-    var_hi[s] = v_hi;
-    srtt_lo[s] = 0.875 * srtt_lo[s] + 0.125 * r_lo;
-    srtt_hi[s] = 0.875 * srtt_hi[s] + 0.125 * r_hi;
+    var_lo[s]  = $floor((3.0 * var_lo[s] + d_lo) / 4.0);
+    var_hi[s]  = $floor((3.0 * var_hi[s] + d_hi) / 4.0);
+    srtt_lo[s] = $floor((7.0 * srtt_lo[s] + r_lo) / 8.0);
+    srtt_hi[s] = $floor((7.0 * srtt_hi[s] + r_hi) / 8.0);
   end
   has_sample[s] = 1'b1;
-  rto_lo[s] = $floor(srtt_lo[s] + ((4.0 * var_lo[s] > 1.0) ? 4.0 * var_lo[s] : 1.0)) - 2.0;
-  rto_hi[s] = $ceil(srtt_hi[s] + ((4.0 * var_hi[s] > 1.0) ? 4.0 * var_hi[s] : 1.0)) + 2.0;
+  rto_lo[s] = srtt_lo[s] + ((4.0 * var_lo[s] > 1.0) ? 4.0 * var_lo[s] : 1.0);
+  rto_hi[s] = srtt_hi[s] + ((4.0 * var_hi[s] > 1.0) ? 4.0 * var_hi[s] : 1.0);
   rto_clamp(s);
   timing[s] = 1'b0;
   hit(C_RTT_SAMPLE);

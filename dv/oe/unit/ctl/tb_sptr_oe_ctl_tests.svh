@@ -516,6 +516,10 @@ task automatic test_abort();
   drive_command(0, OE_CMD_ABORT);
   expect_state(0, OE_ST_CLOSED);
 
+  // a parity reset of a CLOSED session changes nothing and raises no event
+  drive_parity(0);
+  expect_state(0, OE_ST_CLOSED);
+
   // abort with a close waiting for the launch queue
   s = 1 % NS;
   open_session(s, 16'd8000);
