@@ -323,8 +323,8 @@ SYN, FIN, RST and probe requests, the epoch, the count of unanswered expiries, t
 ACK count and the retransmission timer. The timer is kept as a window of cycles and ``RTO``
 as an interval of ticks, because the tick phase and the pipeline delays are not seen at the
 ports: a sample is taken as the ticks between the commit and the covering ACK, give or take
-10 cycles, RFC 6298 is applied to the interval, and 2 ticks are allowed either way for the
-rounding. An expiry is taken from the first port that shows it (``ctl_rtx_valid``, an event,
+10 cycles, and RFC 6298 with the specification's whole-tick rounding is applied to the bounds
+of the interval. An expiry is taken from the first port that shows it (``ctl_rtx_valid``, an event,
 or a SYN, FIN, probe or RST request that rises with no driven cause). One that nothing can
 show, because its request is still raised, is applied when its window ends.
 
@@ -379,8 +379,8 @@ Checks in every run:
    * - abort
      - Abort from all eight states (RST owed except from SYN_SENT), with a close waiting for
        the launch queue, in CLOSED (ignored); an open that clears an RST still owed; parity
-       resets from ESTABLISHED, SYN_SENT, FIN_WAIT_2 and CLOSE_WAIT, and of two sessions in
-       one cycle beside a segment of a third.
+       resets from ESTABLISHED, SYN_SENT, FIN_WAIT_2 and CLOSE_WAIT, of a CLOSED session (no
+       effect, no event), and of two sessions in one cycle beside a segment of a third.
      -
    * - rst5961
      - RSTs at ``rcv_nxt`` (PEER_RST, nothing sent), inside the window (challenge ACK),
@@ -429,7 +429,8 @@ Checks in every run:
        ``RTO_INIT`` 20 to 60 ticks, ``RETRY_MAX`` 2 to 6, ``TIME_WAIT`` 10 to 40): opens,
        SYN-ACKs, RSTs at, in and outside the window, SYNs, data, FINs, closes with and without
        a busy launch queue, aborts, parity resets, commits within the peer's window, and
-       every request served at random, so that expiries of every kind happen. An event is
+       every request served at random, at 2, 4, 8 and 16 sessions, so that expiries of every
+       kind happen. An event is
        never driven within 20 cycles before an expiry window of its session, so that their
        order is known. Fails unless opens, peer FINs, FINs, PEER_RST, challenges, aborts,
        parity resets, data expiries, TIME_WAIT expiries and busy closes all occur.
@@ -437,14 +438,13 @@ Checks in every run:
 
 Not covered by the unit testbench:
 
-* The exact ``RTO`` of the specification's arithmetic: the bench allows the interval above,
-  so an error of a tick or two in the rounding is not caught.
+* The exact ``RTO``: the bench allows the interval above, which the unknown tick phase of a
+  sample widens, so an error of a tick or two is not caught.
 * Commands are timed from ``cmd_ready``, so their bound is looser than the specification's,
   which counts from the register port. The lower bound (nothing shown before ``c + 1``) is
   not checked.
 * ``ctl_rtx_limit`` of a fast retransmit, and the retransmission walk itself (the walker is
   not in the bench).
-* A parity reset of a CLOSED session is never driven.
 * Readings the bench leaves open accept either outcome: whether a payload or a FIN breaks a
   run of duplicate ACKs, whether a probe owed when the window opens is still sent, whether
   probes go on while a FIN waits for the launch queue, whether a zero-window answer restarts
