@@ -430,9 +430,8 @@ Checks in every run:
        SYN-ACKs, RSTs at, in and outside the window, SYNs, data, FINs, closes with and without
        a busy launch queue, aborts, parity resets, commits within the peer's window, and
        every request served at random, at 2, 4, 8 and 16 sessions, so that expiries of every
-       kind happen. An event is
-       never driven within 20 cycles before an expiry window of its session, so that their
-       order is known. Fails unless opens, peer FINs, FINs, PEER_RST, challenges, aborts,
+       kind happen. An event is never driven within 20 cycles before an expiry window of its
+       session, so that their order is known. Fails unless opens, peer FINs, FINs, PEER_RST, challenges, aborts,
        parity resets, data expiries, TIME_WAIT expiries and busy closes all occur.
      -
 
