@@ -385,16 +385,15 @@ endtask
 int ev_seen[16][16];  // popped events by session and code
 int ev_words;
 
-// Pop the event FIFO until it reads empty
+// Pop the event FIFO until it reads empty; the register port's reads take every EVENT word to
+// the model.
 task automatic drain_events();
-  int unsigned d, expected;
+  int unsigned d;
   for (int i = 0; i < 32; i++) begin
     reg_rd(OE_REG_EVENT, d);
     if (!d[OE_EVW_VALID]) break;
     ev_words++;
     ev_seen[d[OE_EVW_SESS_LSB+:4]][d[OE_EVW_CODE_LSB+:4]]++;
-    if (!sptr_oe_event(d, cyc, expected))
-      tb_fail($sformatf("events: EVENT %h at cycle %0d, the model expects %h", d, cyc, expected));
   end
 endtask
 
@@ -647,6 +646,9 @@ task automatic host_guard_monitor();
           higher = 0;
           foreach (higher_start[i]) if (higher_start[i] > since && higher_start[i] < mtx_first_offer) higher++;
           guard_samples++;
+          if ($test$plusargs("trace"))
+            $display("trace: s_host frame offered %0d, waiting from %0d, %0d higher-class frames started meanwhile",
+                     mtx_first_offer, since, higher);
           if (higher > guard_worst) guard_worst = higher;
           if (higher > OE_GUARD_FRAMES)
             tb_fail($sformatf("host guard: s_host frame offered at cycle %0d after %0d frames of higher classes started while it waited from cycle %0d",
@@ -660,9 +662,28 @@ task automatic host_guard_monitor();
   end
 endtask
 
+// Frames for the host are made and queued by the model, so a test waits for them by count:
+// delivered on m_host or skipped where drops are allowed.
+// Frames for the host are made and queued by the model, so a test waits for them by count:
+// each is delivered on m_host or counted as dropped for room.
+task automatic wait_host_frames(int count, string what);
+  longint deadline;
+  int unsigned dropped;
+  deadline = cyc + 200000;
+  dropped = 0;
+  while (rst_n && cyc < deadline && host_rx_frames + dropped < count) begin
+    repeat (64) @(posedge clk);
+    reg_rd(OE_REG_CNT_DROP + 4 * OE_DROP_HOST_FULL, dropped);
+  end
+  wait_host_quiet();
+  if (host_rx_frames + dropped != count)
+    tb_fail($sformatf("%s: %0d frames for the host delivered on m_host and %0d dropped for room, %0d sent",
+                      what, host_rx_frames, dropped, count));
+endtask
+
 task automatic t_host_load();
   int unsigned d;
-  int flood, rx_frames, long_frames;
+  int flood, rx_frames, long_frames, injected;
   open_sessions(SESSIONS);
   guard_worst = 0;
   guard_samples = 0;
@@ -671,12 +692,14 @@ task automatic t_host_load();
   // none of them may be lost
   host_mode = BP_READY;
   host_drop_ok = 0;
+  injected = 0;
   for (int i = 0; i < 300; i++) begin
     inject_rx(host_rx_frame($urandom % 3, (i % 4 == 0) ? 60 + $urandom % 1455 : 60));
+    injected++;
     if (i % 10 == 0) venue_reports(1, 600);
     if (i % 5 == 0) send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 0, 1, VM_FIXED, 48);
   end
-  wait_host_quiet();
+  wait_host_frames(injected, "host receive, m_host ready");
   rx_frames = host_rx_frames;
   $display("host receive, m_host ready: %0d frames delivered, %0d flagged, %0d missing", rx_frames,
            host_rx_flagged, host_rx_missing);
@@ -688,22 +711,25 @@ task automatic t_host_load();
     host_mode = BP_HOLD;
     for (int i = 0; i < 80; i++) begin
       inject_rx(host_rx_frame($urandom % 3, 60 + $urandom % 1455));
+      injected++;
       if (i % 8 == 0) venue_reports(1, 1460);
     end
-    while (rxi_q.size() > 0 || rxi_cur != null) @(posedge clk);
-    wait_cycles(200);
+    wait_cycles(8000);
     host_mode = BP_RANDOM;
     host_pct = 40;
-    wait_host_quiet();
+    wait_host_frames(injected, "host receive, m_host held");
   end
   host_mode = BP_READY;
   reg_rd(OE_REG_CNT_DROP + 4 * OE_DROP_HOST_FULL, d);
-  $display("host receive, m_host held: %0d frames delivered in all, %0d dropped for room (DROP_HOST_FULL %0d)",
-           host_rx_frames, host_rx_missing, d);
-  if (d != host_rx_missing)
-    tb_fail($sformatf("host receive: DROP_HOST_FULL %0d, %0d frames missing on m_host", d, host_rx_missing));
+  $display("host receive, m_host held: %0d frames sent, %0d delivered, DROP_HOST_FULL %0d",
+           injected, host_rx_frames, d);
+  if (d + host_rx_frames != injected)
+    tb_fail($sformatf("host receive: DROP_HOST_FULL %0d and %0d frames delivered, %0d sent", d,
+                      host_rx_frames, injected));
   if (d == 0) tb_fail("host receive: no frame was dropped for room");
-  host_drop_ok = 0;
+
+  // The frames dropped for room stay in the testbench's list of frames for the host, so drops
+  // stay allowed from here on; no further frame for the host is sent.
 
   // transmit side: frames of 14 to 1,514 bytes and over-long ones from s_host while plain
   // 512-byte messages keep the MAC busy, so host frames get out only by the guard
