@@ -351,7 +351,7 @@ endtask
 
 task automatic run_random(bit proto);
   int next_reset;
-  next_reset = (test_name == "reset") ? $urandom_range(50, 150) : -1;
+  next_reset = (test_name == "reset" || test_name == "proto_reset") ? $urandom_range(50, 150) : -1;
   for (int n = 0; n < run_events; n++) begin
     int s;
     int tries;
@@ -1020,6 +1020,10 @@ function automatic bit required(cover_e point);
     return point inside {C_OPENED, C_PEER_FIN, C_FIN_SENT, C_RST_CLOSE, C_RST_CHALLENGE, C_ABORT,
                          C_PARITY_RESET, C_RTO_EXPIRY, C_TW_EXPIRY, C_CLOSE_BUSY,
                          C_SYN_CHALLENGE, C_DATA_IN_ORDER};
+    // resets cut most timers short
+    "proto_reset":
+    return point inside {C_RESET, C_OPENED, C_PEER_FIN, C_FIN_SENT, C_ABORT, C_PARITY_RESET,
+                         C_RST_CLOSE, C_DATA_IN_ORDER};
     default: return 1'b0;
   endcase
 endfunction
@@ -1042,7 +1046,7 @@ initial begin
   void'($value$plusargs("events=%d", run_events));
   configure();
   sessions_used = NS;
-  if (test_name == "proto") begin
+  if (test_name == "proto" || test_name == "proto_reset") begin
     set_timers($urandom_range(0, 3), $urandom_range(20, 60), $urandom_range(4, 10), $urandom_range(
                80, 200), $urandom_range(2, 6), $urandom_range(10, 40));
     csr_ack_delay = 16'($urandom_range(2, 20));
@@ -1072,7 +1076,7 @@ initial begin
     "syn_retry": test_syn_retry();
     "e5_probe": test_e5_probe();
     "fin_race": test_fin_race();
-    "proto": begin
+    "proto", "proto_reset": begin
       directed = 1'b0;
       guard_expiry = 1'b1;
       run_random(1'b1);
