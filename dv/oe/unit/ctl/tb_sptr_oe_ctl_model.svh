@@ -598,6 +598,11 @@ task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, lo
           snd_nxt[s] = end_seq;
           m_close_pend[s] = 1'b0;
           m_state[s] = (m_state[s] == OE_ST_CLOSE_WAIT) ? OE_ST_LAST_ACK : OE_ST_FIN_WAIT_1;
+          // a probe still owed when the FIN leaves may be dropped or sent
+          if (m_probe[s]) begin
+            m_probe[s] = 1'b0;
+            m_probe_free[s] = 1'b1;
+          end
         end
       end
       OE_CTL_RST: begin
