@@ -303,7 +303,15 @@ module tb_sptr_oe_ctl #(
     model_frame(s, cls, kind, len, ack, end_seq);
     if (trace)
       $display(
-          "%0d: frame class %0d kind %0d session %0d len %0d ack %0h", cyc, cls, kind, s, len, ack
+          "%0d: frame class %0d kind %0d session %0d len %0d ack %0h end %0h snd_nxt %0h",
+          cyc,
+          cls,
+          kind,
+          s,
+          len,
+          ack,
+          end_seq,
+          snd_nxt[s]
       );
     frm_sent      = 1'b1;
     frm_sent_sess = 4'(s);
