@@ -127,6 +127,7 @@ module sptr_oe_tb #(
       .m_host_tdata  (m_host_tdata),
       .m_host_tkeep  (m_host_tkeep),
       .m_host_tlast  (m_host_tlast),
+      .m_host_tuser  (m_host_tuser),
       .s_host_tvalid (s_host_tvalid),
       .s_host_tready (s_host_tready),
       .s_host_tdata  (s_host_tdata),

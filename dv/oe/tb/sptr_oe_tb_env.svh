@@ -191,6 +191,7 @@ bit          rxd_error;
 int          rxd_frames;
 int          rxd_data_frames;
 int          rxd_error_frames;
+int          rxd_corrupt_frames;  // session frames with a wrong checksum
 longint      rxd_run;           // frames in the current back-to-back run
 longint      rxd_run_max;
 longint      rxd_last_cyc;      // cycle of the previous frame's last beat
@@ -210,6 +211,7 @@ int          sess_rport[16];
 int unsigned sess_rip[16];
 bit [47:0]   sess_rmac[16];
 int          sess_known[16];    // 1 open and enabled, 2 closed, 0 changing, 3 reset in the test
+longint      sess_epoch[16];    // cycle of the open command of the session's incarnation
 int unsigned sent_seq_next[16];
 int unsigned frame_seq_next[16];  // snd_nxt as the committed message frames give it
 int          sess_rcv_wnd[16];
@@ -619,6 +621,10 @@ task automatic check_space(oe_msg m);
     oe_msg k;
     k = msgs[i];
     if (k.session != m.session || !k.has_rec) continue;
+
+    // a closed session gives back the space of every resolved message, so an older
+    // incarnation holds none
+    if (k.f_acc < sess_epoch[m.session]) continue;
     if (k.outcome == OE_OUT_STATE || k.outcome == OE_OUT_LENGTH || k.outcome == OE_OUT_SPACE)
       continue;
     if (k.outcome == OE_OUT_SENT) begin
@@ -1033,6 +1039,24 @@ task automatic rx_host_candidate();
   host_exp.push_back(f);
 endtask
 
+// IP header and TCP checksums of the venue-side frame
+function automatic bit rx_sums_ok(int total);
+  bit [31:0] sum, pseudo;
+  if (total < 40 || 14 + total > rxd_bytes.size()) return 0;
+  sum = 0;
+  for (int i = 14; i < 34; i += 2) sum += {rxd_bytes[i], rxd_bytes[i+1]};
+  while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
+  if (sum[15:0] != 16'hFFFF) return 0;
+  pseudo = {rxd_bytes[26], rxd_bytes[27]} + {rxd_bytes[28], rxd_bytes[29]} +
+           {rxd_bytes[30], rxd_bytes[31]} + {rxd_bytes[32], rxd_bytes[33]} + OE_IP_PROTO_TCP +
+           (total - 20);
+  sum = pseudo;
+  for (int i = 0; i < total - 20; i += 2)
+    sum += {rxd_bytes[34+i], (i + 1 < total - 20) ? rxd_bytes[34+i+1] : 8'h00};
+  while (sum[31:16] != 0) sum = sum[15:0] + sum[31:16];
+  return sum[15:0] == 16'hFFFF;
+endfunction
+
 task automatic rx_frame_done();
   int total, doff, plen, poff, s, lport, rport;
   int unsigned seq;
@@ -1050,6 +1074,12 @@ task automatic rx_frame_done();
   plen  = total - 20 - 4 * doff;
   s     = session_of_ports(lport, rport);
   if (s < 0) return;
+
+  // A frame that the network corrupted fails the receive checks and is no segment.
+  if (!rx_sums_ok(total)) begin
+    rxd_corrupt_frames++;
+    return;
+  end
   rx_session_frames[s]++;
   begin
     oe_seg g;
@@ -1517,6 +1547,7 @@ task automatic flush_tb_state();
   end
   for (int s = 0; s < 16; s++) begin
     sess_known[s] = 2;
+    sess_epoch[s] = 0;
     rx_base_known[s] = 0;
     rx_delivered[s] = 0;
     sent_list[s].delete();

@@ -63,6 +63,7 @@ task automatic tb_init();
   rxd_frames     = 0;
   rxd_data_frames = 0;
   rxd_error_frames = 0;
+  rxd_corrupt_frames = 0;
   sts_wait       = 0;
   rx_room_checked = 0;
   space_check    = 1;
@@ -583,6 +584,7 @@ task automatic open_one(int s, int unsigned iss, int unsigned viss, int rcv_wnd 
   rx_base_known[s] = 0;
   rx_delivered[s] = 0;
   ev_expect(s, OE_EV_OPENED);
+  sess_epoch[s] = cyc;
   cmd_open(s);
   ev_wait(s, OE_EV_OPENED, 20000, $sformatf("open of session %0d", s));
   state_check(s, OE_ST_ESTABLISHED, "after OPENED");
