@@ -1,6 +1,983 @@
+// SET-UP OF THE SESSION TESTS
+
+// Timers run on ticks of 10 cycles here, so every timeout is a few hundred cycles.
+localparam SESS_TICK = 10;
+
+// model settings and venue counters used here
+localparam WIN_TIMER_LATE = 4;
+localparam VC_PROBES = 6;
+localparam VC_CHALLENGES = 11;
+
+int tm_rto_init;
+int tm_rto_min;
+int tm_rto_max;
+int tm_retry_max;
+int tm_time_wait;
+
+task automatic timers_set(int rto_init, int rto_min, int rto_max, int retry_max, int time_wait);
+  tm_rto_init  = rto_init;
+  tm_rto_min   = rto_min;
+  tm_rto_max   = rto_max;
+  tm_retry_max = retry_max;
+  tm_time_wait = time_wait;
+  reg_wr(OE_REG_PRESCALE, SESS_TICK - 1);
+  reg_wr(OE_REG_RTO_INIT, rto_init);
+  reg_wr(OE_REG_RTO_MIN, rto_min);
+  reg_wr(OE_REG_RTO_MAX, rto_max);
+  reg_wr(OE_REG_RETRY_MAX, retry_max);
+  reg_wr(OE_REG_TIME_WAIT, time_wait);
+endtask
+
+// Timers first, then the sessions; ACK_DELAY is long, so an ACK sent within a few cycles of
+// a segment can only be one that the rules send at once.
+task automatic sess_setup(int count, int rto_init = 40, int rto_max = 120, int retry_max = 6,
+                          int time_wait = 50);
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  timers_set(rto_init, 20, rto_max, retry_max, time_wait);
+  reg_wr(OE_REG_ACK_DELAY, 2000);
+  open_sessions(count);
+  ev_drain("after the open");
+endtask
+
+// FRAMES OF A SESSION
+
+localparam bit [7:0] F_ACK = 1 << OE_TCP_ACK;
+localparam bit [7:0] F_FIN = (1 << OE_TCP_FIN) | (1 << OE_TCP_ACK);
+localparam bit [7:0] F_RST = (1 << OE_TCP_RST) | (1 << OE_TCP_ACK);
+localparam bit [7:0] F_SYN = 1 << OE_TCP_SYN;
+localparam bit [7:0] F_DATA = (1 << OE_TCP_ACK) | (1 << OE_TCP_PSH);
+
+// Next frame of session s on m_mac with exactly these flags, from index from of the log
+task automatic tx_wait(int s, bit [7:0] flags, int from, int limit, string what, output oe_seg g,
+                       output int index, input bit quiet = 0);
+  longint deadline;
+  deadline = cyc + limit;
+  g = null;
+  index = from;
+  while (rst_n && cyc < deadline) begin
+    for (; index < tx_segs.size(); index++)
+      if (tx_segs[index].session == s && tx_segs[index].flags == flags) begin
+        g = tx_segs[index];
+        index++;
+        return;
+      end
+    @(posedge clk);
+  end
+  if (!quiet)
+    tb_fail($sformatf("%s: no frame of session %0d with flags %h within %0d cycles", what, s, flags,
+                      limit));
+endtask
+
+task automatic venue_wait(int s, bit [7:0] mask, bit [7:0] flags, int from, int limit, string what,
+                       output oe_seg g, output int index);
+  longint deadline;
+  deadline = cyc + limit;
+  g = null;
+  index = from;
+  while (rst_n && cyc < deadline) begin
+    for (; index < rx_segs.size(); index++)
+      if (rx_segs[index].session == s && (rx_segs[index].flags & mask) == flags) begin
+        g = rx_segs[index];
+        index++;
+        return;
+      end
+    @(posedge clk);
+  end
+  tb_fail($sformatf("%s: no venue frame of session %0d with flags %h within %0d cycles", what, s,
+                    flags, limit));
+endtask
+
+// Index in the log just after the message frame of m
+function automatic int after_frame(oe_msg m);
+  for (int i = tx_segs.size() - 1; i >= 0; i--)
+    if (tx_segs[i].session == m.session && tx_segs[i].offered == m.frame_start) return i + 1;
+  return tx_segs.size();
+endfunction
+
+// Frames of session s with these flags in the log from index from
+function automatic int tx_count(int s, bit [7:0] flags, int from, int length = -1);
+  int n;
+  n = 0;
+  for (int i = from; i < tx_segs.size(); i++)
+    if (tx_segs[i].session == s && tx_segs[i].flags == flags &&
+        (length < 0 || tx_segs[i].length == length))
+      n++;
+  return n;
+endfunction
+
+// No frame of session s for the given cycles
+task automatic tx_none(int s, int cycles, string what);
+  int from;
+  from = tx_segs.size();
+  repeat (cycles) @(posedge clk);
+  for (int i = from; i < tx_segs.size(); i++)
+    if (tx_segs[i].session == s)
+      tb_fail($sformatf("%s: session %0d sent a frame with flags %h at cycle %0d", what, s,
+                        tx_segs[i].flags, tx_segs[i].offered));
+endtask
+
+// An interval measured at the ports against a timeout in ticks. The expiry may come up to a
+// tick early, because the timer starts inside a tick, and late by the scan of every session
+// and the launch of the frame behind a frame already on the wire.
+function automatic longint late_slack();
+  return 2 * SESS_TICK + SESSIONS + 160;
+endfunction
+
+task automatic check_timeout(string what, longint measured, int least, int most);
+  longint low, high;
+  low  = longint'(least) * SESS_TICK - SESS_TICK - 8;
+  high = longint'(most) * SESS_TICK + late_slack();
+  $display("%s: %0d cycles, timeout %0d to %0d ticks", what, measured, least, most);
+  if (measured < low || measured > high)
+    tb_fail($sformatf("%s: %0d cycles, expected %0d to %0d for a timeout of %0d to %0d ticks", what,
+                      measured, low, high, least, most));
+endtask
+
+// Records in and every byte acknowledged both ways, without waiting for the links to fall
+// quiet, for tests in which probes or resends never stop
+task automatic wait_settled(int limit, string what);
+  longint deadline;
+  deadline = cyc + limit;
+  wait_records();
+  while (rst_n && cyc < deadline && !sessions_settled()) @(posedge clk);
+  if (!sessions_settled()) tb_fail($sformatf("%s: traffic not settled in %0d cycles", what, limit));
+endtask
+
+// The model's RTO of a session, in ticks
+task automatic model_rto(int s, output int least, output int most);
+  sptr_oe_m_rto(s, least, most);
+endtask
+
+function automatic int min_int(int a, int b);
+  return a < b ? a : b;
+endfunction
+
+// One message of the session, waited for until its record
+task automatic send_one(int s, int length, output oe_msg m, input bit spec = 0);
+  m = new_msg(s, spec, length);
+  build_beats(m);
+  send(m);
+  if (spec) give_verdict(m, 1, VM_NOW, 0);
+  wait_record(m);
+endtask
+
+task automatic expect_outcome(oe_msg m, int outcome, string what);
+  wait_record(m);
+  if (m.outcome != outcome)
+    tb_fail($sformatf("%s: message %0d of session %0d is %s, expected %s", what, m.id, m.session,
+                      outcome_name(m.outcome), outcome_name(outcome)));
+endtask
+
+// Quiet end of a session test: events, counters and the model's view of every register
+task automatic sess_finish(string what);
+  wait_quiet();
+  ev_drain(what);
+  counters_check(what);
+  for (int s = 0; s < SESSIONS; s++) if (sess_known[s] == 1) seq_check(s, what);
+endtask
+
+// RETRANSMISSION TIMEOUT, BACKOFF, RTT AND KARN'S RULE
+
+// A lost segment and two lost retransmissions: each resend repeats the segment, after
+// RTO_INIT, twice that, and RTO_MAX. Then venue ACKs that come late give RTT samples, and the
+// next loss is resent after the RTO that the samples gave. Then an ACK slower than the RTO
+// makes a spurious retransmission, whose ACK gives no sample, so the doubled RTO stays.
+task automatic t_rto_backoff();
+  oe_msg m;
+  oe_seg g, prev;
+  int mark, index, least, most, before_least, before_most;
+  longint start;
+  sess_setup(2, 40, 120, 8);
+
+  // lost three times
+  sptr_oe_v_drop_next(0, 0, 3);
+  mark = tx_segs.size();
+  send_one(0, 100, m);
+  expect_outcome(m, OE_OUT_SENT, "first message");
+  mark = after_frame(m);
+  start = m.frame_t;
+  prev = null;
+  for (int i = 0; i < 3; i++) begin
+    int timeout;
+    tx_wait(0, F_DATA, mark, 4000, $sformatf("retransmission %0d", i + 1), g, mark);
+    if (g == null) break;
+    if (g.seq != m.frame_seq || g.length != 100)
+      tb_fail($sformatf("retransmission %0d at %h of %0d bytes, the segment was at %h of 100",
+                        i + 1, g.seq, g.length, m.frame_seq));
+    if (g.cls != TX_RETRANSMIT) tb_fail($sformatf("retransmission %0d: class %0d", i + 1, g.cls));
+    timeout = min_int(tm_rto_init << i, tm_rto_max);
+    check_timeout($sformatf("retransmission %0d after the %s", i + 1,
+                            i == 0 ? "commit" : "previous expiry"),
+                  g.offered - start, timeout, timeout);
+    start = g.offered;
+    prev = g;
+  end
+  wait_quiet();
+  if (sptr_oe_m_retransmits(0) != 3)
+    tb_fail($sformatf("model counts %0d retransmissions, 3 were sent", sptr_oe_m_retransmits(0)));
+
+  // RTT samples from a venue that acknowledges after 600 cycles, under a higher RTO_MAX
+  reg_wr(OE_REG_RTO_MAX, 600);
+  tm_rto_max = 600;
+  sptr_oe_v_set_ack_delay(0, 600);
+  for (int i = 0; i < 4; i++) begin
+    send_one(0, 64, m);
+    wait_quiet();
+  end
+  sptr_oe_v_set_ack_delay(0, 0);
+  model_rto(0, least, most);
+  $display("RTO after four samples of about 60 ticks: %0d to %0d ticks", least, most);
+  if (most <= 2 * tm_rto_init)
+    tb_fail($sformatf("model RTO %0d to %0d ticks after samples of 60 ticks", least, most));
+  sptr_oe_v_drop_next(0, 0, 1);
+  mark = tx_segs.size();
+  send_one(0, 64, m);
+  tx_wait(0, F_DATA, after_frame(m), 8000, "retransmission after the samples", g, index);
+  if (g != null) check_timeout("retransmission after RTT samples", g.offered - m.frame_t, least, most);
+  wait_quiet();
+
+  // Karn's rule
+  model_rto(0, before_least, before_most);
+  sptr_oe_v_set_ack_delay(0, before_most * SESS_TICK + 1500);
+  mark = tx_segs.size();
+  send_one(0, 64, m);
+  tx_wait(0, F_DATA, after_frame(m), before_most * SESS_TICK + 1000, "spurious retransmission", g,
+          index);
+  wait_quiet();
+  sptr_oe_v_set_ack_delay(0, 0);
+  model_rto(0, least, most);
+  $display("RTO before the spurious retransmission %0d to %0d, after %0d to %0d ticks",
+           before_least, before_most, least, most);
+  if (least < min_int(2 * before_least, tm_rto_max) - 1)
+    tb_fail($sformatf("model RTO %0d after a backoff from %0d without a sample", least,
+                      before_least));
+  sptr_oe_v_drop_next(0, 0, 1);
+  mark = tx_segs.size();
+  send_one(0, 64, m);
+  tx_wait(0, F_DATA, after_frame(m), tm_rto_max * SESS_TICK + 2000,
+          "retransmission after Karn's rule", g, index);
+  if (g != null)
+    check_timeout("retransmission after a retransmitted segment's ACK", g.offered - m.frame_t,
+                  least, most);
+  sess_finish("rto_backoff");
+endtask
+
+// FAST RETRANSMIT
+
+// The first of six segments is lost; the venue's duplicate ACKs for the others bring one
+// resend of it long before the timeout, and the timer and RTO are left alone.
+task automatic t_fast_retransmit();
+  oe_msg m[6];
+  oe_seg g;
+  int mark, rmark, index, dups, least, most, least_after, most_after;
+  sess_setup(2, 400, 1000, 8);
+  sptr_oe_v_set_ack_delay(0, 0);
+  model_rto(0, least, most);
+  sptr_oe_v_drop_next(0, 0, 1);
+  mark = tx_segs.size();
+  rmark = rx_segs.size();
+  for (int i = 0; i < 6; i++) begin
+    m[i] = new_msg(0, 0, 64);
+    build_beats(m[i]);
+    send(m[i]);
+  end
+  wait_record(m[5]);
+  tx_wait(0, F_DATA, after_frame(m[5]), 3000, "fast retransmission", g, index);
+  if (g != null) begin
+    if (g.seq != m[0].frame_seq)
+      tb_fail($sformatf("fast retransmission at %h, the lost segment is at %h", g.seq,
+                        m[0].frame_seq));
+    if (g.offered - m[0].frame_t > tm_rto_init * SESS_TICK / 2)
+      tb_fail($sformatf("fast retransmission %0d cycles after the commit, RTO is %0d cycles",
+                        g.offered - m[0].frame_t, tm_rto_init * SESS_TICK));
+  end
+  dups = 0;
+  for (int i = rmark; i < rx_segs.size(); i++)
+    if (rx_segs[i].session == 0 && rx_segs[i].ack == m[0].frame_seq && rx_segs[i].length == 0)
+      dups++;
+  if (dups < 3) tb_fail($sformatf("the venue sent %0d duplicate ACKs, 3 at least needed", dups));
+  wait_quiet();
+  repeat (2 * tm_rto_init * SESS_TICK) @(posedge clk);
+  if (tx_count(0, F_DATA, mark) != 7)
+    tb_fail($sformatf("%0d data frames for 6 messages and one fast retransmission",
+                      tx_count(0, F_DATA, mark)));
+  model_rto(0, least_after, most_after);
+  $display("fast retransmit: %0d duplicate ACKs, RTO %0d to %0d before, %0d to %0d after", dups,
+           least, most, least_after, most_after);
+  sess_finish("fast_retransmit");
+endtask
+
+// RETRY_RESET AGAINST A SILENT VENUE
+
+// RETRY_MAX expiries without an answer: RETRY_MAX - 1 resends with backoff, then RST, CLOSED
+// and RETRY_RESET. A RETRY_MAX of 0 acts as 1: the first expiry resets.
+task automatic retry_case(int s, int retry_max);
+  oe_msg m;
+  oe_seg g;
+  int mark, index, resends, expected;
+  longint start;
+  reg_wr(OE_REG_RETRY_MAX, retry_max);
+  tm_retry_max = retry_max;
+  expected = (retry_max == 0) ? 0 : retry_max - 1;
+  sptr_oe_v_set_silent(s, 1);
+  mark = tx_segs.size();
+  send_one(s, 200, m);
+  expect_outcome(m, OE_OUT_SENT, "message to a silent venue");
+  mark = after_frame(m);
+  start = m.frame_t;
+  ev_expect(s, OE_EV_RETRY_RESET);
+  resends = 0;
+  for (int i = 0; i <= expected; i++) begin
+    int timeout;
+    timeout = min_int(tm_rto_init << i, tm_rto_max);
+    if (i < expected) begin
+      tx_wait(s, F_DATA, mark, 2 * timeout * SESS_TICK + 1000,
+              $sformatf("session %0d resend %0d", s, i + 1), g, mark);
+      if (g == null) return;
+      resends++;
+      if (g.seq != m.frame_seq) tb_fail($sformatf("resend at %h, segment at %h", g.seq, m.frame_seq));
+    end else begin
+      tx_wait(s, F_RST, mark, 2 * timeout * SESS_TICK + 1000, $sformatf("session %0d RST", s), g,
+              index);
+      if (g == null) return;
+      if (g.seq != m.frame_seq + 200)
+        tb_fail($sformatf("RST at %h, snd_nxt is %h", g.seq, m.frame_seq + 200));
+      sess_reset_seen(s);
+    end
+    check_timeout($sformatf("session %0d expiry %0d", s, i + 1), g.offered - start, timeout,
+                  timeout);
+    start = g.offered;
+  end
+  if (tx_count(s, F_DATA, mark) != 0)
+    tb_fail($sformatf("session %0d: %0d resends after the RST", s, tx_count(s, F_DATA, mark)));
+  ev_wait(s, OE_EV_RETRY_RESET, 2000, "retry reset");
+  state_check(s, OE_ST_CLOSED, "after RETRY_RESET");
+  sess_known[s] = 2;
+  send_one(s, 20, m);
+  expect_outcome(m, OE_OUT_STATE, "message after RETRY_RESET");
+  sptr_oe_v_set_silent(s, 0);
+  $display("session %0d, RETRY_MAX %0d: %0d resends, then RST", s, retry_max, resends);
+endtask
+
+task automatic t_retry_reset();
+  sess_setup(3, 40, 120, 4);
+  retry_case(0, 4);
+  retry_case(1, 0);
+  retry_case(2, 1);
+  sess_finish("retry_reset");
+endtask
+
+// ZERO WINDOW, DESIGN REVIEW E5
+
+// The venue's window closes with everything acknowledged. Probes at snd_una - 1 back off to
+// RTO_MAX and are answered for many RTO_MAX periods, far more than RETRY_MAX expiries, and the
+// session stays up. A message then is refused for the window. On session 1 the window opens
+// again and the probes stop. Then session 0's venue falls silent, and RETRY_MAX unanswered
+// expiries reset it.
+task automatic t_e5_zero_window();
+  oe_msg m;
+  oe_seg g;
+  int mark, probes, index;
+  longint last, start, stop;
+  venue_window[0] = 1000;
+  venue_window[1] = 1000;
+  sess_setup(2, 40, 100, 4);
+  for (int s = 0; s < 2; s++) sptr_oe_v_set_rcv_window(s, 0, cyc);
+  mark = tx_segs.size();
+  for (int s = 0; s < 2; s++) begin
+    send_one(s, 512, m);
+    expect_outcome(m, OE_OUT_SENT, "first half of the window");
+    send_one(s, 488, m);
+    expect_outcome(m, OE_OUT_SENT, "second half of the window");
+  end
+  wait_settled(5000, "window filled");
+  repeat (16) @(posedge clk);
+  for (int s = 0; s < 2; s++)
+    reg_check(sreg(s, OE_SR_WINDOW), 32'hFFFF, 0, $sformatf("session %0d peer window at cycle %0d", s, cyc));
+  start = cyc;
+
+  // answered probes for ten RTO_MAX periods
+  send_one(0, 10, m);
+  expect_outcome(m, OE_OUT_WINDOW, "message into a zero window");
+  mark = tx_segs.size();
+  last = -1;
+  probes = 0;
+  while (cyc < start + 10 * tm_rto_max * SESS_TICK) begin
+    tx_wait(0, F_ACK, mark, 2 * tm_rto_max * SESS_TICK, "probe", g, mark);
+    if (g == null) break;
+    if (g.length != 0 || g.seq != sptr_oe_m_snd_una(0) - 1) continue;
+    probes++;
+    if (last >= 0 && g.offered - last > longint'(tm_rto_max) * SESS_TICK + late_slack())
+      tb_fail($sformatf("probe %0d comes %0d cycles after the one before, RTO_MAX is %0d cycles",
+                        probes, g.offered - last, tm_rto_max * SESS_TICK));
+    last = g.offered;
+    if (probes == 3) begin
+      sptr_oe_v_set_rcv_window(1, 4000, cyc);
+      stop = cyc;
+    end
+  end
+  $display("e5: %0d answered probes in %0d cycles, RETRY_MAX %0d", probes, cyc - start,
+           tm_retry_max);
+  if (probes < tm_retry_max + 4)
+    tb_fail($sformatf("%0d probes in ten RTO_MAX periods", probes));
+  state_check(0, OE_ST_ESTABLISHED, "after answered probes");
+  if (sptr_oe_v_count(0, VC_PROBES) < probes - 1)
+    tb_fail($sformatf("the venue answered %0d probes of %0d", sptr_oe_v_count(0, VC_PROBES),
+                      probes));
+
+  // session 1: the window opened, so its probes stopped and data flows
+  begin
+    int late;
+    late = 0;
+    for (int i = 0; i < tx_segs.size(); i++)
+      if (tx_segs[i].session == 1 && tx_segs[i].length == 0 && tx_segs[i].flags == F_ACK &&
+          tx_segs[i].offered > stop + 2 * tm_rto_max * SESS_TICK)
+        late++;
+    if (late > 0) tb_fail($sformatf("session 1: %0d probes after its window opened", late));
+  end
+  send_one(1, 300, m);
+  expect_outcome(m, OE_OUT_SENT, "message after the window opened");
+
+  // silence
+  sptr_oe_v_set_silent(0, 1);
+  mark = tx_segs.size();
+  ev_expect(0, OE_EV_RETRY_RESET);
+  tx_wait(0, F_RST, mark, (tm_retry_max + 2) * tm_rto_max * SESS_TICK, "RST after silent probes", g,
+          index);
+  if (g != null) begin
+    probes = 0;
+    for (int i = mark; i < index; i++)
+      if (tx_segs[i].session == 0 && tx_segs[i].flags == F_ACK && tx_segs[i].length == 0) probes++;
+    $display("e5: %0d unanswered probes, then RST", probes);
+    if (probes < tm_retry_max - 1 || probes > tm_retry_max)
+      tb_fail($sformatf("%0d probes to a silent venue before the RST, RETRY_MAX %0d", probes,
+                        tm_retry_max));
+    sess_reset_seen(0);
+  end
+  ev_wait(0, OE_EV_RETRY_RESET, 4000, "silent probes");
+  state_check(0, OE_ST_CLOSED, "after silent probes");
+  sptr_oe_v_set_silent(0, 0);
+  sess_finish("e5_zero_window");
+endtask
+
+// RST AND SYN, RFC 5961
+
+// An ACK of session s sent within a few cycles of the venue frame at index at
+task automatic challenge_check(int s, int at, int mark, string what);
+  oe_seg g;
+  int index;
+  tx_wait(s, F_ACK, mark, 400, what, g, index);
+  if (g == null) return;
+  if (g.offered - rx_segs[at].last > 64)
+    tb_fail($sformatf("%s: challenge ACK %0d cycles after the segment", what,
+                      g.offered - rx_segs[at].last));
+  if (g.ack != sptr_oe_m_rcv_nxt(s))
+    tb_fail($sformatf("%s: challenge ACK number %h, rcv_nxt %h", what, g.ack, sptr_oe_m_rcv_nxt(s)));
+endtask
+
+task automatic t_rst_rfc5961();
+  oe_msg m;
+  oe_seg g;
+  int mark, rmark, index, challenges;
+  int out_offsets[3] = '{65535 + 200, 70000, -100};
+  sess_setup(4);
+  for (int s = 0; s < 4; s++) sptr_oe_v_send(s, 300, cyc);
+  wait_quiet();
+  challenges = sptr_oe_v_count(0, VC_CHALLENGES);
+
+  // SYN in ESTABLISHED
+  mark = tx_segs.size();
+  rmark = rx_segs.size();
+  sptr_oe_v_send_syn(0, cyc);
+  venue_wait(0, F_SYN, F_SYN, rmark, 2000, "SYN", g, index);
+  if (g != null) challenge_check(0, index - 1, mark, "SYN in ESTABLISHED");
+  wait_quiet();
+
+  // RST inside the window
+  mark = tx_segs.size();
+  rmark = rx_segs.size();
+  sptr_oe_v_send_rst(0, 100, 1, cyc);
+  venue_wait(0, 1 << OE_TCP_RST, 1 << OE_TCP_RST, rmark, 2000, "RST in window", g, index);
+  if (g != null) challenge_check(0, index - 1, mark, "RST inside the window");
+  wait_quiet();
+  if (sptr_oe_v_count(0, VC_CHALLENGES) != challenges + 2)
+    tb_fail($sformatf("the venue saw %0d challenge ACKs, 2 expected",
+                      sptr_oe_v_count(0, VC_CHALLENGES) - challenges));
+  state_check(0, OE_ST_ESTABLISHED, "after a SYN and an RST in the window");
+
+  // RSTs outside the window, without and with the ACK flag, and below rcv_nxt
+  foreach (out_offsets[i]) begin
+    rmark = rx_segs.size();
+    sptr_oe_v_send_rst(0, out_offsets[i], i != 1, cyc);
+    venue_wait(0, 1 << OE_TCP_RST, 1 << OE_TCP_RST, rmark, 2000,
+               $sformatf("RST at rcv_nxt %0d", out_offsets[i]), g, index);
+    tx_none(0, 600, $sformatf("RST at rcv_nxt %0d", out_offsets[i]));
+  end
+  state_check(0, OE_ST_ESTABLISHED, "after RSTs outside the window");
+
+  // RST at rcv_nxt
+  mark = tx_segs.size();
+  rmark = rx_segs.size();
+  ev_expect(1, OE_EV_PEER_RST);
+  sptr_oe_v_send_rst(1, 0, 1, cyc);
+  venue_wait(1, 1 << OE_TCP_RST, 1 << OE_TCP_RST, rmark, 2000, "RST at rcv_nxt", g, index);
+  sess_reset_seen(1);
+  tx_none(1, 1000, "RST at rcv_nxt");
+  ev_wait(1, OE_EV_PEER_RST, 2000, "RST at rcv_nxt");
+  state_check(1, OE_ST_CLOSED, "after an RST at rcv_nxt");
+  sess_known[1] = 2;
+  send_one(1, 40, m);
+  expect_outcome(m, OE_OUT_STATE, "message after PEER_RST");
+
+  // an RST in CLOSED is dropped
+  sptr_oe_v_send_rst(1, 0, 1, cyc);
+  tx_none(1, 1000, "RST in CLOSED");
+
+  // the other sessions carry on
+  for (int i = 0; i < 20; i++) send_msg(i % 4 == 1 ? 0 : i % 4, i % 2, rand_length(), 0, 1, VM_NOW, 10);
+  for (int s = 0; s < 4; s++) if (s != 1) sptr_oe_v_send(s, 500, cyc);
+  sess_finish("rst_rfc5961");
+endtask
+
+// CLOSE BY US
+
+// Close with data acknowledged late: FIN at the end of the data, FIN_WAIT_1 while the ACK of
+// the FIN is lost, the FIN again on expiry, FIN_WAIT_2 on its ACK, TIME_WAIT on the peer's FIN (ACKed at once), CLOSED with the CLOSED event after
+// TIME_WAIT ticks. Then the session opens again and carries data.
+task automatic t_close_ours();
+  oe_msg m;
+  oe_seg g, fin;
+  int mark, rmark, index;
+  longint peer_fin;
+  sess_setup(2);
+  sptr_oe_v_set_ack_delay(0, 200);
+  for (int i = 0; i < 3; i++) send_msg(0, 0, 100);
+  wait_records();
+  wait_quiet();
+  mark = tx_segs.size();
+  sptr_oe_v_drop_next(0, 1, 1);
+  cmd_close(0);
+  tx_wait(0, F_FIN, mark, 1000, "FIN", fin, index);
+  if (fin != null && fin.seq != frame_seq_next[0])
+    tb_fail($sformatf("FIN at %h, snd_nxt %h", fin.seq, frame_seq_next[0]));
+  repeat (40) @(posedge clk);
+  state_check(0, OE_ST_FIN_WAIT_1, "FIN sent, its ACK lost");
+  tx_wait(0, F_FIN, index, 2 * tm_rto_init * SESS_TICK + 1000, "FIN sent again", g, index);
+  if (g != null && fin != null && g.seq != fin.seq)
+    tb_fail($sformatf("FIN sent again at %h, first at %h", g.seq, fin.seq));
+  state_wait(0, OE_ST_FIN_WAIT_2, 2000, "FIN acknowledged");
+  reg_check(sreg(0, OE_SR_SND_NXT), 32'hFFFF_FFFF, frame_seq_next[0] + 1, "SND_NXT after the FIN");
+  reg_check(sreg(0, OE_SR_SND_UNA), 32'hFFFF_FFFF, frame_seq_next[0] + 1, "SND_UNA after the FIN");
+  send_one(0, 30, m);
+  expect_outcome(m, OE_OUT_STATE, "message in FIN_WAIT_2");
+  repeat (1000) @(posedge clk);
+  state_check(0, OE_ST_FIN_WAIT_2, "FIN_WAIT_2 has no time limit");
+
+  // peer FIN
+  mark = tx_segs.size();
+  rmark = rx_segs.size();
+  ev_expect(0, OE_EV_CLOSED);
+  sptr_oe_v_close(0, cyc);
+  venue_wait(0, 1 << OE_TCP_FIN, 1 << OE_TCP_FIN, rmark, 3000, "peer FIN", g, index);
+  if (g != null) begin
+    int unsigned fin_end;
+    peer_fin = g.last;
+    fin_end = g.seq + g.length + 1;
+    tx_wait(0, F_ACK, mark, 400, "ACK of the peer FIN", g, index);
+    if (g != null && g.ack != fin_end)
+      tb_fail($sformatf("ACK of the peer FIN carries %h, expected %h", g.ack, fin_end));
+    if (g != null && g.offered - peer_fin > 64)
+      tb_fail($sformatf("ACK of the peer FIN %0d cycles after it", g.offered - peer_fin));
+    state_check(0, OE_ST_TIME_WAIT, "peer FIN in FIN_WAIT_2");
+    ev_wait(0, OE_EV_CLOSED, tm_time_wait * SESS_TICK + 2000, "TIME_WAIT");
+    check_timeout("TIME_WAIT, from the peer FIN to the CLOSED event read", cyc - peer_fin,
+                  tm_time_wait, tm_time_wait + 8);
+  end
+  state_check(0, OE_ST_CLOSED, "after TIME_WAIT");
+  sess_known[0] = 2;
+
+  // a new incarnation
+  open_one(0, 32'h1234_5678, 32'h8765_4321);
+  for (int i = 0; i < 5; i++) send_msg(0, i % 2, rand_length(), 0, 1, VM_NOW, 5);
+  sptr_oe_v_send(0, 700, cyc);
+  sess_finish("close_ours");
+endtask
+
+// CLOSE BY THE PEER FIRST
+
+// The venue closes first: CLOSE_WAIT with PEER_FIN, messages still SENT, a FIN sent again by
+// the venue (our ACK of it lost) is ACKed again, then our close: LAST_ACK and CLOSED with the
+// CLOSED event on the ACK of our FIN.
+task automatic t_close_peer_first();
+  oe_msg m;
+  oe_seg g;
+  int mark, rmark, index, acks;
+  int unsigned fin_ack;
+  sess_setup(2);
+  sptr_oe_v_set_rto(1, 600, 2400);
+  sptr_oe_v_send(1, 200, cyc);
+  wait_quiet();
+  rmark = rx_segs.size();
+  mark = tx_segs.size();
+  ev_expect(1, OE_EV_PEER_FIN);
+  sptr_oe_v_drop_next(1, 0, 1);
+  sptr_oe_v_close(1, cyc);
+  venue_wait(1, 1 << OE_TCP_FIN, 1 << OE_TCP_FIN, rmark, 3000, "peer FIN", g, index);
+  fin_ack = (g != null) ? g.seq + g.length + 1 : 0;
+  ev_wait(1, OE_EV_PEER_FIN, 2000, "peer FIN");
+  state_check(1, OE_ST_CLOSE_WAIT, "peer FIN in ESTABLISHED");
+  reg_check(sreg(1, OE_SR_RCV_NXT), 32'hFFFF_FFFF, fin_ack, "RCV_NXT after the peer FIN");
+
+  // the venue resends its FIN
+  venue_wait(1, 1 << OE_TCP_FIN, 1 << OE_TCP_FIN, index, 4000, "peer FIN again", g, index);
+  repeat (200) @(posedge clk);
+  acks = 0;
+  for (int i = mark; i < tx_segs.size(); i++)
+    if (tx_segs[i].session == 1 && tx_segs[i].flags == F_ACK && tx_segs[i].ack == fin_ack) acks++;
+  if (acks != 2) tb_fail($sformatf("%0d ACKs of the peer FIN, sent and sent again", acks));
+
+  // data still flows out in CLOSE_WAIT
+  for (int i = 0; i < 4; i++) begin
+    send_one(1, 64 + i, m);
+    expect_outcome(m, OE_OUT_SENT, "message in CLOSE_WAIT");
+  end
+  wait_quiet();
+  sptr_oe_v_set_ack_delay(1, 200);
+  mark = tx_segs.size();
+  ev_expect(1, OE_EV_CLOSED);
+  sptr_oe_v_drop_next(1, 1, 1);
+  cmd_close(1);
+  tx_wait(1, F_FIN, mark, 1000, "our FIN", g, index);
+  if (g != null && g.seq != frame_seq_next[1])
+    tb_fail($sformatf("FIN at %h, snd_nxt %h", g.seq, frame_seq_next[1]));
+  repeat (40) @(posedge clk);
+  state_check(1, OE_ST_LAST_ACK, "our FIN after the peer's, its ACK lost");
+  ev_wait(1, OE_EV_CLOSED, 2 * tm_rto_init * SESS_TICK + 3000, "ACK of our FIN sent again");
+  state_check(1, OE_ST_CLOSED, "LAST_ACK acknowledged");
+  sess_known[1] = 2;
+  tx_none(1, 500, "after LAST_ACK");
+  sess_finish("close_peer_first");
+endtask
+
+// SIMULTANEOUS CLOSE AND A LOST FIN
+
+// Session 0: our FIN is lost, the venue's FIN (which cannot acknowledge ours) arrives in
+// FIN_WAIT_1, so CLOSING; our FIN is sent again on expiry at snd_nxt - 1, its ACK gives
+// TIME_WAIT, then CLOSED. Session 1: a lost FIN alone is sent again after the RTO, and
+// FIN_WAIT_1 lasts until its ACK.
+task automatic t_close_simultaneous();
+  oe_seg g, first;
+  int mark, rmark, index;
+  sess_setup(2);
+  mark = tx_segs.size();
+  sptr_oe_v_drop_next(0, 0, 1);
+  ev_expect(0, OE_EV_CLOSED);
+  cmd_close(0);
+  tx_wait(0, F_FIN, mark, 1000, "FIN", first, mark);
+  rmark = rx_segs.size();
+  sptr_oe_v_close(0, cyc);
+  venue_wait(0, 1 << OE_TCP_FIN, 1 << OE_TCP_FIN, rmark, 3000, "peer FIN", g, index);
+  repeat (40) @(posedge clk);
+  state_check(0, OE_ST_CLOSING, "peer FIN in FIN_WAIT_1");
+  tx_wait(0, F_FIN, mark, 2 * tm_rto_init * SESS_TICK + 1000, "FIN sent again", g, index);
+  if (g != null && first != null) begin
+    if (g.seq != first.seq) tb_fail($sformatf("FIN sent again at %h, first at %h", g.seq, first.seq));
+    check_timeout("FIN sent again", g.offered - first.last, tm_rto_init, tm_rto_init);
+  end
+  ev_wait(0, OE_EV_CLOSED, tm_time_wait * SESS_TICK + 4000, "CLOSING to CLOSED");
+  state_check(0, OE_ST_CLOSED, "after CLOSING and TIME_WAIT");
+  sess_known[0] = 2;
+
+  // lost FIN
+  mark = tx_segs.size();
+  sptr_oe_v_drop_next(1, 0, 1);
+  cmd_close(1);
+  tx_wait(1, F_FIN, mark, 1000, "FIN", first, mark);
+  repeat (tm_rto_init * SESS_TICK / 2) @(posedge clk);
+  state_check(1, OE_ST_FIN_WAIT_1, "FIN lost");
+  tx_wait(1, F_FIN, mark, 2 * tm_rto_init * SESS_TICK + 1000, "lost FIN sent again", g, index);
+  if (g != null && first != null) begin
+    if (g.seq != first.seq) tb_fail($sformatf("FIN sent again at %h, first at %h", g.seq, first.seq));
+    check_timeout("lost FIN sent again", g.offered - first.last, tm_rto_init, tm_rto_init);
+  end
+  state_wait(1, OE_ST_FIN_WAIT_2, 2000, "FIN sent again and acknowledged");
+  sess_finish("close_simultaneous");
+endtask
+
+// CLOSE AND ABORT WITH MESSAGES QUEUED AND IN FLIGHT
+
+// Messages are queued faster than the MAC takes them, and the venue acknowledges late. A
+// close lets every message taken before it launch first, then the FIN follows at the end of
+// their data; messages after it are refused with STATE. An abort closes at once: RST at
+// snd_nxt, the ABORTED event, and every message still queued resolves CLOSED, its verdict
+// still taken.
+task automatic queue_burst(int s, int count, output oe_msg list[$]);
+  for (int i = 0; i < count; i++) begin
+    oe_msg m;
+    m = new_msg(s, i % 3 == 2, 100 + i);
+    build_beats(m);
+    send(m);
+    if (m.spec) give_verdict(m, 1, VM_NOW, 0);
+    list.push_back(m);
+  end
+endtask
+
+task automatic t_close_queued();
+  oe_msg burst[$], late[$];
+  oe_seg fin;
+  int mark, index, sent_end;
+  longint c;
+  bit [1:0] resp;
+  sess_setup(2);
+  sptr_oe_v_set_ack_delay(0, 300);
+  mark = tx_segs.size();
+  queue_burst(0, 7, burst);
+  while (burst[6].f_acc < 0) @(posedge clk);
+  reg_wr(sreg(0, OE_SR_COMMAND), OE_CMD_CLOSE);
+  c = cyc;
+  sess_known[0] = 0;
+  repeat (16) @(posedge clk);
+  queue_burst(0, 3, late);
+  wait_records();
+  sent_end = sess_iss[0] + 1;
+  foreach (burst[i]) begin
+    if (burst[i].f_acc < c - 2) expect_outcome(burst[i], OE_OUT_SENT, "message taken before the close");
+    if (burst[i].outcome == OE_OUT_SENT) sent_end = burst[i].rec_seq + burst[i].payload.size();
+    if (burst[i].f_acc > c + 8) expect_outcome(burst[i], OE_OUT_STATE, "message after the close");
+  end
+  foreach (late[i]) expect_outcome(late[i], OE_OUT_STATE, "message after the close");
+  tx_wait(0, F_FIN, mark, 4000, "FIN after queued messages", fin, index);
+  if (fin != null) begin
+    if (fin.seq != sent_end) tb_fail($sformatf("FIN at %h, the SENT data ends at %h", fin.seq, sent_end));
+    for (int i = index; i < tx_segs.size(); i++)
+      if (tx_segs[i].session == 0 && tx_segs[i].flags == F_DATA && tx_segs[i].cls == TX_MESSAGE)
+        tb_fail("a message frame after the FIN");
+    foreach (burst[i])
+      if (burst[i].framed && fin.offered < burst[i].frame_t) tb_fail("FIN ahead of a queued message");
+  end
+  state_wait(0, OE_ST_FIN_WAIT_2, 6000, "queued data and FIN acknowledged");
+  sess_finish("close_queued");
+endtask
+
+task automatic t_abort_queued();
+  oe_msg burst[$], late[$];
+  oe_seg rst;
+  int mark, index, closed, sent;
+  longint c;
+  sess_setup(2);
+  sptr_oe_v_set_ack_delay(0, 300);
+  mark = tx_segs.size();
+  queue_burst(0, 7, burst);
+  while (burst[6].f_acc < 0) @(posedge clk);
+  ev_expect(0, OE_EV_ABORTED);
+  reg_wr(sreg(0, OE_SR_COMMAND), OE_CMD_ABORT);
+  c = cyc;
+  sess_known[0] = 0;
+  repeat (16) @(posedge clk);
+  queue_burst(0, 3, late);
+  wait_records();
+  tx_wait(0, F_RST, mark, 2000, "RST of the abort", rst, index);
+  closed = 0;
+  sent = 0;
+  foreach (burst[i]) begin
+    if (burst[i].outcome == OE_OUT_CLOSED) closed++;
+    else if (burst[i].outcome == OE_OUT_SENT) begin
+      sent++;
+      if (closed > 0) tb_fail($sformatf("message %0d SENT after a CLOSED one", burst[i].id));
+      if (rst != null && burst[i].frame_start > rst.offered)
+        tb_fail($sformatf("message %0d framed after the RST", burst[i].id));
+    end else if (burst[i].f_acc < c)
+      tb_fail($sformatf("message %0d queued at the abort is %s", burst[i].id,
+                        outcome_name(burst[i].outcome)));
+  end
+  foreach (late[i]) expect_outcome(late[i], OE_OUT_STATE, "message after the abort");
+  if (closed == 0) tb_fail("no queued message was left to resolve CLOSED");
+  if (rst != null && rst.seq != frame_seq_next[0])
+    tb_fail($sformatf("RST at %h, snd_nxt %h", rst.seq, frame_seq_next[0]));
+  $display("abort: %0d messages SENT, %0d CLOSED", sent, closed);
+  ev_wait(0, OE_EV_ABORTED, 2000, "abort");
+  state_check(0, OE_ST_CLOSED, "after the abort");
+  sess_reset_seen(0);
+  tx_none(0, 1000, "after the abort's RST");
+
+  // the whole send buffer comes back: a new incarnation fills it
+  open_one(0, 32'h7FFF_FFF0, 32'h0000_0100);
+  for (int i = 0; i < (1 << DESC_AW); i++) send_msg(0, 0, 16 * (1 << SBUF_AW) / (1 << DESC_AW));
+  wait_records();
+  for (int i = msgs.size() - (1 << DESC_AW); i < msgs.size(); i++)
+    expect_outcome(msgs[i], OE_OUT_SENT, "message of the new incarnation");
+  sess_finish("abort_queued");
+endtask
+
+// SYN RETRIES AND CLOSE IN SYN_SENT
+
+// A silent venue: RETRY_MAX SYNs at ISS with backoff, then OPEN_FAILED and CLOSED. A close in
+// SYN_SENT ends the open at once with the CLOSED event and no further SYN. Both open once the
+// venue answers.
+task automatic t_syn_retries();
+  oe_seg g;
+  int mark, index;
+  longint start;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  timers_set(40, 20, 120, 4, 50);
+  config_global();
+  for (int s = 0; s < 2; s++) begin
+    config_session(s, 32'hFFFF_FFFE - s, 65535, sess_inflight[s]);
+    sptr_oe_v_config(s, sess_rmac[s], sess_rip[s], sess_rport[s], 32'h4000_0000 * s, venue_mss[s],
+                     venue_window[s]);
+    sptr_oe_v_set_silent(s, 1);
+  end
+
+  // retries
+  mark = tx_segs.size();
+  ev_expect(0, OE_EV_OPEN_FAILED);
+  cmd_open(0);
+  start = -1;
+  for (int i = 0; i < tm_retry_max; i++) begin
+    tx_wait(0, F_SYN, mark, 2 * tm_rto_max * SESS_TICK + 1000, $sformatf("SYN %0d", i + 1), g, mark);
+    if (g == null) break;
+    if (g.seq != sess_iss[0]) tb_fail($sformatf("SYN %0d at %h, ISS %h", i + 1, g.seq, sess_iss[0]));
+    if (i == 0) state_check(0, OE_ST_SYN_SENT, "SYN sent");
+    if (start >= 0)
+      check_timeout($sformatf("SYN %0d", i + 1), g.offered - start,
+                    min_int(tm_rto_init << (i - 1), tm_rto_max),
+                    min_int(tm_rto_init << (i - 1), tm_rto_max));
+    start = g.offered;
+  end
+  ev_wait(0, OE_EV_OPEN_FAILED, 2 * tm_rto_max * SESS_TICK + 2000, "SYN retries");
+  if (tx_count(0, F_SYN, 0) != tm_retry_max)
+    tb_fail($sformatf("%0d SYNs, RETRY_MAX %0d", tx_count(0, F_SYN, 0), tm_retry_max));
+  state_check(0, OE_ST_CLOSED, "after OPEN_FAILED");
+  reg_check(sreg(0, OE_SR_SND_UNA), 32'hFFFF_FFFF, sess_iss[0], "SND_UNA after OPEN_FAILED");
+
+  // close in SYN_SENT
+  mark = tx_segs.size();
+  ev_expect(1, OE_EV_CLOSED);
+  cmd_open(1);
+  tx_wait(1, F_SYN, mark, 1000, "SYN", g, index);
+  cmd_close(1);
+  ev_wait(1, OE_EV_CLOSED, 1000, "close in SYN_SENT");
+  state_check(1, OE_ST_CLOSED, "close in SYN_SENT");
+  tx_none(1, 3 * tm_rto_init * SESS_TICK, "close in SYN_SENT");
+
+  // the venue answers
+  for (int s = 0; s < 2; s++) begin
+    sptr_oe_v_set_silent(s, 0);
+    open_one(s, sess_iss[s], 32'h4000_0000 * s + 77);
+    for (int i = 0; i < 4; i++) send_msg(s, 0, rand_length());
+    sptr_oe_v_send(s, 400, cyc);
+  end
+  sess_finish("syn_retries");
+endtask
+
+// REOPEN: A MESSAGE OF THE OLD INCARNATION
+
+// With m_sts held off, launches stop once the status FIFO is full, so messages of session 0
+// stay queued. The session is aborted and opened again; released, those messages resolve
+// CLOSED and never reach the new connection, while messages taken after the open are SENT on it.
+task automatic t_reopen_incarnation();
+  oe_msg m, old[$], fresh[$];
+  longint last_frame;
+  sess_setup(2);
+  sts_mode = BP_HOLD;
+
+  // fill the status FIFO with session 1 until launches stop
+  last_frame = cyc;
+  for (int i = 0; i < 200 && cyc - last_frame < 600; i++) begin
+    int frames;
+    frames = mtx_frames;
+    m = new_msg(1, 0, 32);
+    build_beats(m);
+    send(m);
+    repeat (120) @(posedge clk);
+    if (mtx_frames != frames) last_frame = cyc;
+  end
+  for (int i = 0; i < 2; i++) begin
+    m = new_msg(0, i, 40 + i);
+    build_beats(m);
+    send(m);
+    if (m.spec) give_verdict(m, 1, VM_NOW, 0);
+    old.push_back(m);
+  end
+  while (old[1].f_acc < 0 && cyc - last_frame < 20000) @(posedge clk);
+  if (old[1].f_acc < 0) tb_fail("messages of session 0 not taken while launches were stopped");
+  repeat (100) @(posedge clk);
+  foreach (old[i]) if (old[i].framed) tb_fail("a message of session 0 was launched");
+
+  ev_expect(0, OE_EV_ABORTED);
+  cmd_abort(0);
+  ev_wait(0, OE_EV_ABORTED, 2000, "abort");
+  sess_reset_seen(0);
+  open_one(0, 32'hFFFF_FFF8, 32'hFFFF_FF00);
+  for (int i = 0; i < 2; i++) begin
+    m = new_msg(0, 0, 50 + i);
+    build_beats(m);
+    send(m);
+    fresh.push_back(m);
+  end
+  repeat (50) @(posedge clk);
+  sts_mode = BP_READY;
+  foreach (old[i]) expect_outcome(old[i], OE_OUT_CLOSED, "message of the old incarnation");
+  foreach (fresh[i]) expect_outcome(fresh[i], OE_OUT_SENT, "message of the new incarnation");
+  sess_known[0] = 1;
+  sess_finish("reopen_incarnation");
+endtask
+
+// SEQUENCE NUMBERS ACROSS 2^32
+
+// Both sides start just below 2^32, traffic crosses the wrap both ways with segments lost in
+// both directions, so retransmissions, ACKs, duplicate ACKs and the FIN all meet the wrap.
+task automatic t_seq_wrap();
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  timers_set(40, 20, 120, 8, 50);
+  reg_wr(OE_REG_ACK_DELAY, 200);
+  config_global();
+  for (int s = 0; s < SESSIONS; s++) begin
+    sess_known[s] = 2;
+    open_one(s, 32'hFFFF_FFFF - 700 * s - 1, 32'hFFFF_FFFF - 600 * s - 3);
+  end
+  for (int round = 0; round < 4; round++) begin
+    for (int s = 0; s < SESSIONS; s++) begin
+      if (round == 1) sptr_oe_v_drop_next(s, 0, 1);
+      if (round == 2) sptr_oe_v_drop_next(s, 1, 1);
+      for (int i = 0; i < 3; i++) send_msg(s, i == 1, 1 + $urandom % 300, 0, 1, VM_NOW, 10);
+      sptr_oe_v_send(s, 1 + $urandom % 500, cyc);
+    end
+    wait_quiet();
+  end
+  if (!cover_hits.exists("c_sent_across_sequence_wrap") ||
+      !cover_hits.exists("c_rx_across_sequence_wrap"))
+    tb_fail("traffic did not cross 2^32 in both directions");
+  for (int s = 0; s < SESSIONS; s++) begin
+    oe_seg g;
+    int mark, index;
+    mark = tx_segs.size();
+    cmd_close(s);
+    tx_wait(s, F_FIN, mark, 2000, "FIN after the wrap", g, index);
+    if (g != null && g.seq != frame_seq_next[s])
+      tb_fail($sformatf("session %0d FIN at %h, snd_nxt %h", s, g.seq, frame_seq_next[s]));
+    state_wait(s, OE_ST_FIN_WAIT_2, 4000, "FIN after the wrap acknowledged");
+    sess_known[s] = 3;
+  end
+  sess_finish("seq_wrap");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
+    "rto_backoff": t_rto_backoff();
+    "fast_retransmit": t_fast_retransmit();
+    "retry_reset": t_retry_reset();
+    "e5_zero_window": t_e5_zero_window();
+    "rst_rfc5961": t_rst_rfc5961();
+    "close_ours": t_close_ours();
+    "close_peer_first": t_close_peer_first();
+    "close_simultaneous": t_close_simultaneous();
+    "close_queued": t_close_queued();
+    "abort_queued": t_abort_queued();
+    "syn_retries": t_syn_retries();
+    "reopen_incarnation": t_reopen_incarnation();
+    "seq_wrap": t_seq_wrap();
     default: found = 0;
   endcase
 endtask
