@@ -32,9 +32,17 @@ MAC            takes a frame's first beat only when the previous frame's wire ti
                ``floor(i × 8 × MAC_RATE / 65536)`` cycles after the first; passes every beat to
                the model, which discards aborted frames and hands the others to the venue
 receive side   the venue's frames on ``s_mac`` back to back at one beat per cycle, or with gaps,
-               with the MAC error flag on demand
+               with the MAC error flag on demand; the venue's impairments per session and
+               direction (loss, duplication, reordering, corruption, MAC errors, a one-shot loss
+               of the next frames, silence, unanswered probes, an RST or SYN on demand); frames
+               for the host made by the model and driven ahead of the venues' frames
 ``m_rx`` sink  ready, random or held off
-register port  AXI4-Lite reads and writes; every accepted write goes to the model
+``m_host``     ready, random or held off
+``s_host``     frames of any length with idle cycles before them, every beat to the model
+register port  AXI4-Lite reads and writes; every accepted write and every read goes to the
+               model, and a read of ``EVENT`` is judged as an event
+parity         one stored bit flipped in a word of the send buffer, the receive buffer or the
+               descriptor RAM (either copy or both), through the RAM wrappers' arrays
 ============== ===================================================================================
 
 Checks common to every test
@@ -81,6 +89,12 @@ adds:
   rules on ``m_mac`` and ``m_rx``, ``m_mac_tvalid`` never low inside a frame
 * in reset, no port ready or valid, and ``m_mac_tvalid`` low from the first edge of a reset
   that cuts a frame
+* every register read inside the values the model allows at its cycle, every ``EVENT`` read
+  against the model's events
+* every ``m_host`` frame byte for byte against the oldest frame whose fate was host, and every
+  ``s_host`` frame of up to 1,514 bytes on ``m_mac`` byte for byte, in order, with a good FCS
+* venue frames with a wrong checksum are no segments: they are kept out of the received
+  stream and the segments-received count
 * a cycle watchdog (20,000 cycles without progress) and a cycle limit in every test
 
 Each test prints its target figures where it measures them, the cover points it hit, and one
@@ -302,6 +316,97 @@ builds.
        from the end of the host frame before it) at most 8 frames of higher classes may start
        before it. Every counter at the end.
      -
+   * - rto_backoff
+     - Ticks of 10 cycles. A segment lost three times is resent with its bytes and sequence
+       number after ``RTO_INIT`` (40 ticks), twice that, and ``RTO_MAX`` (120 ticks). Venue
+       ACKs 600 cycles late then give RTT samples, the model's RTO rises above twice
+       ``RTO_INIT``, and the next lost segment is resent after that RTO. An ACK slower than
+       the RTO causes a spurious resend, whose ACK gives no sample (Karn's rule): the model's
+       RTO must be the doubled one, and the next loss is resent after it. Each interval from
+       commit or expiry to the resend's first beat must lie between a tick before the
+       timeout and 2 ticks + 2\ :sup:`SESS_AW` + 160 cycles after it.
+     -
+   * - fast_retransmit
+     - The first of six back-to-back segments is lost with ``RTO_INIT`` at 400 ticks. The
+       venue's duplicate ACKs (3 at least) bring exactly one resend of the lost segment
+       within half the RTO of its commit, no other resend follows, and the model's RTO is
+       left alone.
+     -
+   * - retry_reset
+     - A silent venue: with ``RETRY_MAX`` 4, three resends at 40, 80 and 120 ticks, then RST
+       at ``snd_nxt`` at the fourth expiry, CLOSED and RETRY_RESET, and a message after it
+       refused with STATE. With ``RETRY_MAX`` 0 and 1 the first expiry resets.
+     -
+   * - e5_zero_window
+     - The venue's window (1,000 bytes) is filled and closes with everything acknowledged.
+       A message is refused with WINDOW. Probes at ``snd_una − 1`` are answered for ten
+       ``RTO_MAX`` periods (100 ticks): at least ``RETRY_MAX`` + 4 probes, none more than
+       ``RTO_MAX`` after the one before, the session still ESTABLISHED and no event. On a
+       second session the window opens after three probes: its probes stop and a message is
+       SENT. Then the venue falls silent: ``RETRY_MAX`` − 1 or ``RETRY_MAX`` unanswered
+       probes, RST, CLOSED and RETRY_RESET.
+     - E5
+   * - rst_rfc5961
+     - A SYN in ESTABLISHED and an RST inside the window each get a challenge ACK at
+       ``rcv_nxt`` within 64 cycles (``ACK_DELAY`` is 2,000), counted by the venue, and the
+       session stays ESTABLISHED. RSTs beyond the window (with and without the ACK flag) and
+       below ``rcv_nxt`` get nothing for 600 cycles. An RST at ``rcv_nxt`` closes another
+       session with PEER_RST and nothing sent; its next message is refused with STATE, and
+       a later RST in CLOSED gets nothing. The other sessions carry on with traffic.
+     -
+   * - close_ours
+     - Close after three messages: FIN at the end of the data, FIN_WAIT_1 while the venue's
+       ACK of the FIN is lost, the FIN again at the same sequence number on expiry,
+       FIN_WAIT_2 with ``SND_NXT`` and ``SND_UNA`` one past the data, a message refused with
+       STATE, FIN_WAIT_2 still after 1,000 cycles. The venue's FIN is ACKed within 64 cycles,
+       TIME_WAIT, and CLOSED with the CLOSED event after ``TIME_WAIT`` ticks. Then the session
+       opens again with new sequence numbers and carries traffic both ways.
+     -
+   * - close_peer_first
+     - The venue closes first and our ACK of its FIN is lost: CLOSE_WAIT with PEER_FIN,
+       ``RCV_NXT`` one past the FIN, the venue's FIN sent again is ACKed again (two ACKs of
+       the FIN in all). Messages are SENT in CLOSE_WAIT. Our close: FIN at the end of the
+       data, LAST_ACK while its ACK is lost, CLOSED with the CLOSED event once the FIN sent
+       again is acknowledged, and no frame after.
+     -
+   * - close_simultaneous
+     - Our FIN is lost and the venue's FIN, which cannot acknowledge it, arrives in
+       FIN_WAIT_1: CLOSING; our FIN is sent again at the same sequence number after
+       ``RTO_INIT``, and its ACK leads through TIME_WAIT to CLOSED. On a second session a lost
+       FIN alone is sent again after ``RTO_INIT``, FIN_WAIT_1 lasting until its ACK.
+     -
+   * - close_queued
+     - Seven messages (every third speculative) queued faster than the MAC takes them, the
+       venue acknowledging 300 cycles late, and a close once the last is taken: every
+       message taken before the close is SENT, later ones are refused with STATE, the FIN
+       carries the sequence number after the last SENT byte and starts after every message
+       frame, no message frame follows it, and FIN_WAIT_2 is reached.
+     -
+   * - abort_queued
+     - The same queue, then an abort: RST at ``snd_nxt``, ABORTED, CLOSED at once, the
+       messages still queued CLOSED (fails unless one is), none SENT after a CLOSED one or
+       framed after the RST, later messages refused with STATE and no frame for 1,000
+       cycles. A new incarnation then fills the whole send buffer and descriptor ring with
+       messages that must all be SENT, so the old incarnation's space came back.
+     -
+   * - syn_retries
+     - A silent venue: ``RETRY_MAX`` (4) SYNs at ``ISS``, at intervals of 40, 80 and 120
+       ticks, SYN_SENT after the first, then OPEN_FAILED, CLOSED and ``SND_UNA`` at ``ISS``.
+       A close in SYN_SENT ends the open with the CLOSED event and no further SYN. Both
+       sessions then open once the venue answers.
+     -
+   * - reopen_incarnation
+     - ``m_sts`` held off until launches stop, two messages of session 0 (one speculative)
+       queued, the session aborted and opened again. Released, the two resolve CLOSED and
+       never reach the new connection; messages taken after the open are SENT on it.
+     -
+   * - seq_wrap
+     - Every session opened with both initial sequence numbers within 2,100 of 2\ :sup:`32`,
+       traffic both ways with a lost frame to the venue and one to the engine on every
+       session, so resends, duplicate ACKs and ACK numbers cross the wrap; then a close on
+       each with its FIN after the wrap. Fails unless SENT data and received data both crossed
+       2\ :sup:`32`.
+     -
 
 Session control unit testbench
 ------------------------------
@@ -491,7 +596,7 @@ No make target reads them yet, so a point that no test hits is seen only in the 
      - tests that hit it
    * - ``cp_outcome_*`` (10 bins)
      - a status record of each outcome
-     - all; PARITY and CLOSED by none
+     - all; CLOSED by abort_queued and reopen_incarnation
    * - ``cp_verdict_at_T-3``, ``-2``, ``-1``
      - a speculative frame's verdict accepted that many cycles before ``T``
      - deadline_sweep
@@ -550,19 +655,29 @@ No make target reads them yet, so a point that no test hits is seen only in the 
    * - ``c_receive_run_target``
      - a back-to-back run of 10,000 frames
      - rx_throughput
+   * - ``cp_event_*`` (9 bins)
+     - an ``EVENT`` read of each code
+     - OPENED, CLOSED, PEER_FIN, PEER_RST, RETRY_RESET, OPEN_FAILED, ABORTED by the session
+       tests; PAIRING by e1_tag_mismatch
+   * - ``c_parity_flip_ram_*``
+     - a stored bit flipped in a RAM
+     - the parity tests
 
 Not covered
 -----------
 
-* The engine's second step (retransmission, zero-window probes, the receive rules for
-  out-of-window, RST and SYN segments, close and abort, timers, the host path, parity and
-  the counters) has no test yet. PARITY and CLOSED outcomes are never produced.
-* Loss, duplication, reordering and corruption of frames in the network are not used. The
-  only receive error is the MAC error flag.
-* Register accesses are checked only where the tests need them. There is no sweep of the
-  register map, its unmapped addresses or its byte strobes. The retransmission, host and
-  most drop counters are not compared with anything.
-* ``s_host`` and ``m_host`` are idle except that ``m_host`` frames are counted.
+* The session tests measure timeouts between the commit or the previous expiry and a
+  frame's first beat, with a tick of slack before and 2 ticks + 2\ :sup:`SESS_AW` + 160
+  cycles after. RTT samples and Karn's rule are judged through the model's RTO range, since
+  the ports show no RTO.
+* The state in the cycles right after our FIN is not checked, because the specification does
+  not fix when FIN_WAIT_1 or LAST_ACK begins. The tests read those states only while the
+  ACK of the FIN is lost.
+* A challenge ACK "at once" is taken as one offered within 64 cycles of the segment's last
+  beat.
+* Frames that a test builds itself with ``inject_rx`` and that are not for the host are
+  unknown to the model.
+* There is no sweep of the register map, its unmapped addresses or its byte strobes.
 * A packet on ``m_rx`` is credited to the earliest segment that holds its first byte and
   arrived after the previous packet's segment. When a dropped segment and its retransmission
   both qualify, the packet is credited to the dropped copy, so the receive room check can miss
