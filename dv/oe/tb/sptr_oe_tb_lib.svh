@@ -177,6 +177,7 @@ task automatic reg_read_model(bit [11:0] addr, bit [31:0] data);
   int unsigned expected;
   int ok;
   if (addr == OE_REG_EVENT) begin
+    if (data[OE_EVW_VALID]) cover_hit($sformatf("cp_event_%s", event_name(data[OE_EVW_CODE_LSB+:4])));
     ok = sptr_oe_event(data, cyc, expected);
     if (!ok)
       tb_fail($sformatf("EVENT reads %h at cycle %0d, the model expects %h", data, cyc, expected));
@@ -632,7 +633,6 @@ task automatic ev_pop(output bit valid, output int s, output int code, input str
     return;
   end
   ev_popped++;
-  cover_hit($sformatf("cp_event_%s", event_name(code)));
   if ($test$plusargs("trace"))
     $display("trace: event session %0d %s at %0d", s, event_name(code), cyc);
   if (d[30:12] != 0 || d[7:4] != 0) tb_fail($sformatf("%s: EVENT %h has reserved bits set", what, d));
