@@ -529,8 +529,9 @@ Segments. Any segment clears the retry count.
   TIME_WAIT on the ACK, and LAST_ACK to CLOSED on the ACK (CLOSED).
 * Timer: an advancing ACK restarts the timer while anything remains in flight, or while the
   window is zero in ESTABLISHED or CLOSE_WAIT, and stops it otherwise. A zero window with
-  nothing in flight starts a stopped timer, and an open window stops the probe timer and the
-  probe request. Entering TIME_WAIT runs the timer for TIME_WAIT ticks.
+  nothing in flight starts a stopped timer, and an open window stops the probe timer. A probe
+  already owed stays owed until it is sent. The ACK of our FIN clears a FIN owed again.
+  Entering TIME_WAIT runs the timer for TIME_WAIT ticks.
 
 Commits.
 
@@ -621,14 +622,24 @@ read two stages before they are written, which is safe because samples come only
 and segments are at least 7 cycles apart. RTO needs no such spacing because one stage reads
 and writes it.
 
-The scan reads one session's running flag, deadline and generation per cycle, compares in the
-next cycle and offers an expiry on ``tmr_valid`` with its generation. The offer waits for the
-arbiter, and the scan waits with it. A deadline written late can make the scan offer an expiry
-that is already stale, so stage 2 drops an offer whose generation differs from the session's.
-Generations wrap after 16 commands of one session, at least 30 cycles, far longer than the
-six stages plus an offer's wait. An expiry is taken within 2\ :sup:`SESS_AW` + 2 cycles of its
-deadline plus the offer's wait behind segments, commits and other offers, and shows three
-cycles later.
+The scan reads and compares one session's running flag and deadline per cycle and never
+waits. A passed deadline sets a flag of the session, and the flags feed a one-entry offer on
+``tmr_valid``, lowest session first, with the session's generation. A rewrite of a session's
+deadline clears its flag and withdraws its offer. Once an offer is taken, its session is not
+flagged again until its deadline is rewritten, which every taken offer causes within seven
+cycles. Without that, the passed deadline would be offered a second time, and the stale event
+would hold back the session's commits. A deadline written late can still make the scan offer
+an expiry that is already stale, so stage 2 drops an offer whose generation differs from the
+session's. Generations wrap after 16 commands of one session, at least 30 cycles, far longer
+than the six stages plus an offer's wait.
+
+An expiry is taken within 2\ :sup:`SESS_AW` + 1 cycles of the tick at which it falls due plus
+the offer's wait, and shows three cycles later. The offer waits only behind segments, commits
+and events of its own session, so one expiry alone waits at most 4 cycles. Many sessions
+falling due at one tick under full segment and commit traffic can wait longer, because each
+busy cycle of the arbiter delays the queue of flags by one. A held commit waits at most 4
+cycles: behind an event of its session issued in the commit's own cycle, then a segment of the
+session with its blocked cycle on either side.
 
 Reclaimer and retransmission walker
 -----------------------------------

@@ -279,6 +279,9 @@ module sptr_oe_ctl_rule #(
             new_rec[CR_RCV_LSB+:32] = p2_seq_fin;
             ack_soon                = 1'b1;
           end
+          if (fin_acked) begin
+            new_rec[CR_FIN_AGAIN_BIT] = 1'b0;
+          end
 
           // TIMER
           open_after = open_state || (fin_in && old_state == OE_ST_ESTABLISHED);
@@ -289,9 +292,6 @@ module sptr_oe_ctl_rule #(
             tmr_op = CR_TOP_START;
           end else if (open_after && !flight_after && !probe_cond && old_armed) begin
             tmr_op = CR_TOP_STOP;
-          end
-          if (wnd_after != 16'd0) begin
-            new_rec[CR_PROBE_BIT] = 1'b0;
           end
 
           // CLOSE PATH

@@ -332,11 +332,16 @@ module sptr_oe_ctl_tmr #(
 
   // EXPIRY SCAN
   // One session is read and compared per cycle and never waits. An expiry found sets a flag of
-  // its session, which a rewrite of the session's deadline clears, and the flags feed a
-  // one-entry offer, lowest session first. Stage 2 of the pipeline drops an offer whose
+  // its session, and the flags feed a one-entry offer, lowest session first. A rewrite of the
+  // session's deadline clears its flag and withdraws its offer. A session whose offer was taken
+  // is not flagged again until its deadline is rewritten, which every taken offer causes, so
+  // that a passed deadline is not offered twice. Stage 2 of the pipeline drops an offer whose
   // generation is no longer the session's.
   reg     [SESS_AW-1:0] scan_ptr;
   reg     [     NS-1:0] due_q;
+  reg     [     NS-1:0] taken_q;
+  wire    [     NS-1:0] due_pick;
+  wire                  offer_gone;
   reg     [SESS_AW-1:0] pick_sess;
   wire    [     KW-1:0] scan_late;
   wire                  scan_due;
@@ -345,12 +350,22 @@ module sptr_oe_ctl_tmr #(
 
   assign scan_late  = tmr_tick - deadline_arr[scan_ptr];
   assign scan_due   = armed_arr[scan_ptr] && !scan_late[KW-1];
-  assign offer_load = due_q != {NS{1'b0}} && (!tmr_valid || tmr_ready);
+  assign offer_gone = s5_valid && s5_sess == tmr_sess;
+
+  // The session taken in this cycle is not picked again from its flag, which clears now.
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_pick
+      localparam [SESS_AW-1:0] SESS_ID = sess_index;
+      assign due_pick[sess_index] = due_q[sess_index] && !(tmr_ready && tmr_sess == SESS_ID);
+    end
+  endgenerate
+
+  assign offer_load = due_pick != {NS{1'b0}} && (!tmr_valid || tmr_ready || offer_gone);
 
   always @(*) begin
     pick_sess = {SESS_AW{1'b0}};
     for (pick_index = NS - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (due_q[pick_index]) begin
+      if (due_pick[pick_index]) begin
         pick_sess = pick_index[SESS_AW-1:0];
       end
     end
@@ -375,8 +390,20 @@ module sptr_oe_ctl_tmr #(
           due_q[sess_index] <= 1'b0;
         end else if (offer_load && pick_sess == SESS_ID) begin
           due_q[sess_index] <= 1'b0;
-        end else if (scan_due && scan_ptr == SESS_ID) begin
+        end else if (tmr_ready && tmr_sess == SESS_ID) begin
+          due_q[sess_index] <= 1'b0;
+        end else if (scan_due && scan_ptr == SESS_ID && !taken_q[sess_index]) begin
           due_q[sess_index] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          taken_q[sess_index] <= 1'b0;
+        end else if (s5_valid && s5_sess == SESS_ID) begin
+          taken_q[sess_index] <= 1'b0;
+        end else if (tmr_ready && tmr_sess == SESS_ID) begin
+          taken_q[sess_index] <= 1'b1;
         end
       end
     end
@@ -387,7 +414,7 @@ module sptr_oe_ctl_tmr #(
       tmr_valid <= 1'b0;
     end else if (offer_load) begin
       tmr_valid <= 1'b1;
-    end else if (tmr_ready) begin
+    end else if (tmr_ready || offer_gone) begin
       tmr_valid <= 1'b0;
     end
   end

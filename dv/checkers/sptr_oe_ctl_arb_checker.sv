@@ -24,7 +24,9 @@ module sptr_oe_ctl_arb_checker (
   endclocking
   default disable iff (!rst_n);
 
-  localparam HOLD_WAIT_MAX = 3;  // a segment and one blocked cycle on either side
+  // An event of the session issued in the commit's own cycle, then a segment with its blocked
+  // cycle on either side.
+  localparam HOLD_WAIT_MAX = 4;
   localparam TMR_WAIT_MAX = 8;  // behind a segment, a commit and their blocked cycles
 
   // COMMIT HOLD

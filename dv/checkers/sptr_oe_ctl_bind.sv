@@ -80,6 +80,8 @@ bind sptr_oe_ctl_tmr sptr_oe_ctl_tmr_checker #(
     .tmr_sess   (tmr_sess),
     .tmr_gen    (tmr_gen),
     .tmr_ready  (tmr_ready),
+    .offer_gone (offer_gone),
+    .taken_q    (taken_q),
     .rto_hit    (s4_valid),
     .rto_op     (s4_op),
     .rto_sample (s4_sample),
@@ -108,6 +110,6 @@ bind sptr_oe_ctl_rcl sptr_oe_ctl_rcl_checker #(
     .rcl_free_words(rcl_free_words),
     .rcl_perr_valid(rcl_perr_valid),
     .cmp_bad       (cmp_bad),
-    .rtx_hold      (rtx_hold),
-    .head_q        (head_q)
+    .cmp_pinned    (cmp_pinned),
+    .cmp_act       (cmp_act)
 );

@@ -139,9 +139,10 @@ module sptr_oe_ctl_checker #(
       assert property (state == OE_ST_ESTABLISHED |-> !flight[31]);
       a_rst_closed :
       assert property (ctl_req_rst[sess_index] |-> state == OE_ST_CLOSED);
-      a_probe_open :
+      // A probe owed when the FIN leaves stays owed until it is sent or the window opens.
+      a_probe_synced :
       assert property (ctl_req_probe[sess_index] |->
-                       state inside {OE_ST_ESTABLISHED, OE_ST_CLOSE_WAIT});
+                       !(state inside {OE_ST_CLOSED, OE_ST_SYN_SENT}));
       a_fin_state :
       assert property (ctl_req_fin[sess_index] |-> state inside {OE_ST_ESTABLISHED,
                        OE_ST_CLOSE_WAIT, OE_ST_FIN_WAIT_1, OE_ST_CLOSING, OE_ST_LAST_ACK});

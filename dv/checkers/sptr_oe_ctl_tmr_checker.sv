@@ -13,10 +13,12 @@ module sptr_oe_ctl_tmr_checker #(
     input logic [SESS_AW-1:0] tc_sess,
     input logic               tc_sample,
 
-    input logic               tmr_valid,
-    input logic [SESS_AW-1:0] tmr_sess,
-    input logic [        3:0] tmr_gen,
-    input logic               tmr_ready,
+    input logic                    tmr_valid,
+    input logic [     SESS_AW-1:0] tmr_sess,
+    input logic [             3:0] tmr_gen,
+    input logic                    tmr_ready,
+    input logic                    offer_gone,
+    input logic [(1<<SESS_AW)-1:0] taken_q,
 
     input logic        rto_hit,
     input logic [ 2:0] rto_op,
@@ -42,13 +44,23 @@ module sptr_oe_ctl_tmr_checker #(
   // SRTT and RTTVAR are read two stages before they are written, so two samples of one
   // session must be three cycles apart.
   a_sample_spacing :
-  assert property (tc_valid && tc_sample |=>
-                   !(tc_valid && tc_sample && tc_sess == $past(tc_sess)) ##1
-                   !(tc_valid && tc_sample && tc_sess == $past(tc_sess, 2)));
+  assert property (tc_valid && tc_sample |=> !(tc_valid && tc_sample && tc_sess == $past(
+      tc_sess
+  )) ##1
+                   !(tc_valid && tc_sample && tc_sess == $past(
+      tc_sess, 2
+  )));
 
   // OFFER
+  // An offer stays until it is taken, or until its session's deadline is rewritten.
   a_offer_held :
-  assert property (tmr_valid && !tmr_ready |=> tmr_valid && $stable(tmr_sess) && $stable(tmr_gen));
+  assert property (tmr_valid && !tmr_ready && !offer_gone |=> tmr_valid && $stable(
+      tmr_sess
+  ) && $stable(
+      tmr_gen
+  ));
+  a_offer_once :
+  assert property (tmr_ready |-> !taken_q[tmr_sess]);
 
   // RTO
   a_rto_sampled_range :
