@@ -14,6 +14,7 @@ class oe_msg;
   bit        bad_keep;            // a tkeep that breaks the port rule
   bit        measure_plain;       // latency sample of the plain target
   bit        measure_spec;        // latency sample of the speculative target
+  bit        parity_bad;          // a word of it was corrupted in the send buffer
 
   longint    f_offer;
   longint    f_acc;
@@ -860,7 +861,8 @@ task automatic frame_done(int cls, bit bad);
   m.frame_take  = mtx_first_take;
   m.frame_t     = mtx_offer_cur;
   m.frame_bad   = bad;
-  if (!m.spec) m.exp_outcome = OE_OUT_SENT;
+  if (m.parity_bad) m.exp_outcome = OE_OUT_PARITY;
+  else if (!m.spec) m.exp_outcome = OE_OUT_SENT;
   else if (!vrd_in_time(m, m.frame_t)) m.exp_outcome = OE_OUT_LATE;
   else if (vrd_acc_data[m.spec_index][15:0] != m.tag[15:0]) m.exp_outcome = OE_OUT_PAIRING;
   else if (vrd_acc_data[m.spec_index][OE_VRD_SEND_BIT]) m.exp_outcome = OE_OUT_SENT;

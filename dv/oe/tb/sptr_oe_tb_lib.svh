@@ -903,11 +903,13 @@ endtask
 
 // PARITY INJECTION
 
-// RAMs by the PARITY register's codes; the descriptor RAM is held twice, once for the
-// reclaimer and once for the retransmission walker.
+// RAMs by the PARITY register's codes, the host FIFOs apart; the descriptor RAM is held
+// twice, once for the reclaimer and once for the retransmission walker.
 localparam PAR_SBUF = 1;
 localparam PAR_RBUF = 2;
 localparam PAR_DESC = 3;      // both copies
+localparam PAR_HRX = 4;       // receive-side host FIFO, by word
+localparam PAR_HTX = 5;       // transmit-side host FIFO, by word
 localparam PAR_DESC_RCL = 6;  // the reclaimer's copy alone
 localparam PAR_DESC_RTX = 7;  // the walker's copy alone
 
@@ -917,6 +919,10 @@ task automatic par_flip(int ram, int address, int bit_index);
   case (ram)
     PAR_SBUF: dut.u_sbuf.u_ram.mem[address][bit_index] = ~dut.u_sbuf.u_ram.mem[address][bit_index];
     PAR_RBUF: dut.u_rbuf.u_ram.mem[address][bit_index] = ~dut.u_rbuf.u_ram.mem[address][bit_index];
+    PAR_HRX:
+    dut.u_hostrx.u_ram.mem[address][bit_index] = ~dut.u_hostrx.u_ram.mem[address][bit_index];
+    PAR_HTX:
+    dut.u_hosttx.u_ram.mem[address][bit_index] = ~dut.u_hosttx.u_ram.mem[address][bit_index];
     PAR_DESC: begin
       par_flip(PAR_DESC_RCL, address, bit_index);
       par_flip(PAR_DESC_RTX, address, bit_index);
@@ -937,6 +943,8 @@ function automatic bit [143:0] par_peek(int ram, int address);
   case (ram)
     PAR_SBUF: return dut.u_sbuf.u_ram.mem[address];
     PAR_RBUF: return dut.u_rbuf.u_ram.mem[address];
+    PAR_HRX: return dut.u_hostrx.u_ram.mem[address];
+    PAR_HTX: return dut.u_hosttx.u_ram.mem[address];
     PAR_DESC, PAR_DESC_RCL: return dut.u_txfrm.u_res.u_fate_rcl.mem[address];
     PAR_DESC_RTX: return dut.u_txfrm.u_res.u_fate_rtx.mem[address];
     default: return 0;
