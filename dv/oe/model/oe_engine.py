@@ -1,5 +1,6 @@
 import ctypes
 import struct
+from fractions import Fraction
 
 SENT, DROPPED, LATE, PAIRING, STATE, LENGTH, SPACE, WINDOW, PARITY, CLOSED_OUT = range(10)
 (S_CLOSED, S_SYN_SENT, S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2, S_CLOSING, S_TIME_WAIT,
@@ -7,6 +8,8 @@ SENT, DROPPED, LATE, PAIRING, STATE, LENGTH, SPACE, WINDOW, PARITY, CLOSED_OUT =
 SYNCHRONIZED = (S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2, S_CLOSING, S_TIME_WAIT, S_CLOSE_WAIT,
                 S_LAST_ACK)
 FIN, SYN, RST, PSH, ACK = 0x01, 0x02, 0x04, 0x08, 0x10
+(EV_OPENED, EV_OPEN_FAILED, EV_PEER_FIN, EV_CLOSED, EV_PEER_RST, EV_RETRY_RESET, EV_PAIRING,
+ EV_PARITY, EV_ABORTED) = range(1, 10)
 
 LOCAL_MAC = 0x02AABBCCDD01
 LOCAL_IP = 0x0A000001
@@ -41,6 +44,36 @@ def frame(dst_mac, src_mac, src_ip, dst_ip, ident, sport, dport, seq, ack, flags
                      src_ip, dst_ip)
     ip = ip[:10] + struct.pack("!H", checksum(ip)) + ip[12:]
     return dst_mac.to_bytes(6, "big") + src_mac.to_bytes(6, "big") + b"\x08\x00" + ip + tcp
+
+
+def classify(data, sessions):
+    """The receive checks that decide a frame's fate: ('host',), ('drop', cause) or ('segment',
+    session)."""
+    if len(data) < 14 or data[12:14] != b"\x08\x00":
+        return ("host",)
+    if data[0:6] != LOCAL_MAC.to_bytes(6, "big") and data[0:6] != b"\xff" * 6:
+        return ("drop", 1)
+    if len(data) < 34 or data[14] != 0x45:
+        return ("drop", 2)
+    total, frag = struct.unpack_from("!H", data, 16)[0], struct.unpack_from("!H", data, 20)[0]
+    if total < 20 or total > len(data) - 14 or frag & 0x3FFF or data[30:34] != LOCAL_IP.to_bytes(4, "big"):
+        return ("drop", 2)
+    if checksum(data[14:34]) != 0:
+        return ("drop", 3)
+    if data[23] != 6:
+        return ("host",)
+    segment = data[34:14 + total]
+    if len(segment) < 20 or (segment[12] >> 4) < 5 or 4 * (segment[12] >> 4) > len(segment):
+        return ("drop", 4)
+    if checksum(data[26:34] + struct.pack("!BBH", 0, 6, len(segment)) + segment) != 0:
+        return ("drop", 5)
+    src_ip = struct.unpack_from("!I", data, 26)[0]
+    sport, dport = struct.unpack_from("!HH", data, 34)
+    for s in sessions:
+        if (s.state != S_CLOSED and sport == s.remote_port and dport == s.local_port
+                and src_ip == VENUE_IP + s.index):
+            return ("segment", s)
+    return ("host",)
 
 
 def parse(data):
@@ -101,6 +134,19 @@ class Session:
         self.fin_sent = False
         self.rst_due = False
         self.remote_port = 9000 + index
+        self.timer = None       # "data", "probe" or "syn"
+        self.timer_left = 0
+        self.rto = 0
+        self.srtt = None
+        self.rttvar = 0
+        self.timing = None      # (end sequence, tick) of the segment timed
+        self.retries = 0
+        self.dup = 0
+        self.fast_due = False
+        self.walk = []          # (seq, message) to send again, then None for the FIN
+        self.probe_due = False
+        self.tw_left = None
+        self.syn_barred = False
 
 
 class Engine:
@@ -109,7 +155,8 @@ class Engine:
 
     def __init__(self, lib, rng, sessions=4, seed=1, fault=None, spec_delay=24, ack_delay=40,
                  rcv_wnd=4096, venue_window=65535, words=256, descriptors=64, inflight=0xFFFF,
-                 rbuf_aw=10, rx_busy=0.0, id_counts_aborted=True):
+                 rbuf_aw=10, rx_busy=0.0, id_counts_aborted=True, prescale=9, rto_init=80,
+                 rto_min=20, rto_max=640, retry_max=4, time_wait=60, host_aw=8, host_busy=0.0):
         self.lib, self.rng, self.fault = lib, rng, fault
         self.spec_delay, self.ack_delay = spec_delay, ack_delay
         self.rcv_wnd, self.words, self.descriptors = rcv_wnd, words, descriptors
@@ -143,9 +190,26 @@ class Engine:
         self.pending_app = None
         self.current = None
         self.refused_spec = []
+        self.prescale, self.rto_init, self.rto_min, self.rto_max = prescale, rto_init, rto_min, rto_max
+        self.retry_max, self.time_wait = retry_max, time_wait
+        self.ticks = 0
+        self.events = []        # the event FIFO, 16 entries
+        self.events_lost = 0
+        self.events_read = 0
+        self.host_words = 1 << host_aw
+        self.host_held = []     # [words, done] of frames in the receive-side host FIFO
+        self.mhost = []         # m_host beats waiting
+        self.host_busy = host_busy
+        self.host_hold = 0
+        self.host_tx = []       # s_host frames complete, waiting for m_mac
+        self.host_in = []       # s_host beats still to give
+        self.retransmits = [0] * sessions
+        self.streak = 0
         sess_aw = max(1, (sessions - 1).bit_length())
         lib.sptr_oe_reset(sess_aw, words.bit_length() - 1, descriptors.bit_length() - 1, seed)
         lib.sptr_oe_set_rx_buffer(rbuf_aw)
+        lib.sptr_oe_set_host_fifo(host_aw)
+        lib.sptr_oe_set_window(4, 600)
         # This engine frees a packet's words only at its last beat, so the model may hold it to
         # no read-ahead and find a segment kept without room
         lib.sptr_oe_set_window(3, 0)
@@ -155,6 +219,12 @@ class Engine:
         self.write(0x01C, TTL | (DSCP << 8))
         self.write(0x020, spec_delay)
         self.write(0x024, ack_delay)
+        self.write(0x028, prescale)
+        self.write(0x02C, rto_init)
+        self.write(0x030, rto_min)
+        self.write(0x034, rto_max)
+        self.write(0x038, retry_max)
+        self.write(0x03C, time_wait)
         self.write(0x004, 3)
         for s in self.sessions:
             base = 0x400 + 64 * s.index
@@ -178,11 +248,109 @@ class Engine:
 
     def open_all(self):
         for s in self.sessions:
-            self.write(0x400 + 64 * s.index + 0x20, 1)
-            s.state = S_SYN_SENT
-            s.snd_una = s.iss
-            s.snd_nxt = (s.iss + 1) & 0xFFFFFFFF
+            self.open(s)
+
+    def open(self, s):
+        self.write(0x400 + 64 * s.index + 0x20, 1)
+        s.state = S_SYN_SENT
+        s.snd_una = s.iss
+        s.snd_nxt = (s.iss + 1) & 0xFFFFFFFF
+        s.syn_due = True
+        s.rst_due = False
+        s.syn_barred = False
+        s.close_req = s.fin_sent = False
+        s.rto = self.rto_init
+        s.srtt, s.timing, s.retries, s.dup, s.walk = None, None, 0, 0, []
+        s.fast_due = s.probe_due = False
+        s.tw_left = None
+        self.start_timer(s, "syn")
+
+    # EVENTS AND TIMERS
+
+    def event(self, s, code):
+        if len(self.events) >= 16:
+            self.events_lost += 1
+        else:
+            self.events.append((s.index << 8) | code)
+
+    def read_event(self):
+        """One read of EVENT, checked by the model."""
+        word = (1 << 31) | self.events.pop(0) if self.events else 0
+        expected = ctypes.c_uint32()
+        if not self.lib.sptr_oe_event(word, self.cycle, ctypes.byref(expected)):
+            self.mismatch += 1
+        self.events_read += 1
+
+    def start_timer(self, s, kind):
+        s.timer = kind
+        s.timer_left = s.rto
+
+    def tick(self):
+        self.ticks += 1
+        for s in self.sessions:
+            if s.tw_left is not None:
+                s.tw_left -= 1
+                if s.tw_left <= (self.time_wait // 2 if self.fault == "time_wait_short" else 0):
+                    s.tw_left = None
+                    if s.state == S_TIME_WAIT:
+                        s.state = S_CLOSED
+                        self.event(s, EV_CLOSED)
+            if s.timer:
+                s.timer_left -= 1
+                if s.timer_left <= 0:
+                    self.expire(s)
+
+    def expire(self, s):
+        limit = self.retry_max or 1
+        if self.fault == "retry_reset_early":
+            limit = max(1, limit - 1)
+        s.retries += 1
+        if s.timer == "syn":
+            if s.retries >= limit and self.fault != "syn_extra":
+                s.state, s.timer = S_CLOSED, None
+                self.event(s, EV_OPEN_FAILED)
+                return
+            if s.retries >= limit + 1:
+                s.state, s.timer = S_CLOSED, None
+                self.event(s, EV_OPEN_FAILED)
+                return
             s.syn_due = True
+        elif s.retries >= limit:
+            s.state, s.timer = S_CLOSED, None
+            s.rst_due = True
+            s.walk = []
+            s.probe_due = s.fast_due = False
+            s.ack_due = None
+            self.event(s, EV_RETRY_RESET)
+            return
+        elif s.timer == "data":
+            s.walk = [(seq, m) for end, m, seq in s.sent]
+            if s.fin_sent and s.snd_una != s.snd_nxt:
+                s.walk.append(None)
+            if self.fault != "karn_ignored":
+                s.timing = None
+        else:
+            s.probe_due = True
+        if self.fault != "no_backoff":
+            s.rto = min(2 * s.rto, self.rto_max)
+        s.timer_left = s.rto
+
+    def rtt_sample(self, s, r):
+        # RFC 6298 section 2 in exact fractions
+        if s.srtt is None:
+            s.srtt, s.rttvar = Fraction(r), Fraction(r, 2)
+        else:
+            s.rttvar = Fraction(3, 4) * s.rttvar + Fraction(1, 4) * abs(s.srtt - r)
+            s.srtt = Fraction(7, 8) * s.srtt + Fraction(1, 8) * r
+        rto = int(s.srtt + max(1, 4 * s.rttvar))
+        s.rto = min(max(rto, min(self.rto_min, self.rto_max)), self.rto_max)
+
+    def probe_timer(self, s):
+        zero = s.snd_wnd == 0 and s.snd_una == s.snd_nxt and s.state in (S_ESTABLISHED, S_CLOSE_WAIT)
+        if zero and s.timer != "probe":
+            self.start_timer(s, "probe")
+        elif not zero and s.timer == "probe":
+            s.timer = None
 
     # A command takes effect from the cycle after its write
     def close(self, index):
@@ -196,13 +364,20 @@ class Engine:
     def take_close(self, s):
         if s.state in (S_ESTABLISHED, S_CLOSE_WAIT):
             s.close_req = True
+        elif s.state == S_SYN_SENT:
+            s.state, s.timer, s.syn_due = S_CLOSED, None, False
+            self.event(s, EV_CLOSED)
 
     def take_abort(self, s):
         if s.state != S_CLOSED:
+            s.rst_due = s.state != S_SYN_SENT or self.fault == "rst_after_syn_abort"
             s.state = S_CLOSED
             s.close_req = True
-            s.rst_due = True
+            s.syn_due = False
             s.ack_due = None
+            s.timer, s.walk, s.tw_left = None, [], None
+            s.probe_due = s.fast_due = False
+            self.event(s, EV_ABORTED)
 
     # PLAN
 
@@ -260,8 +435,11 @@ class Engine:
             if current is not None:
                 if self.app_beat(current):
                     current = None
+            if c % (self.prescale + 1) == self.prescale:
+                self.tick()
             self.mac_tx()
             self.mac_rx()
+            self.host_ports()
             if self.rx_hold:
                 self.rx_hold -= 1
             elif self.rx_busy and self.rng.random() < self.rx_busy / 500:
@@ -276,7 +454,42 @@ class Engine:
 
     def idle(self):
         return not (self.queue or self.tx or self.rx or self.mrx or self.current or self.pending_app
-                    or any(s.ack_due is not None for s in self.sessions))
+                    or self.mhost or self.host_tx or self.host_in
+                    or any(s.ack_due is not None or s.walk or s.fast_due for s in self.sessions))
+
+    # HOST PORTS
+
+    def send_host(self, data):
+        """A frame from software on s_host, one beat per cycle from now."""
+        self.host_in.extend((d, k, l, data) for d, k, l in beats(data))
+
+    def host_ports(self):
+        if self.host_in:
+            d, k, l, data = self.host_in.pop(0)
+            self.lib.sptr_oe_host_tx_beat(d, k, l, self.cycle)
+            if l and len(data) <= 1514:
+                self.host_tx.append((self.cycle, data))
+        if self.host_hold:
+            self.host_hold -= 1
+        elif self.host_busy and self.rng.random() < self.host_busy / 300:
+            self.host_hold = self.rng.randrange(100, 2000)
+        if self.mhost and not self.host_hold:
+            d, k, l, held = self.mhost.pop(0)
+            self.lib.sptr_oe_host_rx_beat(d, k, l, 0, self.cycle)
+            if l:
+                held[1] = True
+                while self.host_held and self.host_held[0][1]:
+                    self.host_held.pop(0)
+
+    def host_frame_in(self, data):
+        words = -(-len(data) // 16)
+        if sum(h[0] for h in self.host_held) + words > self.host_words:
+            self.drops["host"] = self.drops.get("host", 0) + 1
+            return
+        held = [words, False]
+        self.host_held.append(held)
+        for d, k, l in beats(data):
+            self.mhost.append((d, k, l, held))
 
     # INTAKE
 
@@ -351,12 +564,19 @@ class Engine:
 
     # TRANSMIT
 
-    def send_frame(self, data, decide=None):
-        if self.fault == "padding" and len(data) < 60:
+    def send_frame(self, data, decide=None, host=False):
+        if self.fault == "padding" and len(data) < 60 and not host:
             data += bytes(60 - len(data))
         self.tx = beats(data)
         self.tx_decide = decide
-        self.ident += 1
+        if not host:
+            self.ident += 1
+
+    def retransmit(self, s, seq, m):
+        if self.fault != "karn_ignored":
+            s.timing = None
+        self.retransmits[s.index] += 1
+        self.send_frame(self.header(s, seq, ACK | PSH, m["payload"]))
 
     def header(self, s, seq, flags, payload=b"", mss=None):
         if self.fault == "id_skip" and self.rng.random() < 0.02:
@@ -382,6 +602,8 @@ class Engine:
     def resolve(self, m, outcome):
         self.queue.pop(0)
         self.release(m)
+        if outcome == PAIRING:
+            self.event(self.sessions[m["session"]], EV_PAIRING)
         self.status(m, outcome)
 
     def mac_tx(self):
@@ -398,16 +620,31 @@ class Engine:
                 after()
 
     def choose(self):
+        """Launch order: messages, control frames, retransmissions, host frames; a lower class
+        waiting while 8 frames of higher ones have left in a row goes next."""
         c = self.cycle
         if not self.control & 1 and self.fault != "tx_disable_ignored":
             return
+        lower = (any(s.walk or s.fast_due for s in self.sessions)
+                 or bool(self.host_tx and self.host_tx[0][0] < c))
+        if lower and self.streak >= 8 and (self.choose_retransmit(c) or self.choose_host(c)):
+            self.streak = 0
+            return
+        if self.choose_message(c) or self.choose_control(c):
+            if self.tx and lower:
+                self.streak += 1
+            return
+        if self.choose_retransmit(c) or self.choose_host(c):
+            self.streak = 0
+
+    def choose_message(self, c):
         if self.queue and "last" in self.queue[0]:
             m = self.queue[0]
             s = self.sessions[m["session"]]
             if m["outcome"] in (STATE, LENGTH, SPACE):
                 self.queue.pop(0)
                 self.status(m, m["outcome"])
-                return
+                return True
             v = self.verdict(m) if m["spec"] else None
             known = v is not None and v[0] < c
             plain = known and v[0] + 3 <= c
@@ -416,21 +653,21 @@ class Engine:
             if (known and (v[1] != m["tag"] or not v[2]) and c >= m["complete"]
                     and self.fault != "launch_despite_drop"):
                 self.resolve(m, PAIRING if v[1] != m["tag"] else DROPPED)
-                return
+                return True
             if ready:
                 length = len(m["payload"])
                 if known and (v[1] != m["tag"] or not v[2]) and self.fault != "launch_despite_drop":
                     self.resolve(m, PAIRING if v[1] != m["tag"] else DROPPED)
-                    return
+                    return True
                 if s.state not in (S_ESTABLISHED, S_CLOSE_WAIT) and self.fault != "launch_after_abort":
                     self.resolve(m, CLOSED_OUT)
-                    return
+                    return True
                 in_flight = (s.snd_nxt - s.snd_una) & 0xFFFFFFFF
                 fits = (in_flight + length <= s.snd_wnd and in_flight + length <= self.inflight
                         and length <= s.peer_mss)
                 if not fits and self.fault != "ignore_window":
                     self.resolve(m, WINDOW)
-                    return
+                    return True
                 self.queue.pop(0)
                 data = self.header(s, s.snd_nxt, ACK | PSH, m["payload"])
                 if self.fault == "bad_checksum" and self.rng.random() < 0.2:
@@ -458,23 +695,32 @@ class Engine:
                     seq = s.snd_nxt
                     if outcome == SENT:
                         s.snd_nxt = (s.snd_nxt + length) & 0xFFFFFFFF
-                        s.sent.append(((seq + length) & 0xFFFFFFFF, m))
+                        s.sent.append(((seq + length) & 0xFFFFFFFF, m, seq))
                         s.ack_due = None
+                        if s.timer != "data":
+                            self.start_timer(s, "data")
+                        if s.timing is None:
+                            s.timing = (s.snd_nxt, self.ticks)
                     else:
                         if not self.id_counts_aborted:
                             self.ident -= 1
                         if self.fault == "seq_gap":
                             s.snd_nxt = (s.snd_nxt + length) & 0xFFFFFFFF
                         self.release(m)
+                    if outcome == PAIRING:
+                        self.event(s, EV_PAIRING)
                     return int(outcome != SENT), lambda: self.status(m, outcome, seq)
 
                 self.send_frame(data, decide)
-                return
+                return True
+        return False
+
+    def choose_control(self, c):
         for s in self.sessions:
             if s.rst_due:
                 s.rst_due = False
                 self.send_frame(self.header(s, s.snd_nxt, RST | ACK))
-                return
+                return True
             queued = any(q["session"] == s.index and q["outcome"] is None for q in self.queue)
             if (s.close_req and not s.fin_sent and s.state in (S_ESTABLISHED, S_CLOSE_WAIT)
                     and (self.fault == "fin_before_queued" or not queued)):
@@ -485,15 +731,50 @@ class Engine:
                 self.send_frame(self.header(s, s.snd_nxt, FIN | ACK))
                 s.snd_nxt = (s.snd_nxt + 1) & 0xFFFFFFFF
                 s.ack_due = None
-                return
+                if s.timer != "data":
+                    self.start_timer(s, "data")
+                return True
             if s.syn_due:
                 s.syn_due = False
                 self.send_frame(self.header(s, s.iss, SYN, mss=1460))
-                return
+                return True
             if s.ack_due is not None and c >= s.ack_due and s.state in SYNCHRONIZED:
                 s.ack_due = None
                 self.send_frame(self.header(s, s.snd_nxt, ACK))
-                return
+                return True
+            if s.probe_due:
+                s.probe_due = False
+                if s.state in (S_ESTABLISHED, S_CLOSE_WAIT):
+                    self.send_frame(self.header(s, s.snd_una - 1, ACK))
+                    return True
+        return False
+
+    def choose_retransmit(self, c):
+        for s in self.sessions:
+            if s.fast_due:
+                s.fast_due = False
+                if s.sent and s.state in SYNCHRONIZED:
+                    end, m, seq = s.sent[0]
+                    self.retransmit(s, seq, m)
+                    return True
+            while s.walk and s.state in SYNCHRONIZED:
+                item = s.walk.pop(0)
+                if item is None:
+                    if s.snd_una != s.snd_nxt:
+                        self.send_frame(self.header(s, s.snd_nxt - 1, FIN | ACK))
+                        return True
+                    continue
+                seq, m = item
+                if lt(s.snd_una, (seq + len(m["payload"])) & 0xFFFFFFFF):
+                    self.retransmit(s, seq, m)
+                    return True
+        return False
+
+    def choose_host(self, c):
+        if self.host_tx and self.host_tx[0][0] < c:
+            self.send_frame(self.host_tx.pop(0)[1], host=True)
+            return True
+        return False
 
     # RECEIVE
 
@@ -514,6 +795,12 @@ class Engine:
             self.rx = []
             if error.value:
                 self.drops["mac"] += 1
+                return
+            fate = classify(self.rx_bytes, self.sessions)
+            if fate[0] == "host":
+                self.host_frame_in(self.rx_bytes)
+            elif fate[0] == "drop":
+                self.drops[fate[1]] = self.drops.get(fate[1], 0) + 1
             else:
                 self.segment(parse(self.rx_bytes))
 
@@ -532,17 +819,39 @@ class Engine:
             return
         c = self.cycle
         if s.state == S_SYN_SENT:
-            if f["flags"] & (SYN | ACK) == SYN | ACK and f["ack"] == (s.iss + 1) & 0xFFFFFFFF:
+            if (f["flags"] & (SYN | ACK) == SYN | ACK and not f["flags"] & RST
+                    and f["ack"] == (s.iss + 1) & 0xFFFFFFFF):
                 s.state = S_ESTABLISHED
                 s.rcv_nxt = (f["seq"] + 1) & 0xFFFFFFFF
                 s.snd_una = (s.iss + 1) & 0xFFFFFFFF
                 s.snd_wnd = f["window"]
                 s.peer_mss = f["mss"] if f["mss"] is not None else 536
                 s.ack_due = c + 1
+                s.timer, s.retries, s.syn_due = None, 0, False
+                self.event(s, EV_OPENED)
+                self.probe_timer(s)
+            elif f["flags"] & RST and f["flags"] & ACK and f["ack"] == (s.iss + 1) & 0xFFFFFFFF:
+                s.state, s.timer, s.syn_due = S_CLOSED, None, False
+                self.event(s, EV_OPEN_FAILED)
             else:
                 self.drops["segment"] += 1
             return
         if s.state not in SYNCHRONIZED:
+            return
+        if self.fault != "probe_counts_answered":
+            s.retries = 0
+        # RFC 5961
+        if f["flags"] & RST:
+            if f["seq"] == s.rcv_nxt and self.fault != "peer_rst_ignored":
+                s.state, s.timer, s.walk, s.tw_left = S_CLOSED, None, [], None
+                s.ack_due = None
+                s.probe_due = s.fast_due = False
+                self.event(s, EV_PEER_RST)
+            elif lt(s.rcv_nxt, f["seq"]) and lt(f["seq"], (s.rcv_nxt + self.rcv_wnd) & 0xFFFFFFFF):
+                s.ack_due = c + 1
+            return
+        if f["flags"] & SYN:
+            s.ack_due = c + 1
             return
         length = len(f["payload"])
         if not length:
@@ -588,12 +897,35 @@ class Engine:
             s.snd_wnd = f["window"]
             while s.sent and le(s.sent[0][0], s.snd_una):
                 self.release(s.sent.pop(0)[1])
+            if s.timing is not None and le(s.timing[0], s.snd_una):
+                self.rtt_sample(s, self.ticks - s.timing[1])
+                s.timing = None
+            if s.snd_una != s.snd_nxt:
+                self.start_timer(s, "data")
+            elif s.timer == "data":
+                s.timer = None
+            s.dup = 0
+            if s.fin_sent and f["ack"] == s.snd_nxt:
+                before = s.state
+                s.state = {S_FIN_WAIT_1: S_FIN_WAIT_2, S_CLOSING: S_TIME_WAIT,
+                           S_LAST_ACK: S_CLOSED}.get(s.state, s.state)
+                if before == S_LAST_ACK:
+                    self.event(s, EV_CLOSED)
+                if s.state == S_TIME_WAIT and before != S_TIME_WAIT:
+                    s.tw_left = self.time_wait
         elif f["ack"] == s.snd_una:
             s.snd_wnd = f["window"]
-        if s.fin_sent and f["ack"] == s.snd_nxt:
-            s.state = {S_FIN_WAIT_1: S_FIN_WAIT_2, S_CLOSING: S_TIME_WAIT,
-                       S_LAST_ACK: S_CLOSED}.get(s.state, s.state)
+            fin_in_flight = 1 if s.fin_sent else 0
+            if (length == 0 and not f["flags"] & FIN
+                    and lt(s.snd_una, (s.snd_nxt - fin_in_flight) & 0xFFFFFFFF)):
+                s.dup += 1
+                if s.dup == 3:
+                    s.dup = 0
+                    s.fast_due = self.fault != "fast_never"
+        self.probe_timer(s)
         if length and s.state not in (S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2):
+            if lt(s.rcv_nxt, (f["seq"] + length) & 0xFFFFFFFF):
+                s.ack_due = c + 1
             length = 0
         if length:
             skip = (s.rcv_nxt - f["seq"]) & 0xFFFFFFFF
@@ -607,7 +939,16 @@ class Engine:
                 s.ack_due = c + self.ack_delay
         if f["flags"] & FIN and (f["seq"] + length) & 0xFFFFFFFF == s.rcv_nxt:
             s.rcv_nxt = (s.rcv_nxt + 1) & 0xFFFFFFFF
+            before = s.state
             s.state = {S_ESTABLISHED: S_CLOSE_WAIT, S_FIN_WAIT_1: S_CLOSING,
                        S_FIN_WAIT_2: S_TIME_WAIT}.get(s.state, s.state)
+            if s.state == S_CLOSE_WAIT and before == S_ESTABLISHED:
+                self.event(s, EV_PEER_FIN)
+            if s.state == S_TIME_WAIT and before != S_TIME_WAIT:
+                s.tw_left = self.time_wait
+            s.ack_due = c + 1
+            self.probe_timer(s)
+        elif f["flags"] & FIN:
+            # A FIN already taken is ACKed again
             s.ack_due = c + 1
         return bool(length)

@@ -105,6 +105,22 @@ def load(library):
         "sptr_oe_set_net_hook": (None, [ctypes.c_void_p, ctypes.c_void_p]),
         "sptr_oe_set_rx_buffer": (None, [i32]),
         "sptr_oe_set_window": (None, [i32, i32]),
+        "sptr_oe_set_host_fifo": (None, [i32]),
+        "sptr_oe_v_set_impair": (None, [i32, i32, i32, i32]),
+        "sptr_oe_v_drop_next": (None, [i32, i32, i32]),
+        "sptr_oe_v_set_silent": (None, [i32, i32]),
+        "sptr_oe_v_set_probe_answer": (None, [i32, i32]),
+        "sptr_oe_v_send_rst": (None, [i32, i32, i32, u64]),
+        "sptr_oe_v_send_syn": (None, [i32, u64]),
+        "sptr_oe_v_host_frame": (None, [i32, i32, u64]),
+        "sptr_oe_v_abort": (None, [i32, u64]),
+        "sptr_oe_host_tx_beat": (None, [u64, i32, i32, u64]),
+        "sptr_oe_host_rx_beat": (None, [u64, i32, i32, i32, u64]),
+        "sptr_oe_reg_read": (i32, [i32, u32, u64, p_u32]),
+        "sptr_oe_event": (i32, [u32, u64, p_u32]),
+        "sptr_oe_m_counter": (None, [i32, p_u32, p_u32]),
+        "sptr_oe_m_events_left": (i32, []),
+        "sptr_oe_m_rto": (None, [i32, p_i32, p_i32]),
     }
     for name, (restype, argtypes) in signatures.items():
         function = getattr(lib, name)
@@ -565,7 +581,9 @@ def check_counters(lib, chk, engine, group):
             got = lib.sptr_oe_m_session_count(session, outcome)
             chk.check(group, got == engine.session_outcomes.get((session, outcome), 0),
                       f"session {session} outcome {outcome}: model {got}")
-        chk.check(group, lib.sptr_oe_m_retransmits(session) == 0, "retransmissions counted")
+        got = lib.sptr_oe_m_retransmits(session)
+        chk.check(group, got == engine.retransmits[session],
+                  f"session {session} retransmissions: model {got}, engine {engine.retransmits[session]}")
 
 
 def check_scenarios(lib, chk, seeds):
@@ -594,15 +612,15 @@ def check_scenarios(lib, chk, seeds):
         chk.check("scenario window closed to zero and reopened", engine.outcomes.get(oe_engine.WINDOW, 0) > 0,
                   f"seed {seed}: no WINDOW outcome while the window was zero")
 
-        # The engine here never retransmits, so bytes beyond a shrunk window stay missing
+        # Bytes beyond a shrunk window are refused by the venue and sent again on expiry
         engine = run_scenario(lib, 250 + seed, shrink="allowed", venue_window=4000)
         count, shown = errors_of(lib)
         dropped = sum(lib.sptr_oe_v_count(s, 4) for s in range(len(engine.sessions)))
-        chk.check("scenario window shrunk, in-flight bytes refused", dropped > 0,
+        chk.check("scenario window shrunk, in-flight bytes refused and sent again", dropped > 0,
                   f"seed {seed}: no segment refused outside the window")
-        chk.check("scenario window shrunk, in-flight bytes refused",
-                  any("venue received" in text for text in shown) or count > 3,
-                  f"seed {seed}: missing bytes not reported: {shown}")
+        chk.check("scenario window shrunk, in-flight bytes refused and sent again",
+                  count == 0 and sum(engine.retransmits) > 0,
+                  f"seed {seed}: {sum(engine.retransmits)} retransmissions, errors {shown}")
 
         engine = run_scenario(lib, 300 + seed, loss=0.1, messages=120)
         count, shown = errors_of(lib)
@@ -638,14 +656,11 @@ def check_scenarios(lib, chk, seeds):
         count, shown = errors_of(lib)
         states = [lib.sptr_oe_m_state(s) for s in range(4)]
         chk.check("scenario close and abort", count == 0, f"seed {seed}: {shown}")
-        chk.check("scenario close and abort", states[:3] == [oe_engine.S_TIME_WAIT] * 2 + [oe_engine.S_CLOSED],
+        # TIME_WAIT has ended on every session by the end of the run
+        chk.check("scenario close and abort", states == [oe_engine.S_CLOSED] * 4,
                   f"seed {seed}: model states {states}")
-        # Session 3 is closed by both ends: whichever FIN left first waits in TIME_WAIT (state 7 of
-        # the venue, 6 of the engine) while the other end is closed
-        venue3 = lib.sptr_oe_v_state(3)
-        chk.check("scenario close and abort", engine.session_outcomes.get((3, oe_engine.SENT), 0) > 0 and
-                  (states[3], venue3) in ((oe_engine.S_CLOSED, 7), (oe_engine.S_TIME_WAIT, 0)),
-                  f"seed {seed}: session 3 engine state {states[3]}, venue state {venue3}")
+        chk.check("scenario close and abort", engine.session_outcomes.get((3, oe_engine.SENT), 0) > 0,
+                  f"seed {seed}: session 3 sent nothing")
         chk.check("scenario close and abort", [e.state for e in engine.sessions] == states,
                   f"seed {seed}: engine states {[e.state for e in engine.sessions]}")
         chk.check("scenario close and abort", engine.outcomes.get(oe_engine.STATE, 0) > 20,

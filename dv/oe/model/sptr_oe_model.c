@@ -130,6 +130,10 @@ typedef struct {
     int retries_lo;         /* expiries without an answer */
     int retries_hi;
     int timer_lost;         /* an expiry went unseen: timer checks off until the next restart */
+    int owed;               /* an expiry passed whose frame has not been seen */
+    uint64_t owed_since;
+    int timing_doubt;       /* the timed segment may have been sent again */
+    uint64_t rst_since;     /* a retry reset owes its RST from here */
     int walk;               /* retransmission walk in progress */
     uint32_t walk_next;
     uint32_t walk_end;
@@ -328,6 +332,7 @@ static struct {
     int mac_rate;
     int irq_enable;
     uint64_t tx_enabled_cycle;  /* transmit enable last set */
+    uint64_t tx_busy_cycle;     /* last m_mac beat taken */
     uint32_t regs[0x50 / 4];    /* global registers as written */
     uint32_t regs_before[0x50 / 4];
     uint64_t regs_cycle[0x50 / 4];
@@ -497,7 +502,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_RECLAIM] = oe.sessions + 8;
     oe.windows[SPTR_OE_WIN_COMMAND] = 8;
     oe.windows[SPTR_OE_WIN_READ_AHEAD] = -1;
-    oe.windows[SPTR_OE_WIN_TIMER_LATE] = 2500;
+    oe.windows[SPTR_OE_WIN_TIMER_LATE] = 1000;
     oe.windows[SPTR_OE_WIN_RTT_SLACK] = 2;
     oe.rbuf_words = 1 << 10;
     oe.host_words = 1 << 8;
@@ -598,6 +603,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
     } else if (code == 3 && s->now.state != S_CLOSED) {
         s->rst_owed = s->now.state != S_SYN_SENT;
         s->rst_barred = s->now.state == S_SYN_SENT;
+        s->rst_since = s->rst_owed ? late : NEVER;
         s->now.closing = 1;
         s->now.by_fin = 0;
         s->now.state = S_CLOSED;
@@ -764,6 +770,9 @@ static void timer_reset(session_t *s)
     s->time_wait = 0;
     s->prev_lo = NEVER;
     s->prev_until = 0;
+    s->owed = 0;
+    s->timing_doubt = 0;
+    s->rst_since = NEVER;
 }
 
 /* The timer is examined once per tick at the latest 2^SESS_AW cycles after the tick, and a
@@ -852,6 +861,18 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
         s->timer_lost = 1;
         return 1;
     }
+    if (s->owed && !reset) {
+        /* The frame of an expiry already counted; a later expiry may have come too */
+        s->owed = 0;
+        s->timing = 0;
+        s->timing_doubt = 0;
+        if (launch >= lo) {
+            s->retries_hi++;
+            s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
+            s->start_hi = hi < launch ? hi : launch;
+        }
+        return 1;
+    }
     if (launch < lo) {
         /* The timer may have expired just before an ACK restarted or stopped it */
         if (s->prev_lo != NEVER && launch >= s->prev_lo && s->prev_lo <= s->prev_until) {
@@ -872,6 +893,7 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
                  s->timer == TM_SYN ? "OPEN_FAILED and no SYN" : "an RST");
     double_rto(s);
     s->prev_lo = NEVER;
+    s->owed = 0;
     if (before_ack) {
         s->retries_lo = 0;
         s->retries_hi = s->retries_hi + 1;
@@ -912,13 +934,24 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
 {
     uint64_t late = cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
 
+    if (s->timer == TM_DATA && !s->timer_lost) {
+        s->prev_lo = s->owed ? 0 : expiry_lo(s);
+        s->prev_until = s->owed ? NEVER : late;
+    }
+    s->owed = 0;
     if (s->timing && SEQ_LE(s->timed_end, ack)) {
+        int rto_lo = s->rto_lo, rto_hi = s->rto_hi;
+
         rtt_sample(s, cycle);
         s->timing = 0;
-    }
-    if (s->timer == TM_DATA && !s->timer_lost) {
-        s->prev_lo = expiry_lo(s);
-        s->prev_until = late;
+        /* A frame still on m_mac may be a retransmission that Karn's rule counts before this
+           ACK, and an expiry whose walk has not left may or may not have dropped the
+           measurement, so the old RTO stays possible */
+        if (oe.tx_length > 0 || s->timing_doubt) {
+            s->rto_lo = rto_lo < s->rto_lo ? rto_lo : s->rto_lo;
+            s->rto_hi = rto_hi > s->rto_hi ? rto_hi : s->rto_hi;
+        }
+        s->timing_doubt = 0;
     }
     if (s->now.snd_una != s->snd_nxt)
         timer_start(s, TM_DATA, cycle + 1, late);
@@ -950,10 +983,13 @@ static void timer_close(int index, session_t *s, int code, uint64_t earliest, ui
 }
 
 /* Timers whose latest cycle has passed: the change they make is applied, and a frame they must
-   send that has not started is reported */
+   send that has not started is reported. Other frames may hold a due frame back for as long as
+   they keep the wire busy, so the frame is demanded only once m_mac has been idle for the late
+   window after the expiry. */
 static void advance(uint64_t cycle)
 {
     uint64_t late_window = (uint64_t)oe.windows[SPTR_OE_WIN_TIMER_LATE];
+    uint64_t quiet = oe.tx_enabled_cycle > oe.tx_busy_cycle ? oe.tx_enabled_cycle : oe.tx_busy_cycle;
     int i;
 
     for (i = 0; i < oe.sessions; i++) {
@@ -961,24 +997,52 @@ static void advance(uint64_t cycle)
 
         if (s->time_wait && cycle > s->tw_hi && s->now.state == S_TIME_WAIT)
             timer_close(i, s, EV_CLOSED, s->tw_lo, s->tw_hi);
-        if (s->timer != TM_OFF && !s->timer_lost && s->start_hi != NEVER) {
-            uint64_t hi = expiry_hi(s);
-            uint64_t due = sat_add(hi > oe.tx_enabled_cycle ? hi : oe.tx_enabled_cycle, late_window);
+        /* Expiries certain by now, seen on m_mac or not. A segment still waiting to be judged
+           may stop or restart the timer, so nothing is decided while one does. */
+        if (pending_for(i))
+            continue;
+        while (s->timer != TM_OFF && !s->timer_lost && s->start_hi != NEVER && cycle > expiry_hi(s)) {
+            uint64_t lo = expiry_lo(s), hi = expiry_hi(s);
 
-            if (s->timer == TM_SYN && s->retries_lo + 1 >= retry_limit()) {
-                if (cycle > hi)
-                    timer_close(i, s, EV_OPEN_FAILED, expiry_lo(s), hi);
-            } else if (cycle > due && (oe.control & 1)) {
-                oe_error("session %d: no %s by cycle %llu, its timer expired by %llu (RTO %d to %d "
-                         "ticks, expiry %d)", i,
-                         s->retries_hi + 1 >= retry_limit() && s->timer != TM_SYN ? "RST (RETRY_RESET)"
-                         : s->timer == TM_SYN ? "SYN again" : s->timer == TM_PROBE ? "window probe"
-                         : "retransmission", (unsigned long long)cycle, (unsigned long long)hi,
-                         s->rto_lo, s->rto_hi, s->retries_lo + 1);
-                s->timer_lost = 1;
+            if (s->retries_lo + 1 >= retry_limit()) {
+                if (s->timer == TM_SYN) {
+                    timer_close(i, s, EV_OPEN_FAILED, lo, hi);
+                } else {
+                    timer_close(i, s, EV_RETRY_RESET, lo, hi);
+                    s->rst_owed = 1;
+                    s->rst_since = hi;
+                }
+                break;
             }
+            s->retries_lo++;
+            s->retries_hi++;
+            double_rto(s);
+            s->start_lo = lo;
+            s->start_hi = hi;
+            if (!s->owed)
+                s->owed_since = hi;
+            s->owed = 1;
+            s->timing_doubt = s->timing;
+            s->prev_lo = NEVER;
         }
-        if (s->fast_due != NEVER && cycle > sat_add(s->fast_due, late_window) && (oe.control & 1)) {
+        if (s->owed && cycle > sat_add(s->owed_since > quiet ? s->owed_since : quiet, late_window) &&
+            (oe.control & 1)) {
+            oe_error("session %d: no %s by cycle %llu, its timer expired by %llu (RTO now %d to %d "
+                     "ticks, expiry %d)", i,
+                     s->timer == TM_SYN ? "SYN again" : s->timer == TM_PROBE ? "window probe"
+                     : "retransmission", (unsigned long long)cycle, (unsigned long long)s->owed_since,
+                     s->rto_lo, s->rto_hi, s->retries_lo);
+            s->owed = 0;
+            s->timer_lost = 1;
+        }
+        if (s->rst_owed && s->rst_since != NEVER &&
+            cycle > sat_add(s->rst_since > quiet ? s->rst_since : quiet, late_window) && (oe.control & 1)) {
+            oe_error("session %d: no RST by cycle %llu after the retries ran out by %llu", i,
+                     (unsigned long long)cycle, (unsigned long long)s->rst_since);
+            s->rst_since = NEVER;
+        }
+        if (s->fast_due != NEVER && cycle > sat_add(s->fast_due > quiet ? s->fast_due : quiet, late_window) &&
+            (oe.control & 1)) {
             oe_error("session %d: no fast retransmission after the third duplicate ACK at %llu", i,
                      (unsigned long long)s->fast_due);
             s->fast_due = NEVER;
@@ -1403,9 +1467,18 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
    unacknowledged one on an expiry, or on the third duplicate ACK */
 static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, uint64_t launch)
 {
-    int first, last, k, oldest = 0;
+    int first, last, k, oldest = 0, was;
 
     s->timing = 0;
+    if (s->now.state == S_CLOSED) {
+        const snapshot_t *closed = &s->history[s->history_count - 1];
+        uint64_t by = closed->sure > closed->cycle ? closed->sure : closed->cycle;
+
+        if (launch > by + (uint64_t)oe.windows[SPTR_OE_WIN_CTL])
+            oe_error("session %d: retransmission at %u launched at %llu, after the session closed",
+                     index, seq, (unsigned long long)launch);
+        return;
+    }
     if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end)) {
         s->walk_next = seq + (uint32_t)length;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
@@ -1430,13 +1503,16 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
                  "third duplicate ACK", index, seq, (unsigned long long)launch);
         return;
     }
-    if (s->timer != TM_DATA)
-        s->timer = TM_DATA;
+    /* A timer that an ACK stopped after this frame was launched stays stopped */
+    was = s->timer;
+    s->timer = TM_DATA;
     if (expiry(index, s, launch, "retransmission", 0)) {
         s->walk_next = seq + (uint32_t)length;
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
     }
+    if (was != TM_DATA)
+        s->timer = was;
 }
 
 static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
@@ -1500,6 +1576,7 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
             oe_error("session %d: RST at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
         if (s->rst_owed) {
             s->rst_owed = 0;
+            s->rst_since = NEVER;
         } else if (s->rst_barred && s->now.state == S_CLOSED) {
             oe_error("session %d: RST after an abort in SYN_SENT", index);
         } else if (s->now.state != S_CLOSED && (s->timer == TM_DATA || s->timer == TM_PROBE)) {
@@ -1571,6 +1648,7 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
     int i, result, offset, length, index, kind, frame_bytes;
 
     advance(cycle);
+    oe.tx_busy_cycle = cycle;
     if (oe.tx_length == 0 && !oe.tx_overflow)
         oe.tx_offered_first = offered;
     for (i = 0; i < 8; i++) {
