@@ -591,9 +591,7 @@ module tb_sptr_oe_ctl #(
           fail($sformatf("session %0d: no fast retransmit after the third duplicate ACK", s));
           m_fast_pend[s] = 1'b0;
         end
-        if (t_run[s] && t_optional[s] && cyc > expiry_hi(s)) begin
-          timer_stop(s);
-        end else if (t_run[s] && !t_late_told[s] && cyc > expiry_hi(s) && expiry_hidden(s)) begin
+        if (t_run[s] && !t_late_told[s] && cyc > expiry_hi(s) && expiry_hidden(s)) begin
           apply_hidden_expiry(s);
         end else if (t_run[s] && !t_late_told[s] && cyc > expiry_hi(s)) begin
           fail($sformatf(

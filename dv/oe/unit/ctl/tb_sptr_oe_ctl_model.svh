@@ -39,7 +39,6 @@ bit t_wait[NS];  // TIME_WAIT rather than retransmission
 longint t_base_lo[NS];
 longint t_base_hi[NS];
 bit t_late_told[NS];
-bit t_optional[NS];  // the expiry may come or not
 real rto_lo[NS];
 real rto_hi[NS];
 bit has_sample[NS];
@@ -230,7 +229,6 @@ task automatic timer_start(int s);
   t_base_lo[s] = cyc;
   t_base_hi[s] = cyc + SLACK;
   t_late_told[s] = 1'b0;
-  t_optional[s] = 1'b0;
 endtask
 
 // A commit starts the timer when it is not running. A probe timer that runs may be taken
@@ -238,8 +236,7 @@ endtask
 task automatic timer_on_commit(int s);
   if (!t_run[s]) timer_start(s);
   else if (!in_flight(s) && !t_wait[s]) begin
-    t_base_hi[s]  = cyc + SLACK;
-    t_optional[s] = 1'b0;
+    t_base_hi[s] = cyc + SLACK;
   end
 endtask
 
@@ -304,7 +301,7 @@ endtask
 // The probe timer runs in ESTABLISHED and CLOSE_WAIT while the peer's window is zero and
 // nothing is in flight. A segment that keeps it running may restart it or not.
 task automatic probe_check(int s);
-  if (open_data(m_state[s]) && !m_close_pend[s] && !in_flight(s) && m_wnd[s] == 16'd0) begin
+  if (open_data(m_state[s]) && !in_flight(s) && m_wnd[s] == 16'd0) begin
     if (!t_run[s]) timer_start(s);
     else t_base_hi[s] = cyc + SLACK;
   end else if (t_run[s] && !t_wait[s] && !in_flight(s) && synced(m_state[s])) begin
@@ -521,8 +518,6 @@ task automatic model_command(int s, logic [1:0] code);
         if (m_state[s] == OE_ST_ESTABLISHED) hit(C_CLOSE_EST);
         else hit(C_CLOSE_CW);
         m_close_pend[s] = 1'b1;
-        // whether probes go on while the FIN waits is left open
-        if (t_run[s] && !in_flight(s)) t_optional[s] = 1'b1;
         if (txin_busy[s]) hit(C_CLOSE_BUSY);
         else fin_owed(s);
       end else begin

@@ -326,8 +326,9 @@ task automatic reset_dut(int cycles);
   // A segment still in the pipeline when reset falls takes its command, event and drop with it.
   int missing;
   missing = 0;
-  for (int s = 0; s < NS; s++) missing += ev_exp[s].size();
-  if (got_drops > drops_hi || got_drops + 1 < drops_lo || dlv_exp.size() > 1 || missing > 1)
+  // events of a session touched in the last cycles may still be in the pipeline
+  for (int s = 0; s < NS; s++) if (cyc - touch[s] > SLACK) missing += ev_exp[s].size();
+  if (got_drops > drops_hi || got_drops + 1 < drops_lo || dlv_exp.size() > 1 || missing > 0)
     fail($sformatf(
          "before reset: %0d drops of %0d to %0d, %0d commands and %0d events missing",
          got_drops,
