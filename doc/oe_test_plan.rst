@@ -550,9 +550,8 @@ Not covered by the unit testbench:
 * ``ctl_rtx_limit`` of a fast retransmit, and the retransmission walk itself (the walker is
   not in the bench).
 * Readings the bench leaves open accept either outcome: whether a payload or a FIN breaks a
-  run of duplicate ACKs, whether a probe owed when the window opens is still sent, whether
-  probes go on while a FIN waits for the launch queue, whether a zero-window answer restarts
-  the probe timer, the ``RTO`` after SYN retries, and a walk on an expiry with only the FIN in
+  run of duplicate ACKs, whether a probe owed when the window opens or when the first FIN
+  commits is still sent, whether a zero-window answer restarts the probe timer, the ``RTO`` after SYN retries, and a walk on an expiry with only the FIN in
   flight.
 * The reclaimer, which has left session control, is not instantiated.
 
