@@ -40,6 +40,7 @@ module sptr_oe_hosttx #(
   localparam [PTR_W-1:0] CAPACITY = 1 << HOST_AW;
   localparam BEAT_W = 8;
   localparam [BEAT_W-1:0] BEAT_LIMIT = 8'd189;  // beat index that can still hold byte 1,514
+  localparam [BYTES_W-1:0] BYTES_M1_MAX = 11'd1513;
   localparam Q_AW = 2;
   localparam [Q_AW:0] Q_DEPTH = 1 << Q_AW;
 
@@ -174,7 +175,9 @@ module sptr_oe_hosttx #(
   // RAMS
   wire [OE_WORD_PAR_W-1:0] wr_par;
   reg  [        PTR_W-1:0] rd_ptr;
+  reg  [        PTR_W-1:0] len_ptr;
   wire                     rd_issue;
+  wire                     len_issue;
   wire [        RAM_W-1:0] ram_rdata;
   wire [        LEN_W-1:0] len_rdata;
 
@@ -206,76 +209,192 @@ module sptr_oe_hosttx #(
       .wr_en  (commit),
       .wr_addr(commit_base),
       .wr_data({^commit_bytes_m1, commit_bytes_m1}),
-      .rd_en  (rd_issue),
-      .rd_addr(rd_ptr[HOST_AW-1:0]),
+      .rd_en  (len_issue),
+      .rd_addr(len_ptr[HOST_AW-1:0]),
       .rd_data(len_rdata)
   );
 
-  // READ SIDE
-  // The reader runs ahead into one frame that is not launched yet, so that its first words
-  // wait in the queue and its length is offered to the scheduler.
-  reg  [  PTR_W-1:0] rd_left;  // words of the frame not yet read
+  // LENGTH READER
+  // Lengths are read ahead of the words, one frame at a time, so that the next frame is
+  // offered while the one before it still streams. A length that fails parity or runs past
+  // the tail cannot be followed, so that frame and every whole frame behind it are dropped.
+  localparam L_AW = 2;
+  localparam [L_AW:0] L_DEPTH = 1 << L_AW;
+
+  reg                len_wait;  // a length read in flight
+  reg  [     L_AW:0] l_count;
+  wire               l_push;
+  wire               l_pop;
+  wire [BYTES_W-1:0] len_bytes_m1;
+  wire [  PTR_W-1:0] len_words;
+  wire [  PTR_W-1:0] len_avail;
+  wire               len_bad;
+  wire               len_good;
+  wire               len_drop;
+  reg                offer_next_valid;  // a second whole frame waits behind host_valid
+  reg  [       10:0] offer_next_bytes;
+  wire [        1:0] offers;
+
+  assign len_bytes_m1 = len_rdata[BYTES_W-1:0];
+  assign len_words = {{(PTR_W - BYTES_W + 4) {1'b0}}, len_bytes_m1[BYTES_W-1:4]} + 1'b1;
+  assign len_avail = tail - len_ptr;
+  assign len_bad = (^len_rdata) | (len_bytes_m1 > BYTES_M1_MAX) | (len_words > len_avail);
+  assign len_good = len_wait & ~len_bad;
+  assign len_drop = len_wait & len_bad;
+  assign offers = {1'b0, host_valid} + {1'b0, offer_next_valid} + {1'b0, len_wait};
+  assign len_issue = ~len_wait & (len_ptr != tail) & (offers < 2'd2) &
+      (({1'b0, l_count} + {{L_AW{1'b0}}, len_wait}) < {1'b0, L_DEPTH});
+  assign l_push = len_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_ptr  <= {PTR_W{1'b0}};
+      len_wait <= 1'b0;
+    end else begin
+      len_wait <= len_issue;
+      if (len_good) begin
+        len_ptr <= len_ptr + len_words;
+      end else if (len_drop) begin
+        len_ptr <= tail;
+      end
+    end
+  end
+
+  // OFFER
+  // host_valid falls for the cycle after a HOST go, and the frame behind it is offered from
+  // the cycle after that.
+  wire go_host;
+
+  assign go_host = sched_go & (sched_cls == OE_CLS_HOST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_valid       <= 1'b0;
+      host_bytes       <= 11'd0;
+      offer_next_valid <= 1'b0;
+      offer_next_bytes <= 11'd0;
+    end else begin
+      if (host_valid) begin
+        if (go_host) begin
+          host_valid <= 1'b0;
+        end
+        if (len_good) begin
+          offer_next_valid <= 1'b1;
+          offer_next_bytes <= len_bytes_m1 + 1'b1;
+        end
+      end else if (offer_next_valid) begin
+        host_valid       <= 1'b1;
+        host_bytes       <= offer_next_bytes;
+        offer_next_valid <= len_good;
+        if (len_good) begin
+          offer_next_bytes <= len_bytes_m1 + 1'b1;
+        end
+      end else if (len_good) begin
+        host_valid <= 1'b1;
+        host_bytes <= len_bytes_m1 + 1'b1;
+      end
+    end
+  end
+
+  // FRAME QUEUE
+  // One entry per frame whose length is read and whose words are not: its bytes, or for a
+  // dropped run of frames the word where the run ends.
+  reg  [BYTES_W-1:0] l_bytes_m1      [0:L_DEPTH-1];
+  reg  [  PTR_W-1:0] l_end           [0:L_DEPTH-1];
+  reg  [L_DEPTH-1:0] l_skip;
+  reg  [   L_AW-1:0] l_wr_ptr;
+  reg  [   L_AW-1:0] l_rd_ptr;
+  wire               l_any;
+  wire               l_head_skip;
+  wire [BYTES_W-1:0] l_head_bytes_m1;
+  wire [  PTR_W-1:0] l_head_words_m1;
+
+  assign l_any = l_count != {(L_AW + 1) {1'b0}};
+  assign l_head_skip = l_skip[l_rd_ptr];
+  assign l_head_bytes_m1 = l_bytes_m1[l_rd_ptr];
+  assign l_head_words_m1 = {{(PTR_W - BYTES_W + 4) {1'b0}}, l_head_bytes_m1[BYTES_W-1:4]};
+
+  always @(posedge clk) begin
+    if (l_push) begin
+      l_bytes_m1[l_wr_ptr] <= len_bytes_m1;
+      l_end[l_wr_ptr]      <= tail;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l_skip   <= {L_DEPTH{1'b0}};
+      l_wr_ptr <= {L_AW{1'b0}};
+      l_rd_ptr <= {L_AW{1'b0}};
+      l_count  <= {(L_AW + 1) {1'b0}};
+    end else begin
+      if (l_push) begin
+        l_skip[l_wr_ptr] <= len_bad;
+        l_wr_ptr         <= l_wr_ptr + 1'b1;
+      end
+      if (l_pop) begin
+        l_rd_ptr <= l_rd_ptr + 1'b1;
+      end
+      l_count <= l_count + {{L_AW{1'b0}}, l_push} - {{L_AW{1'b0}}, l_pop};
+    end
+  end
+
+  // WORD READER
+  // The reader runs ahead into at most one frame that is not launched, so that its first
+  // words wait in the queue at its go. A dropped run passes the queue as one marker.
+  reg  [  PTR_W-1:0] rd_left;  // words of the frame still to read
   reg                pend_valid;  // a word read last cycle
-  reg                pend_first;  // ... the first of its frame
-  reg                pend_last;  // ... the last of its frame, not being the first
+  reg                pend_skip;  // ... or a dropped run
+  reg                pend_last;  // ... the last word of its frame
   reg  [HOST_AW-1:0] pend_addr;
+  reg  [  PTR_W-1:0] pend_end;
   reg                frame_hi;  // the frame's last word has an upper beat
   reg  [        2:0] frame_keep_top;
-  reg                ahead;  // the reader has started a frame that is not launched
+  reg  [        2:0] lead;  // frames the reader started less frames launched, two's complement
   reg  [        1:0] launched;  // launched frames whose last beat has not left
   reg  [     Q_AW:0] q_count;
-  wire [BYTES_W-1:0] ret_bytes_m1;
-  wire               ret_len_perr;
-  wire [  PTR_W-1:0] ret_words_m1;
-  wire [  PTR_W-1:0] cur_left;
   wire               more;
   wire               q_room;
+  wire               lead_ok;
   wire               issue_next;
   wire               issue_first;
-  wire               go_host;
+  wire               issue_skip;
   wire               frame_out;
 
-  assign ret_bytes_m1 = len_rdata[BYTES_W-1:0];
-  assign ret_len_perr = ^len_rdata;
-  assign ret_words_m1 = {{(PTR_W - BYTES_W + 4) {1'b0}}, ret_bytes_m1[BYTES_W-1:4]};
-  assign cur_left = pend_first ? ret_words_m1 : rd_left;
-  assign more = cur_left != {PTR_W{1'b0}};
+  assign more = rd_left != {PTR_W{1'b0}};
   assign q_room = ({1'b0, q_count} + {{(Q_AW + 1) {1'b0}}, pend_valid}) < {1'b0, Q_DEPTH};
+  assign lead_ok = lead[2] | (lead == 3'd0);
   assign issue_next = more & q_room;
-  assign issue_first = ~more & ~ahead & (rd_ptr != tail) & q_room;
+  assign issue_first = ~more & l_any & ~l_head_skip & lead_ok & q_room;
+  assign issue_skip = ~more & l_any & l_head_skip & q_room;
   assign rd_issue = issue_next | issue_first;
-  assign go_host = sched_go & (sched_cls == OE_CLS_HOST);
+  assign l_pop = issue_first | issue_skip;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_ptr     <= {PTR_W{1'b0}};
       rd_left    <= {PTR_W{1'b0}};
       pend_valid <= 1'b0;
-      pend_first <= 1'b0;
+      pend_skip  <= 1'b0;
       pend_last  <= 1'b0;
-      ahead      <= 1'b0;
-      host_valid <= 1'b0;
-      host_bytes <= 11'd0;
+      lead       <= 3'd0;
       launched   <= 2'd0;
     end else begin
-      if (rd_issue) begin
+      if (issue_skip) begin
+        rd_ptr <= l_end[l_rd_ptr];
+      end else if (rd_issue) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      rd_left    <= cur_left - {{(PTR_W - 1) {1'b0}}, issue_next};
-      pend_valid <= rd_issue;
-      pend_first <= issue_first;
-      pend_last  <= issue_next & (cur_left == {{(PTR_W - 1) {1'b0}}, 1'b1});
       if (issue_first) begin
-        ahead <= 1'b1;
-      end else if (go_host) begin
-        ahead <= 1'b0;
+        rd_left <= l_head_words_m1;
+      end else if (issue_next) begin
+        rd_left <= rd_left - 1'b1;
       end
-      if (pend_first) begin
-        host_valid <= 1'b1;
-        host_bytes <= ret_bytes_m1 + 1'b1;
-      end else if (go_host) begin
-        host_valid <= 1'b0;
-      end
+      pend_valid <= rd_issue | issue_skip;
+      pend_skip <= issue_skip;
+      pend_last  <= issue_first ? (l_head_words_m1 == {PTR_W{1'b0}}) :
+          (rd_left == {{(PTR_W - 1) {1'b0}}, 1'b1});
+      lead <= lead + {2'b00, issue_first} - {2'b00, go_host};
       launched <= launched + {1'b0, go_host} - {1'b0, frame_out};
     end
   end
@@ -284,22 +403,21 @@ module sptr_oe_hosttx #(
     if (rd_issue) begin
       pend_addr <= rd_ptr[HOST_AW-1:0];
     end
-    if (pend_first) begin
-      frame_hi       <= ret_bytes_m1[3];
-      frame_keep_top <= ret_bytes_m1[2:0];
+    if (issue_skip) begin
+      pend_end <= l_end[l_rd_ptr];
+    end
+    if (issue_first) begin
+      frame_hi       <= l_head_bytes_m1[3];
+      frame_keep_top <= l_head_bytes_m1[2:0];
     end
   end
 
   // RETURNED WORD
-  wire                     ret_last;
   wire                     ret_hi;
-  wire [              2:0] ret_keep_top;
   wire [OE_WORD_PAR_W-1:0] ret_perr;
   wire                     ret_bad;
 
-  assign ret_last = pend_first ? (ret_words_m1 == {PTR_W{1'b0}}) : pend_last;
-  assign ret_hi = ~ret_last | (pend_first ? ret_bytes_m1[3] : frame_hi);
-  assign ret_keep_top = pend_first ? ret_bytes_m1[2:0] : frame_keep_top;
+  assign ret_hi = ~pend_last | frame_hi;
 
   generate
     for (lane = 0; lane < OE_WORD_BYTES; lane = lane + 1) begin : g_rd_par
@@ -307,16 +425,20 @@ module sptr_oe_hosttx #(
     end
   endgenerate
 
-  assign ret_bad = pend_valid & ((ret_perr[7:0] != 8'd0) | (ret_hi & (ret_perr[15:8] != 8'd0)) |
-      (pend_first & ret_len_perr));
+  assign ret_bad = pend_valid & ~pend_skip &
+      ((ret_perr[7:0] != 8'd0) | (ret_hi & (ret_perr[15:8] != 8'd0)));
 
+  // PARITY REPORT
+  // A length and a word failing in one cycle report the length, whose loss is the larger.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       htx_perr_valid <= 1'b0;
       htx_perr_addr  <= {HOST_AW{1'b0}};
     end else begin
-      htx_perr_valid <= ret_bad;
-      if (ret_bad) begin
+      htx_perr_valid <= ret_bad | len_drop;
+      if (len_drop) begin
+        htx_perr_addr <= len_ptr[HOST_AW-1:0];
+      end else if (ret_bad) begin
         htx_perr_addr <= pend_addr;
       end
     end
@@ -324,26 +446,32 @@ module sptr_oe_hosttx #(
 
   // WORD QUEUE
   reg  [OE_WORD_W-1:0] q_data    [0:Q_DEPTH-1];
+  reg  [    PTR_W-1:0] q_end     [0:Q_DEPTH-1];
+  reg  [  Q_DEPTH-1:0] q_skip;
   reg  [  Q_DEPTH-1:0] q_bad;
   reg  [  Q_DEPTH-1:0] q_last;
   reg  [  Q_DEPTH-1:0] q_hi;
   reg  [          2:0] q_keep_top[0:Q_DEPTH-1];
   reg  [     Q_AW-1:0] q_wr_ptr;
   reg  [     Q_AW-1:0] q_rd_ptr;
+  wire                 q_any;
   wire                 q_push;
   wire                 q_pop;
 
   assign q_push = pend_valid;
+  assign q_any  = q_count != {(Q_AW + 1) {1'b0}};
 
   always @(posedge clk) begin
     if (q_push) begin
       q_data[q_wr_ptr]     <= ram_rdata[OE_WORD_W-1:0];
-      q_keep_top[q_wr_ptr] <= ret_keep_top;
+      q_end[q_wr_ptr]      <= pend_end;
+      q_keep_top[q_wr_ptr] <= frame_keep_top;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      q_skip   <= {Q_DEPTH{1'b0}};
       q_bad    <= {Q_DEPTH{1'b0}};
       q_last   <= {Q_DEPTH{1'b0}};
       q_hi     <= {Q_DEPTH{1'b0}};
@@ -352,8 +480,9 @@ module sptr_oe_hosttx #(
       q_count  <= {(Q_AW + 1) {1'b0}};
     end else begin
       if (q_push) begin
+        q_skip[q_wr_ptr] <= pend_skip;
         q_bad[q_wr_ptr]  <= ret_bad;
-        q_last[q_wr_ptr] <= ret_last;
+        q_last[q_wr_ptr] <= pend_last;
         q_hi[q_wr_ptr]   <= ret_hi;
         q_wr_ptr         <= q_wr_ptr + 1'b1;
       end
@@ -365,20 +494,26 @@ module sptr_oe_hosttx #(
   end
 
   // STREAM
-  // Only launched frames stream. Their words are ahead of the one frame read in advance.
+  // Only launched frames stream. A dropped run's marker leaves the queue at once and frees
+  // its words.
   reg  out_half;  // the next beat is the upper half of the head word
   reg  out_bad;  // a word of the frame streaming failed parity
+  reg  ev_owed;  // a dropped run's event waits for a free cycle
   wire out_end;
   wire out_take;
+  wire out_skip;
+  wire frame_event;
 
-  assign htx_valid = (q_count != {(Q_AW + 1) {1'b0}}) & (launched != 2'd0);
+  assign out_skip = q_any & q_skip[q_rd_ptr];
+  assign htx_valid = q_any & ~q_skip[q_rd_ptr] & (launched != 2'd0);
   assign out_end = out_half | ~q_hi[q_rd_ptr];
   assign htx_last = out_end & q_last[q_rd_ptr];
   assign htx_data = out_half ? q_data[q_rd_ptr][127:64] : q_data[q_rd_ptr][63:0];
   assign htx_perr = q_bad[q_rd_ptr];
   assign out_take = htx_valid & htx_ready;
-  assign q_pop = out_take & out_end;
+  assign q_pop = (out_take & out_end) | out_skip;
   assign frame_out = out_take & htx_last;
+  assign frame_event = frame_out & (out_bad | htx_perr);
 
   assign htx_keep = htx_last ? 8'hFF >> (3'd7 - q_keep_top[q_rd_ptr]) : 8'hFF;
 
@@ -386,6 +521,7 @@ module sptr_oe_hosttx #(
     if (!rst_n) begin
       out_half     <= 1'b0;
       out_bad      <= 1'b0;
+      ev_owed      <= 1'b0;
       head         <= {PTR_W{1'b0}};
       htx_ev_valid <= 1'b0;
     end else begin
@@ -393,10 +529,13 @@ module sptr_oe_hosttx #(
         out_half <= ~out_end;
         out_bad  <= ~htx_last & (out_bad | htx_perr);
       end
-      if (q_pop) begin
+      if (out_skip) begin
+        head <= q_end[q_rd_ptr];
+      end else if (q_pop) begin
         head <= head + 1'b1;
       end
-      htx_ev_valid <= frame_out & (out_bad | htx_perr);
+      htx_ev_valid <= frame_event | ev_owed | len_drop;
+      ev_owed      <= frame_event & (ev_owed | len_drop);
     end
   end
 

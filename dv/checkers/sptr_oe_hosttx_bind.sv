@@ -25,6 +25,10 @@ bind sptr_oe_hosttx sptr_oe_hosttx_checker #(
     .head          (head),
     .rd_ptr        (rd_ptr),
     .launched      (launched),
+    .lead          (lead),
+    .l_count       (l_count),
+    .l_push        (l_push),
+    .l_pop         (l_pop),
     .q_count       (q_count),
     .q_push        (q_push),
     .q_pop         (q_pop)

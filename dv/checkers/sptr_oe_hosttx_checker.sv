@@ -31,6 +31,10 @@ module sptr_oe_hosttx_checker #(
     input logic [HOST_AW:0] head,
     input logic [HOST_AW:0] rd_ptr,
     input logic [      1:0] launched,
+    input logic [      2:0] lead,
+    input logic [      2:0] l_count,
+    input logic             l_push,
+    input logic             l_pop,
     input logic [      2:0] q_count,
     input logic             q_push,
     input logic             q_pop
@@ -77,6 +81,15 @@ module sptr_oe_hosttx_checker #(
   assert property (host_valid |-> host_bytes != 11'd0 && int'(host_bytes) <= FRAME_MAX);
   a_launched_bound :
   assert property (launched <= 2'd2);
+  // The reader is at most one frame ahead of the launches, and at most two behind.
+  a_lead_range :
+  assert property (lead == 3'd1 || lead == 3'd0 || lead == 3'b111 || lead == 3'b110);
+  a_l_bound :
+  assert property (int'(l_count) <= 4);
+  a_l_no_overflow :
+  assert property (l_push |-> int'(l_count) - int'(l_pop) < 4);
+  a_l_no_underflow :
+  assert property (l_pop |-> l_count != 3'd0);
 
   // STREAM TO THE FRAMER
   // Once a launched frame's first beat is valid, a beat is valid every cycle to its last.
@@ -178,7 +191,11 @@ module sptr_oe_hosttx_checker #(
         if (whole_q.size() != 0) begin
           a_beat_match :
           assert (perr_seen || (htx_last == whole_q[0].last && htx_keep == whole_q[0].keep &&
-                  masked(htx_data, htx_keep) == masked(whole_q[0].data, whole_q[0].keep)))
+                  masked(
+              htx_data, htx_keep
+          ) == masked(
+              whole_q[0].data, whole_q[0].keep
+          )))
           else
             $error(
                 "host beat %h keep %b last %b, taken %h keep %b last %b",
