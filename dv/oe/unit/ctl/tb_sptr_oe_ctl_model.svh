@@ -231,13 +231,9 @@ task automatic timer_start(int s);
   t_late_told[s] = 1'b0;
 endtask
 
-// A commit starts the timer when it is not running. A probe timer that runs may be taken
-// over as it stands or restarted.
+// A commit starts the timer only when it is not running, a probe timer included.
 task automatic timer_on_commit(int s);
   if (!t_run[s]) timer_start(s);
-  else if (!in_flight(s) && !t_wait[s]) begin
-    t_base_hi[s] = cyc + SLACK;
-  end
 endtask
 
 task automatic timer_stop(int s);
@@ -299,11 +295,10 @@ task automatic rto_double(int s);
 endtask
 
 // The probe timer runs in ESTABLISHED and CLOSE_WAIT while the peer's window is zero and
-// nothing is in flight. A segment that keeps it running may restart it or not.
+// nothing is in flight. A segment that keeps it running does not restart it.
 task automatic probe_check(int s);
   if (open_data(m_state[s]) && !in_flight(s) && m_wnd[s] == 16'd0) begin
     if (!t_run[s]) timer_start(s);
-    else t_base_hi[s] = cyc + SLACK;
   end else if (t_run[s] && !t_wait[s] && !in_flight(s) && synced(m_state[s])) begin
     if (m_wnd[s] != 16'd0) hit(C_PROBE_STOPPED);
     timer_stop(s);
@@ -576,10 +571,8 @@ task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, lo
         m_syn[s] = 1'b0;
         end_seq = m_iss[s] + 32'd1;
         snd_nxt[s] = end_seq;
-        // The first SYN starts the timer. A SYN sent again after an expiry may restart it or
-        // leave it running from the expiry.
+        // the first SYN starts the timer, and expiries restart it
         if (!t_run[s]) timer_start(s);
-        else t_base_hi[s] = cyc + SLACK;
       end
       OE_CTL_FIN: begin
         hit(C_FIN_SENT);
