@@ -551,8 +551,8 @@ Not covered by the unit testbench:
   not in the bench).
 * Readings the bench leaves open accept either outcome: whether a payload or a FIN breaks a
   run of duplicate ACKs, whether a probe owed when the window opens or when the first FIN
-  commits is still sent, the ``RTO`` after SYN retries, and a walk on an expiry with only the FIN in
-  flight.
+  commits is still sent, the ``RTO`` after SYN retries, and a walk on an expiry with only the
+  FIN in flight.
 * The reclaimer, which has left session control, is not instantiated.
 
 Targets
