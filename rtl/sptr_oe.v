@@ -137,18 +137,11 @@ module sptr_oe #(
   wire [             NS-1:0] ctl_req_fin;
   wire [             NS-1:0] ctl_req_rst;
   wire [             NS-1:0] ctl_req_probe;
-  // The walker replaces this request; it goes with session control's next change.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [             NS-1:0] ctl_rtx_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Consumers of these land with the retransmission walker and the launch queue's epochs.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NS-1:0] ctl_epoch;
   wire                       ctl_rtx_valid;
   wire [                3:0] ctl_rtx_sess;
   wire [               31:0] ctl_rtx_limit;
   wire                       ctl_rtx_one;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                       ctl_ev_valid;
   wire [                3:0] ctl_ev_sess;
   wire [                3:0] ctl_ev_code;
@@ -551,7 +544,7 @@ module sptr_oe #(
       .s_vrd_tdata    (s_vrd_tdata),
       .csr_spec_delay (csr_spec_delay),
       .ctl_data_ok    (ctl_data_ok),
-      .ctl_epoch      ({NS{1'b0}}),       // until ctl drives it
+      .ctl_epoch      (ctl_epoch),
       .rcl_free       (rcl_free),
       .rcl_free_sess  (rcl_free_sess),
       .rcl_free_words (rcl_free_words),
@@ -635,7 +628,7 @@ module sptr_oe #(
       .vrd_in_send      (vrd_in_send),
       .vrd_in_tag       (vrd_in_tag),
       .ctl_send_ok      (ctl_send_ok),
-      .ctl_epoch        ({NS{1'b0}}),         // until ctl drives it
+      .ctl_epoch        (ctl_epoch),
       .ctl_snd_una      (ctl_snd_una),
       .ctl_snd_wnd      (ctl_snd_wnd),
       .ctl_peer_mss     (ctl_peer_mss),
@@ -891,8 +884,8 @@ module sptr_oe #(
       .cmd_code        (cmd_code),
       .cmd_ready       (cmd_ready),
       .sess_rst        (sess_rst),
-      .txin_busy       ({NS{1'b0}}),       // until txin drives it
-      .rtx_hold        ({NS{1'b0}}),       // until the walker drives it
+      .txin_busy       (txin_busy),
+      .rtx_hold        (rtx_hold),
       .seg_valid       (seg_valid),
       .seg_sess        (seg_sess),
       .seg_flags       (seg_flags),
@@ -940,8 +933,6 @@ module sptr_oe #(
       .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
   );
 
-  // The walker replaces the scheduler's retransmission request.
-  assign ctl_rtx_req = {NS{1'b0}};
 
   sptr_oe_ctl_rcl #(
       .SESS_AW(SESS_AW),
@@ -977,10 +968,10 @@ module sptr_oe #(
   ) u_rtx (
       .clk              (clk),
       .rst_n            (rst_n_sync),
-      .ctl_rtx_valid    (1'b0),               // until ctl drives it
-      .ctl_rtx_sess     (4'd0),               // until ctl drives it
-      .ctl_rtx_limit    (32'd0),              // until ctl drives it
-      .ctl_rtx_one      (1'b0),               // until ctl drives it
+      .ctl_rtx_valid    (ctl_rtx_valid),
+      .ctl_rtx_sess     (ctl_rtx_sess),
+      .ctl_rtx_limit    (ctl_rtx_limit),
+      .ctl_rtx_one      (ctl_rtx_one),
       .ctl_state        (ctl_state),
       .ctl_snd_una      (ctl_snd_una),
       .frm_res_count    (frm_res_count),
