@@ -344,7 +344,7 @@ builds.
        ``RTO_MAX`` after the one before, the session still ESTABLISHED and no event. On a
        second session the window opens after three probes: its probes stop and a message is
        SENT. Then the venue falls silent: ``RETRY_MAX`` − 1 or ``RETRY_MAX`` unanswered
-       probes, RST, CLOSED and RETRY_RESET.
+       probes, RST, CLOSED and RETRY_RESET. Run at 4 and at 16 sessions.
      - E5
    * - rst_rfc5961
      - A SYN in ESTABLISHED and an RST inside the window each get a challenge ACK at
@@ -352,7 +352,8 @@ builds.
        session stays ESTABLISHED. RSTs beyond the window (with and without the ACK flag) and
        below ``rcv_nxt`` get nothing for 600 cycles. An RST at ``rcv_nxt`` closes another
        session with PEER_RST and nothing sent; its next message is refused with STATE, and
-       a later RST in CLOSED gets nothing. The other sessions carry on with traffic.
+       a later RST in CLOSED gets nothing. The other sessions carry on with traffic. Run at 4
+       and at 16 sessions.
      -
    * - close_ours
      - Close after three messages: FIN at the end of the data, FIN_WAIT_1 while the venue's
@@ -405,7 +406,7 @@ builds.
        traffic both ways with a lost frame to the venue and one to the engine on every
        session, so resends, duplicate ACKs and ACK numbers cross the wrap; then a close on
        each with its FIN after the wrap. Fails unless SENT data and received data both crossed
-       2\ :sup:`32`.
+       2\ :sup:`32`. Run at 4 and at 16 sessions.
      -
 
 Session control unit testbench
