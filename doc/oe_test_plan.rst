@@ -401,6 +401,13 @@ builds.
        queued, the session aborted and opened again. Released, the two resolve CLOSED and
        never reach the new connection; messages taken after the open are SENT on it.
      -
+   * - rst_timing
+     - The venue's RST at ``rcv_nxt`` arrives while a 512-byte message frame of the session
+       is on the wire: the frame ends with a good FCS, its record is SENT, and PEER_RST
+       follows. Another session is aborted with transmit disabled, so its RST is owed, and
+       opened again before transmit returns: no RST is ever sent, one SYN is, the session
+       opens and carries traffic.
+     -
    * - seq_wrap
      - Every session opened with both initial sequence numbers within 2,100 of 2\ :sup:`32`,
        traffic both ways with a lost frame to the venue and one to the engine on every

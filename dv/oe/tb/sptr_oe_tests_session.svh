@@ -962,6 +962,70 @@ task automatic t_seq_wrap();
   sess_finish("seq_wrap");
 endtask
 
+// RST ON THE WIRE AND AN RST OWED ACROSS AN OPEN
+
+// Session 0: the venue's RST at rcv_nxt arrives while a 512-byte message frame of the session
+// is on the wire; the frame finishes with a good FCS and its record stays SENT, and the
+// session closes with PEER_RST. Session 1: aborted while transmit is disabled, so its RST is
+// owed, then opened again before transmit returns: the RST of the old incarnation is never
+// sent, the SYN is, and the session opens.
+task automatic t_rst_timing();
+  oe_msg m;
+  oe_seg g;
+  int mark, rmark, index;
+  sess_setup(2);
+
+  // RST during a frame
+  m = new_msg(0, 0, 512);
+  build_beats(m);
+  send(m);
+  while (rst_n && !(mtx_in_frame && frame_pending.size() > 0 && m.f_acc >= 0 && m_mac_tvalid &&
+         cyc > m.e_acc + 4))
+    @(posedge clk);
+  rmark = rx_segs.size();
+  ev_expect(0, OE_EV_PEER_RST);
+  sptr_oe_v_send_rst(0, 0, 1, cyc);
+  sess_reset_seen(0);
+  venue_wait(0, 1 << OE_TCP_RST, 1 << OE_TCP_RST, rmark, 1000, "RST during a frame", g, index);
+  expect_outcome(m, OE_OUT_SENT, "message on the wire when the RST came");
+  if (g != null && m.framed && !(g.last > m.frame_start && g.last < m.frame_t))
+    tb_fail($sformatf("the RST's last beat at %0d is outside the frame, %0d to %0d", g.last,
+                      m.frame_start, m.frame_t));
+  if (m.frame_bad) tb_fail("the frame on the wire was aborted by the RST");
+  ev_wait(0, OE_EV_PEER_RST, 2000, "RST during a frame");
+  state_check(0, OE_ST_CLOSED, "after the RST during a frame");
+
+  // RST owed across an open
+  reg_wr(OE_REG_CONTROL, 1 << OE_CTRL_RX_EN);
+  mark = tx_segs.size();
+  ev_expect(1, OE_EV_ABORTED);
+  cmd_abort(1);
+  ev_wait(1, OE_EV_ABORTED, 2000, "abort with transmit disabled");
+  sess_reset_seen(1);
+  config_session(1, 32'h0BAD_F00D, 65535, sess_inflight[1]);
+  sptr_oe_v_config(1, sess_rmac[1], sess_rip[1], sess_rport[1], 32'h600D_F00D, venue_mss[1],
+                   venue_window[1]);
+  sent_list[1].delete();
+  rx_base_known[1] = 0;
+  rx_delivered[1] = 0;
+  sess_epoch[1] = cyc;
+  ev_expect(1, OE_EV_OPENED);
+  cmd_open(1);
+  repeat (100) @(posedge clk);
+  reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
+  ev_wait(1, OE_EV_OPENED, 4000, "open after an abort with transmit disabled");
+  if (tx_count(1, F_RST, mark) != 0)
+    tb_fail("the RST of the old incarnation was sent after the open");
+  if (tx_count(1, F_SYN, mark) != 1)
+    tb_fail($sformatf("%0d SYNs for one open", tx_count(1, F_SYN, mark)));
+  sent_seq_next[1] = sess_iss[1] + 1;
+  frame_seq_next[1] = sess_iss[1] + 1;
+  sess_known[1] = 1;
+  for (int i = 0; i < 4; i++) send_msg(1, i % 2, rand_length(), 0, 1, VM_NOW, 5);
+  sptr_oe_v_send(1, 300, cyc);
+  sess_finish("rst_timing");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -978,6 +1042,7 @@ task automatic run_session(input string name, output bit found);
     "syn_retries": t_syn_retries();
     "reopen_incarnation": t_reopen_incarnation();
     "seq_wrap": t_seq_wrap();
+    "rst_timing": t_rst_timing();
     default: found = 0;
   endcase
 endtask
