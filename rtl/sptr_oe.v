@@ -83,6 +83,7 @@ module sptr_oe #(
   `include "sptr_oe_defs.vh"
 
   localparam NS = 1 << SESS_AW;
+  localparam RTX_PIN_W = 3 * (SESS_AW + DESC_AW);  // three pinned descriptors
 
   // RESET
   wire rst_n_sync;
@@ -158,6 +159,8 @@ module sptr_oe #(
   wire [ (DESC_AW+1)*NS-1:0] rcl_head;
   wire [     SBUF_AW*NS-1:0] rcl_whead;
   wire [             NS-1:0] rtx_hold;
+  wire [                2:0] rtx_pin_valid;
+  wire [      RTX_PIN_W-1:0] rtx_pin_addr;
 
   // RETRANSMISSION WALKER
   wire                       rtx_fate_rd;
@@ -197,10 +200,7 @@ module sptr_oe #(
   wire                       lq_epoch;
   wire [     SBUF_AW*NS-1:0] txin_word_tail;
   wire [             NS-1:0] txin_ring_empty;
-  // Until session control takes it for the close path.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NS-1:0] txin_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                       lq_pop;
   wire                       txin_first;
   wire                       vrd_valid;
@@ -933,7 +933,6 @@ module sptr_oe #(
       .ctl_cnt_drop_seg(ctl_cnt_drop_seg)
   );
 
-
   sptr_oe_ctl_rcl #(
       .SESS_AW(SESS_AW),
       .SBUF_AW(SBUF_AW),
@@ -944,7 +943,8 @@ module sptr_oe #(
       .frm_res_count  (frm_res_count),
       .ctl_snd_una    (ctl_snd_una),
       .ctl_state      (ctl_state),
-      .rtx_hold       (rtx_hold),
+      .rtx_pin_valid  (rtx_pin_valid),
+      .rtx_pin_addr   (rtx_pin_addr),
       .txin_word_tail (txin_word_tail),
       .txin_ring_empty(txin_ring_empty),
       .rcl_fate_rd    (rcl_fate_rd),
@@ -992,6 +992,8 @@ module sptr_oe #(
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
       .rtx_hold         (rtx_hold),
+      .rtx_pin_valid    (rtx_pin_valid),
+      .rtx_pin_addr     (rtx_pin_addr),
       .rtx_perr_valid   (rtx_perr_valid),
       .rtx_perr_sess    (rtx_perr_sess),
       .rtx_perr_addr    (rtx_perr_addr)

@@ -10,7 +10,8 @@ module sptr_oe_ctl_rcl #(
     input wire [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
     input wire [         (32<<SESS_AW)-1:0] ctl_snd_una,
     input wire [          (4<<SESS_AW)-1:0] ctl_state,
-    input wire [          (1<<SESS_AW)-1:0] rtx_hold,
+    input wire [                       2:0] rtx_pin_valid,
+    input wire [   3*(SESS_AW+DESC_AW)-1:0] rtx_pin_addr,
     input wire [    (SBUF_AW<<SESS_AW)-1:0] txin_word_tail,
     input wire [          (1<<SESS_AW)-1:0] txin_ring_empty,
 
@@ -80,6 +81,9 @@ module sptr_oe_ctl_rcl #(
   reg                cmp_dead_q;
   reg                cmp_drain_q;
   reg                cmp_perr_q;
+  reg  [DESC_AW-1:0] cmp_desc_q;
+  wire [        2:0] cmp_pin_hit;
+  wire               cmp_pinned;
   reg  [       31:0] cmp_end_q;
   reg  [       31:0] cmp_una_q;
   reg  [        5:0] cmp_words_q;
@@ -136,16 +140,26 @@ module sptr_oe_ctl_rcl #(
     cmp_dead_q  <= !fate_sent;
     cmp_drain_q <= drain[rd_sess_q];
     cmp_perr_q  <= fate_rd_perr;
+    cmp_desc_q  <= head_arr[rd_sess_q][DESC_AW-1:0];
     cmp_end_q   <= fate_seq + {22'd0, fate_len};
     cmp_una_q   <= una_arr[rd_sess_q];
     cmp_words_q <= fate_len[9:4] + {5'd0, fate_len[3:0] != 4'd0};
   end
 
-  // A held session frees nothing, and its head is read again on a later visit. A descriptor
+  // A descriptor pinned by the walker is kept, and read again on a later visit. A descriptor
   // that failed parity is freed without its words, which stay taken.
-  assign cmp_gap  = cmp_una_q - cmp_end_q;
-  assign cmp_act  = cmp_q && !rtx_hold[cmp_sess_q];
-  assign cmp_bad  = cmp_act && cmp_perr_q;
+  genvar pin_index;
+  generate
+    for (pin_index = 0; pin_index < 3; pin_index = pin_index + 1) begin : g_pin
+      assign cmp_pin_hit[pin_index] = rtx_pin_valid[pin_index] &&
+          rtx_pin_addr[(SESS_AW+DESC_AW)*pin_index+:SESS_AW+DESC_AW] == {cmp_sess_q, cmp_desc_q};
+    end
+  endgenerate
+
+  assign cmp_pinned = cmp_pin_hit != 3'd0;
+  assign cmp_gap = cmp_una_q - cmp_end_q;
+  assign cmp_act = cmp_q && !cmp_pinned;
+  assign cmp_bad = cmp_act && cmp_perr_q;
   assign cmp_free = cmp_act && (cmp_perr_q || cmp_dead_q || cmp_drain_q || !cmp_gap[31]);
 
   // FREE
@@ -216,7 +230,7 @@ module sptr_oe_ctl_rcl #(
     rcl_free_sess  <= sess_port(cmp_sess_q);
     rcl_free_words <= cmp_bad ? 6'd0 : cmp_words_q;
     rcl_perr_sess  <= sess_port(cmp_sess_q);
-    rcl_perr_addr  <= {cmp_sess_q, head_arr[cmp_sess_q][DESC_AW-1:0]};
+    rcl_perr_addr  <= {cmp_sess_q, cmp_desc_q};
   end
 
 endmodule

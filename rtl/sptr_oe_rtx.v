@@ -35,7 +35,9 @@ module sptr_oe_rtx #(
     input wire       frm_rtx_done,
     input wire [3:0] frm_rtx_done_sess,
 
-    output wire [(1<<SESS_AW)-1:0] rtx_hold,
+    output wire [       (1<<SESS_AW)-1:0] rtx_hold,
+    output wire [                    2:0] rtx_pin_valid,
+    output wire [3*(SESS_AW+DESC_AW)-1:0] rtx_pin_addr,
 
     output reg                       rtx_perr_valid,
     output reg [                3:0] rtx_perr_sess,
@@ -198,8 +200,14 @@ module sptr_oe_rtx #(
 
   // REQUESTS
   // One request waits per session. A newer one replaces it, and one for the session being
-  // walked restarts that walk from the reclaimer's head.
+  // walked restarts that walk from the reclaimer's head. After each offer taken the walk
+  // steps aside: its place is kept and the session waits again behind the others, so that
+  // every session with an expiry gets its first segment out in turn.
   reg  [     NS-1:0] pend_q;
+  reg  [     NS-1:0] resume_q;
+  reg  [  CNT_W-1:0] resume_ptr_q                                                      [0:NS-1];
+  reg  [SBUF_AW-1:0] resume_word_q                                                     [0:NS-1];
+  wire               park;
   reg  [       31:0] pend_limit_q                                                      [0:NS-1];
   reg  [     NS-1:0] pend_one_q;
   reg  [SESS_AW-1:0] scan_q;
@@ -208,28 +216,48 @@ module sptr_oe_rtx #(
 
   assign start = !walk_q && pend_q[scan_q] && !closed[scan_q];
   assign start_req = ctl_rtx_valid && req_sess == scan_q;
+  assign park = rtx_take && offer_q && !walk_one_q && !flush;
+
+  // The reclaimer may pass a parked walk once its retransmissions have reached T. Everything it
+  // freed was acknowledged or dead, so such a walk goes on from the reclaimer's head instead,
+  // before the ring can wrap onto the slot it stopped at.
+  wire [CNT_W-1:0] resume_gap;
+  wire             resume_behind;
+
+  assign resume_gap = resume_ptr_q[scan_q] - head_arr[scan_q];
+  assign resume_behind = resume_gap[CNT_W-1] && resume_gap[CNT_W-2:0] != {(CNT_W - 1) {1'b0}};
 
   generate
     for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_pend
       localparam [SESS_AW-1:0] SESS_ID = sess_index;
       wire req_here;
       wire start_here;
+      wire park_here;
 
       assign req_here   = ctl_rtx_valid && req_sess == SESS_ID && !req_hit_walk;
       assign start_here = start && scan_q == SESS_ID;
+      assign park_here  = park && walk_sess_q == SESS_ID;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pend_q[sess_index]     <= 1'b0;
           pend_one_q[sess_index] <= 1'b0;
+          resume_q[sess_index]   <= 1'b0;
         end else begin
           if (closed[sess_index] || start_here) begin
-            pend_q[sess_index] <= 1'b0;
+            pend_q[sess_index]   <= 1'b0;
+            resume_q[sess_index] <= 1'b0;
           end else if (req_here) begin
-            pend_q[sess_index] <= 1'b1;
+            pend_q[sess_index]   <= 1'b1;
+            resume_q[sess_index] <= 1'b0;
+          end else if (park_here) begin
+            pend_q[sess_index]   <= 1'b1;
+            resume_q[sess_index] <= 1'b1;
           end
           if (req_here) begin
             pend_one_q[sess_index] <= ctl_rtx_one;
+          end else if (park_here) begin
+            pend_one_q[sess_index] <= 1'b0;
           end
         end
       end
@@ -237,6 +265,12 @@ module sptr_oe_rtx #(
       always @(posedge clk) begin
         if (req_here) begin
           pend_limit_q[sess_index] <= ctl_rtx_limit;
+        end else if (park_here) begin
+          pend_limit_q[sess_index] <= walk_limit_q;
+        end
+        if (park_here) begin
+          resume_ptr_q[sess_index]  <= rd_ptr_q;
+          resume_word_q[sess_index] <= word_ptr_q;
         end
       end
     end
@@ -265,17 +299,18 @@ module sptr_oe_rtx #(
       walk_sess_q  <= scan_q;
       walk_limit_q <= start_req ? ctl_rtx_limit : pend_limit_q[scan_q];
       walk_one_q   <= start_req ? ctl_rtx_one : pend_one_q[scan_q];
-      load_q       <= 1'b1;
+      load_q       <= start_req || !resume_q[scan_q] || resume_behind;
+      rd_ptr_q     <= resume_ptr_q[scan_q];
+      word_ptr_q   <= resume_word_q[scan_q];
     end else if (req_hit_walk) begin
       walk_limit_q <= ctl_rtx_limit;
       walk_one_q   <= ctl_rtx_one;
       load_q       <= 1'b1;
-    end else if (walk_closed || c_bad || c_last || walk_done ||
-                 (rtx_take && offer_q && walk_one_q)) begin
+    end else if (walk_closed || c_bad || c_last || walk_done || (rtx_take && offer_q)) begin
       walk_q <= 1'b0;
       load_q <= 1'b0;
     end else if (load_q) begin
-      // The reclaimer is held from the cycle after the start, so its head is settled here.
+      // The head and the word head change together, so the pair is consistent in any cycle.
       load_q     <= 1'b0;
       rd_ptr_q   <= head_arr[walk_sess_q];
       word_ptr_q <= whead_arr[walk_sess_q];
@@ -294,14 +329,30 @@ module sptr_oe_rtx #(
 
   // OFFER
   // The offer stays unchanged while it is shown. A take or a restart removes it for at least
-  // a cycle, so txsched never sees two offers back to back.
+  // a cycle, so txsched never sees two offers back to back. An offer that snd_una has passed
+  // meanwhile is withdrawn the same way, and the walk goes on behind it.
+  reg  [31:0] offer_end_q;
+  wire        offer_acked;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] offer_gap;  // only its sign is the comparison
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign offer_gap   = una_q - offer_end_q;
+  assign offer_acked = offer_q && !offer_gap[31];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_q <= 1'b0;
-    end else if (flush || rtx_take) begin
+    end else if (flush || rtx_take || offer_acked) begin
       offer_q <= 1'b0;
     end else if (c_offer) begin
       offer_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_offer) begin
+      offer_end_q <= c_end_q;
     end
   end
 
@@ -359,6 +410,52 @@ module sptr_oe_rtx #(
           flight_any[sess_index];
     end
   endgenerate
+
+  // PINNED DESCRIPTORS
+  // The reclaimer keeps the offered descriptor, the one shown in the cycle before, and those
+  // whose retransmission is between go and T, so that no word the framer may still read goes
+  // back to the intake. RTX frames reach T in go order and at most two are in the framer.
+  localparam PIN_W = SESS_AW + DESC_AW;
+
+  reg              shown_q;
+  reg  [PIN_W-1:0] shown_pin_q;
+  reg  [      1:0] pin_count_q;
+  reg  [PIN_W-1:0] pin_old_q;
+  reg  [PIN_W-1:0] pin_new_q;
+  wire [PIN_W-1:0] offer_pin;
+  wire             pin_push;
+  wire             pin_pop;
+
+  assign offer_pin = {offer_sess_q, rtx_desc};
+  assign pin_push  = rtx_take;
+  assign pin_pop   = frm_rtx_done && pin_count_q != 2'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q     <= 1'b0;
+      shown_pin_q <= {PIN_W{1'b0}};
+      pin_count_q <= 2'd0;
+      pin_old_q   <= {PIN_W{1'b0}};
+      pin_new_q   <= {PIN_W{1'b0}};
+    end else begin
+      shown_q     <= offer_q;
+      shown_pin_q <= offer_pin;
+      pin_count_q <= pin_count_q + {1'b0, pin_push} - {1'b0, pin_pop};
+      if (pin_pop) begin
+        pin_old_q <= pin_new_q;
+      end
+      if (pin_push) begin
+        if (pin_count_q == 2'd0 || (pin_count_q == 2'd1 && pin_pop)) begin
+          pin_old_q <= shown_pin_q;
+        end else begin
+          pin_new_q <= shown_pin_q;
+        end
+      end
+    end
+  end
+
+  assign rtx_pin_valid = {offer_q || shown_q, pin_count_q == 2'd2, pin_count_q != 2'd0};
+  assign rtx_pin_addr  = {offer_q ? offer_pin : shown_pin_q, pin_new_q, pin_old_q};
 
   // PARITY
   always @(posedge clk or negedge rst_n) begin

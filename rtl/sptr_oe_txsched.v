@@ -570,6 +570,22 @@ module sptr_oe_txsched #(
   assign rtx_ok = others_ok && rtx_ready && rtx_fits && rtx_soon;
   assign host_ok = others_ok && host_ready && host_fits && host_soon;
 
+  // A starved frame too long to queue behind the wire holds back every other go until the MAC
+  // is free for it. Messages handed over back to back would otherwise keep the wire busy for
+  // good, and a long retransmission or host frame would never leave.
+  wire starved_wait;
+
+  assign starved_wait =
+      (ctl_ready && ctl_starve_q == STARVE_LIMIT && ctl_fits && !ctl_soon) ||
+      (rtx_ready && rtx_starve_q == STARVE_LIMIT && rtx_fits && !rtx_soon) ||
+      (host_ready && host_starve_q == STARVE_LIMIT && host_fits && !host_soon);
+
+  // A frame already handed to the framer but not yet started when a class begins to wait
+  // leaves after the wait began, so it counts as the first of the eight.
+  wire [3:0] starve_start;
+
+  assign starve_start = frm_ready ? 4'd0 : 4'd1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_starve_q  <= 4'd0;
@@ -585,9 +601,9 @@ module sptr_oe_txsched #(
       host_starve_q <= (!host_ready || sched_cls == OE_CLS_HOST) ? 4'd0 :
           (host_starve_q != STARVE_LIMIT) ? host_starve_q + 4'd1 : host_starve_q;
     end else begin
-      ctl_starve_q  <= ctl_ready ? ctl_starve_q : 4'd0;
-      rtx_starve_q  <= rtx_ready ? rtx_starve_q : 4'd0;
-      host_starve_q <= host_ready ? host_starve_q : 4'd0;
+      ctl_starve_q  <= ctl_ready ? ctl_starve_q : starve_start;
+      rtx_starve_q  <= rtx_ready ? rtx_starve_q : starve_start;
+      host_starve_q <= host_ready ? host_starve_q : starve_start;
     end
   end
 
@@ -610,6 +626,8 @@ module sptr_oe_txsched #(
       pick = PICK_RTX;
     end else if (host_ok && host_starve_q == STARVE_LIMIT) begin
       pick = PICK_HOST;
+    end else if (starved_wait) begin
+      pick = PICK_NONE;
     end else if (head_go) begin
       pick = PICK_MSG;
     end else if (ctl_ok) begin

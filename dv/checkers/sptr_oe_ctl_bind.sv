@@ -110,6 +110,6 @@ bind sptr_oe_ctl_rcl sptr_oe_ctl_rcl_checker #(
     .rcl_free_words(rcl_free_words),
     .rcl_perr_valid(rcl_perr_valid),
     .cmp_bad       (cmp_bad),
-    .rtx_hold      (rtx_hold),
-    .head_q        (head_q)
+    .cmp_pinned    (cmp_pinned),
+    .cmp_act       (cmp_act)
 );

@@ -22,8 +22,8 @@ module sptr_oe_ctl_rcl_checker #(
     input logic               rcl_perr_valid,
     input logic               cmp_bad,
 
-    input logic [(1<<SESS_AW)-1:0] rtx_hold,
-    input logic [((DESC_AW+1)<<SESS_AW)-1:0] head_q
+    input logic cmp_pinned,
+    input logic cmp_act
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -57,15 +57,11 @@ module sptr_oe_ctl_rcl_checker #(
   a_bad_is_freed :
   assert property (cmp_bad |-> cmp_free);
 
-  // HOLD
-  // While the walker holds a session its head stays where the walk found it.
-  localparam NS = 1 << SESS_AW;
-  genvar sess_index;
-  generate
-    for (sess_index = 0; sess_index < NS; sess_index++) begin : g_hold
-      a_hold_freezes_head :
-      assert property (rtx_hold[sess_index] |=> $stable(head_q[(DESC_AW+1)*sess_index+:DESC_AW+1]));
-    end
-  endgenerate
+  // PINS
+  // A descriptor the walker has pinned is neither freed nor reported.
+  a_pinned_kept :
+  assert property (cmp_pinned |-> !cmp_free && !cmp_bad);
+  a_act_unpinned :
+  assert property (cmp_act == (cmp_q && !cmp_pinned));
 
 endmodule

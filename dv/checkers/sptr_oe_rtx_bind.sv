@@ -33,5 +33,9 @@ bind sptr_oe_rtx sptr_oe_rtx_checker #(
     .flight_q         (flight_q),
     .frm_rtx_done     (frm_rtx_done),
     .frm_rtx_done_sess(frm_rtx_done_sess),
-    .shown_sess_q     (shown_sess_q)
+    .shown_sess_q     (shown_sess_q),
+    .pin_count_q      (pin_count_q),
+    .pin_old_q        (pin_old_q),
+    .pin_push         (pin_push),
+    .pin_pop          (pin_pop)
 );

@@ -35,10 +35,14 @@ module sptr_oe_rtx_checker #(
     input logic [  DESC_AW:0] res_now,
     input logic               walk_pend,
 
-    input logic [2*(1<<SESS_AW)-1:0] flight_q,
-    input logic                      frm_rtx_done,
-    input logic [               3:0] frm_rtx_done_sess,
-    input logic [       SESS_AW-1:0] shown_sess_q
+    input logic [ 2*(1<<SESS_AW)-1:0] flight_q,
+    input logic                       frm_rtx_done,
+    input logic [                3:0] frm_rtx_done_sess,
+    input logic [        SESS_AW-1:0] shown_sess_q,
+    input logic [                1:0] pin_count_q,
+    input logic [SESS_AW+DESC_AW-1:0] pin_old_q,
+    input logic                       pin_push,
+    input logic                       pin_pop
 );
 
   `include "sptr_oe_defs.vh"
@@ -87,8 +91,12 @@ module sptr_oe_rtx_checker #(
   a_read_in_walk :
   assert property (rtx_fate_rd |-> walk_q && !load_q && !offer_q &&
       rtx_fate_addr[SESS_AW+DESC_AW-1:DESC_AW] == walk_sess_q);
+  // The reclaimer may free the descriptor the walk reads next, never more than a couple ahead
+  // of an active walk, and the slot is not reused so soon.
+  logic [DESC_AW:0] behind_by;
+  assign behind_by = head_now - rd_ptr_q;
   a_read_resolved :
-  assert property (rtx_fate_rd |-> read_ahead < res_ahead && res_ahead <= DESCS);
+  assert property (rtx_fate_rd |-> read_ahead < res_ahead && res_ahead <= DESCS || behind_by <= 2);
   a_walk_not_pending :
   assert property (walk_q |-> !walk_pend);
   a_one_offer :
@@ -114,5 +122,15 @@ module sptr_oe_rtx_checker #(
       assert property (count != 2'd0 |-> rtx_hold[sess_index]);
     end
   endgenerate
+
+  // PINS
+  // Retransmissions reach T in go order, so the oldest pin is the frame that ends.
+  a_pin_no_overflow :
+  assert property (pin_push && !pin_pop |-> pin_count_q < 2'd2);
+  a_pin_done_has_pin :
+  assert property (frm_rtx_done |-> pin_count_q != 2'd0);
+  a_pin_done_in_order :
+  assert property (frm_rtx_done |->
+      pin_old_q[SESS_AW+DESC_AW-1:DESC_AW] == frm_rtx_done_sess[SESS_AW-1:0]);
 
 endmodule
