@@ -288,6 +288,12 @@ itself. That go carries the offer's session, length, descriptor, first word and 
 ``sched_*`` fields and its sequence number on ``sched_seq``, which is zero for the other
 classes.
 
+A starvation count that starts while a frame is already in the framer and not yet on the wire
+starts at one, because that frame leaves after the wait began. A starved frame too long to
+queue behind the wire (see the second rule of Wire time) holds back every other go until
+``wire_left`` is 3 or less. Messages handed over back to back would otherwise keep the wire
+busy for good, and a long retransmission or host frame would never leave.
+
 The head is resolved without a frame with its intake outcome when it was refused, with
 DROPPED or PAIRING when its verdict is known and drops or carries another tag, and otherwise,
 once it is free to leave and no message frame of its session is open, with CLOSED when
@@ -657,9 +663,13 @@ below ``snd_una`` (modulo 2\ :sup:`32`), or when its session drains, and ``rcl_f
 cycle later with the session and ``ceil(length / 16)`` words. Descriptors are freed one at a
 time, within 2\ :sup:`SESS_AW` + 3 cycles of becoming freeable in ctl's view.
 
-While ``rtx_hold`` is high for a session nothing of it is freed, and its head is read again on
-a later visit. The head and word head a walk starts from therefore stay put for the whole
-walk, and no word goes back to txin while a retransmission may still read it.
+The walker pins up to three descriptors (``rtx_pin_valid``, ``rtx_pin_addr``): the one it
+offers, the one it offered in the cycle before, and those whose retransmission is between its
+go and its ``T``. A pinned head is not freed and is read again on a later visit, so no word goes
+back to txin while the framer may still read it. A pinned descriptor is normally unacknowledged
+and would stay anyway. Only when the peer acknowledges a segment while its retransmission is
+on the wire does the pin delay the free, by at most that frame's time, which can pass the
+specification's reclaim bound of 2\ :sup:`SESS_AW` + 8 cycles.
 
 A session drains while ``ctl_state`` shows it CLOSED: every resolved descriptor is freed,
 acknowledged or not. We also keep the resolution count of the session's last cycle in CLOSED
@@ -682,12 +692,17 @@ Retransmission walker
 one-segment flag). One request waits per session, and a newer one replaces its limit and flag.
 A request for the session being walked restarts that walk from the reclaimer's head. A scan
 visits one session per cycle and starts the walk of a waiting session that is not CLOSED
-whenever no walk is on, so sessions are served in turn, one walk at a time. Retransmissions
-leave one frame at a time at the wire's pace anyway.
+whenever no walk is on. One walk reads at a time, and after each offer taken it steps aside:
+its read and word pointers are kept, and the session waits again behind the others. So every
+session with an expiry gets its first segment out in turn, rather than after every other
+session's whole walk.
 
-A walk loads its read pointer from ``rcl_head`` and its word pointer from ``rcl_whead`` in the
-cycle after it starts, when the hold has already stopped the reclaimer. It reads one descriptor
-per cycle while the pointer is short of ``frm_res_count``. The fate word comes back in the next
+A new walk loads its read pointer from ``rcl_head`` and its word pointer from ``rcl_whead`` in
+the cycle after it starts. The two change together, so the pair is consistent in any cycle. A
+walk that resumes takes its kept pointers, unless the reclaimer's head has passed them
+meanwhile. Everything the reclaimer freed was acknowledged or dead, so the walk then loads from
+the head instead, before the ring can wrap onto the slot where it stopped. The walk reads one
+descriptor per cycle while the pointer is short of ``frm_res_count``. The fate word comes back in the next
 cycle, where the segment's end and the comparison of its sequence number with the limit are
 formed, and is decided in the cycle after that against ``snd_una`` (registered from the session
 view):
@@ -702,19 +717,17 @@ sent and starting at or beyond the limit            the walk ends
 =================================================== ==============================================
 
 An offer or an end discards the read behind it, and the read pointer goes back to the
-descriptor after the offered one. The walk goes on from the cycle after ``rtx_take``, or ends
-there when the request had the one-segment flag. It also ends when the pointer reaches
+descriptor after the offered one. At ``rtx_take`` the walk steps aside as above, or ends when
+the request had the one-segment flag. It also ends when the pointer reaches
 ``frm_res_count`` with no read in flight, and is abandoned when the session becomes CLOSED.
 Passing over costs one cycle per descriptor, and an offer shows three cycles after its read.
+An offer that ``snd_una`` passes before its go is withdrawn, and the walk goes on behind it.
 
-``rtx_hold`` is high for a session while its request waits, while it is walked, and while one
-of its retransmissions is between its go and its ``T``. Two bits per session count the last:
-``rtx_take`` adds one and ``frm_rtx_done`` takes one. Because a waiting request holds too,
-ctl sees the hold from the cycle after its request until the last segment the walk resent has
-reached ``T``.
-
-An offer is not withdrawn when ``snd_una`` passes it before its go. Such a segment is resent
-and the peer drops it as a duplicate.
+``rtx_hold`` goes to ctl, which raises a FIN owed again only once it falls. It is high for a
+session while its request waits or its walk is parked, while it is walked, and while one of its
+retransmissions is between its go and its ``T``. Two bits per session count the last:
+``rtx_take`` adds one and ``frm_rtx_done`` takes one. So ctl sees the hold from the cycle
+after its request until the last segment the walk resent has reached ``T``.
 
 Registers
 ---------
@@ -961,8 +974,11 @@ signal                width                  from → to      meaning
 ``ctl_snd_una``       NS × 32                ctl → both
 ``rcl_head``          NS × (DESC_AW + 1)     rcl → rtx      oldest unfreed descriptor, with a lap bit
 ``rcl_whead``         NS × SBUF_AW           rcl → rtx      its first send buffer word
-``rtx_hold``          NS                     rtx → rcl, ctl request waiting, walk on, or a retransmission
-                                                            between go and ``T``
+``rtx_hold``          NS                     rtx → ctl      request waiting, walk on or parked, or a
+                                                            retransmission between go and ``T``
+``rtx_pin_valid``     3                      rtx → rcl      the descriptors the reclaimer must keep
+``rtx_pin_addr``      3 × (SESS_AW +         rtx → rcl      their ``{session, descriptor}`` addresses
+                      DESC_AW)
 ``rcl_free``          1                      rcl → txin     one descriptor freed
 ``rcl_free_sess``     4                      rcl → txin
 ``rcl_free_words``    6                      rcl → txin     its words, 1 to 32, or 0 after a parity error
@@ -1158,8 +1174,7 @@ txsched relies on the walker and hosttx: an offer keeps its fields while it is s
 withdrawn for at least the cycle after its go.
 
 The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
-aborted frames included, and on the reclaimer for a head and word head that stay put while
-``rtx_hold`` is high.
+aborted frames included, in go order, and on the reclaimer to keep every pinned descriptor.
 
 The reclaimer relies on txin: while the session's free descriptor count is full, its word
 tail is the first word of the next descriptor.
