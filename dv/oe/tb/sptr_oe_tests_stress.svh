@@ -766,12 +766,402 @@ task automatic t_host_load();
   counters_check("host");
 endtask
 
+// PARITY INJECTION UNDER TRAFFIC
+
+bit bg_done;
+
+// Messages and reports on every session but one until bg_run falls
+task automatic bg_traffic(int skip);
+  bg_done = 0;
+  while (bg_run && rst_n) begin
+    int s;
+    s = $urandom % SESSIONS;
+    if (s != skip && sess_known[s] == 1) begin
+      send_msg(s, $urandom % 2, rand_length(), 10, ($urandom % 5) != 0, VM_FIXED, 10 + $urandom % 60);
+      if ($urandom % 2 == 0) sptr_oe_v_send(s, 1 + $urandom % 600, cyc);
+    end
+    wait_cycles(20 + $urandom % 60);
+    while (msgs.size() - sts_idx > 24 && bg_run) @(posedge clk);
+  end
+  bg_done = 1;
+endtask
+
+task automatic bg_stop();
+  bg_run = 0;
+  while (!bg_done) @(posedge clk);
+endtask
+
+// The send buffer word that holds the first 16 bytes of a message, found by its contents
+function automatic int sbuf_find(oe_msg m);
+  for (int w = 0; w < (1 << SBUF_AW); w++) begin
+    bit [143:0] word;
+    bit same;
+    word = par_peek(PAR_SBUF, (m.session << SBUF_AW) | w);
+    same = 1;
+    for (int b = 0; b < 16 && b < m.payload.size(); b++)
+      if (word[8*b+:8] !== m.payload[b]) same = 0;
+    if (same) return (m.session << SBUF_AW) | w;
+  end
+  return -1;
+endfunction
+
+// The descriptor of a SENT message, found by its sequence number, length and sent bit
+function automatic int desc_find(oe_msg m);
+  for (int d = 0; d < (1 << DESC_AW); d++) begin
+    bit [143:0] word;
+    word = par_peek(PAR_DESC_RCL, (m.session << DESC_AW) | d);
+    if (word[31:0] == m.rec_seq && word[41:32] == m.payload.size() && word[42])
+      return (m.session << DESC_AW) | d;
+  end
+  return -1;
+endfunction
+
+// PARITY holds the RAM code and word address of the failure and STATUS bit 2 is set; CONTROL
+// bit 2 then clears both.
+task automatic parity_record_check(int ram, int address, string what);
+  int unsigned d;
+  reg_rd(OE_REG_PARITY, d);
+  if (d[3:0] != ram || d[31:8] != address)
+    tb_fail($sformatf("%s: PARITY reads %h, expected RAM %0d address %h", what, d, ram, address));
+  reg_check(OE_REG_STATUS, 1 << OE_STAT_PARITY, 1 << OE_STAT_PARITY, $sformatf("%s: STATUS bit 2", what));
+  reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN) | (1 << OE_CTRL_PAR_CLEAR));
+  reg_check(OE_REG_PARITY, 32'hFFFF_FFFF, 0, $sformatf("%s: PARITY after the clear", what));
+  reg_check(OE_REG_STATUS, 1 << OE_STAT_PARITY, 0, $sformatf("%s: STATUS bit 2 after the clear", what));
+  reg_check(OE_REG_CONTROL, 32'h7, 3, $sformatf("%s: CONTROL after the clear", what));
+endtask
+
+// A session that parity reset: CLOSED with its PARITY event, then opened again
+task automatic parity_session_reset(int s, string what);
+  ev_wait(s, OE_EV_PARITY, 40000, what);
+  state_wait(s, OE_ST_CLOSED, 4000, what);
+  sess_reset_seen(s);
+  sptr_oe_v_set_ack_delay(s, 0);
+  open_one(s, $urandom, $urandom);
+endtask
+
+// A speculative message waits for its launch cycle (SPEC_DELAY 250), with a send verdict due
+// 200 cycles after its first beat; its first word fails parity once it is stored.
+task automatic parity_sbuf_new(int s);
+  oe_msg m, next;
+  int address;
+  string what;
+  what = "parity, send buffer for a new message";
+  m = new_msg(s, 1, 17 + $urandom % 480);
+  build_beats(m);
+  send(m);
+  give_verdict(m, 1, VM_FIXED, 200);
+  while (rst_n && m.e_acc < 0) @(posedge clk);
+  wait_cycles(12);
+  address = sbuf_find(m);
+  if (address < 0) begin
+    tb_fail($sformatf("%s: message %0d not found in the send buffer", what, m.id));
+    return;
+  end
+  if (m.f_acc + 200 <= cyc) tb_fail($sformatf("%s: message %0d found too late", what, m.id));
+  par_flip(PAR_SBUF, address, 128);
+  m.parity_bad = 1;
+  ev_expect(s, OE_EV_PARITY);
+  wait_record(m);
+  if (m.outcome != OE_OUT_PARITY || !m.framed || !m.frame_bad)
+    tb_fail($sformatf("%s: message %0d %s, framed %0d, bad FCS %0d; expected PARITY with an aborted frame",
+                      what, m.id, outcome_name(m.outcome), m.framed, m.frame_bad));
+  parity_record_check(PAR_SBUF, address, what);
+  ev_wait(s, OE_EV_PARITY, 4000, what);
+  state_check(s, OE_ST_ESTABLISHED, what);
+
+  // the session goes on at the same sequence number
+  next = new_msg(s, 0, 1 + $urandom % 512);
+  build_beats(next);
+  send(next);
+  check_outcome(next, OE_OUT_SENT, {what, ", the next message"});
+endtask
+
+// A SENT message that the venue does not acknowledge: its first word fails parity before the
+// retransmission timer expires, so the retransmission is aborted and the session reset.
+task automatic parity_sbuf_rtx(int s);
+  oe_msg m;
+  int address;
+  string what;
+  what = "parity, send buffer for a retransmission";
+  sptr_oe_v_set_ack_delay(s, 1_000_000);
+  wait_cycles(2000);
+  m = new_msg(s, 0, 17 + $urandom % 480);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, what);
+  address = sbuf_find(m);
+  if (address < 0) begin
+    tb_fail($sformatf("%s: message %0d not found in the send buffer", what, m.id));
+    return;
+  end
+  par_flip(PAR_SBUF, address, 128);
+  ev_expect(s, OE_EV_PARITY);
+  parity_session_reset(s, what);
+  parity_record_check(PAR_SBUF, address, what);
+endtask
+
+// A SENT message whose descriptor fails parity in both copies while the venue holds its ACK.
+// The session is reset, and the descriptor's words stay taken until the engine is reset: with
+// the venue holding its ACKs, the reopened session then takes 512-byte messages only until
+// the buffer less those words is full.
+task automatic parity_desc(int s);
+  oe_msg m;
+  int address, lost, taken, fit;
+  string what;
+  what = "parity, descriptor";
+  sptr_oe_v_set_ack_delay(s, 1_000_000);
+  wait_cycles(2000);
+  m = new_msg(s, 0, 400 + $urandom % 113);
+  build_beats(m);
+  send(m);
+  check_outcome(m, OE_OUT_SENT, what);
+  wait_cycles(4);
+  address = desc_find(m);
+  if (address < 0) begin
+    tb_fail($sformatf("%s: message %0d not found in the descriptor RAM", what, m.id));
+    return;
+  end
+  par_flip(PAR_DESC, address, 0);
+  ev_expect(s, OE_EV_PARITY);
+  parity_session_reset(s, what);
+  parity_record_check(PAR_DESC, address, what);
+
+  // the reopened session's buffer less the lost words
+  lost = (m.payload.size() + 15) / 16;
+  fit = ((1 << SBUF_AW) - lost) / 32;
+  if (fit > (1 << DESC_AW) - 1) fit = (1 << DESC_AW) - 1;
+  wait_cycles(3000);
+  sptr_oe_v_set_ack_delay(s, 1_000_000);
+  taken = 0;
+  for (int i = 0; i <= fit; i++) begin
+    oe_msg k;
+    k = new_msg(s, 0, 512);
+    build_beats(k);
+    send(k);
+    wait_record(k);
+    if (k.outcome == OE_OUT_SENT) taken++;
+    else if (k.outcome != OE_OUT_SPACE)
+      tb_fail($sformatf("%s: message %0d after the reset is %s", what, k.id, outcome_name(k.outcome)));
+  end
+  $display("%s: %0d words lost, %0d messages of 512 bytes taken after the reset, %0d expected",
+           what, lost, taken, fit);
+  if (taken != fit)
+    tb_fail($sformatf("%s: %0d messages of 512 bytes taken with %0d words lost, expected %0d",
+                      what, taken, lost, fit));
+  sptr_oe_v_set_ack_delay(s, 0);
+endtask
+
+// A venue segment held in the receive buffer with m_rx held off: a word of its payload fails
+// parity, so the packet ends with m_rx_tuser and the session is reset.
+task automatic parity_rbuf(int s);
+  bit [7:0] frame[$];
+  int address, count, flagged;
+  longint deadline;
+  string what;
+  what = "parity, receive buffer";
+  rx_mode = BP_HOLD;
+  wait_cycles(200);
+  count = rx_session_frames[s];
+  sptr_oe_v_send(s, 40 + $urandom % 400, cyc);
+  frame.delete();
+  while (rst_n && frame.size() < 64) begin
+    @(posedge clk);
+    if (rx_session_frames[s] != count) begin
+      count = rx_session_frames[s];
+      if (rxd_bytes.size() >= 64 && {rxd_bytes[36], rxd_bytes[37]} == sess_lport[s]) frame = rxd_bytes;
+    end
+  end
+  wait_cycles(16);
+  address = -1;
+  if (frame.size() < 64 || {frame[36], frame[37]} != sess_lport[s])
+    tb_fail($sformatf("%s: the venue's segment was not captured", what));
+  else
+    for (int w = 0; w < (1 << RBUF_AW) && address < 0; w++) begin
+      bit [143:0] word;
+      bit same;
+      word = par_peek(PAR_RBUF, w);
+      same = 1;
+      for (int b = 0; b < 16; b++) if (word[8*b+:8] !== frame[48+b]) same = 0;
+      if (same) address = w;
+    end
+  if (address < 0) begin
+    tb_fail($sformatf("%s: segment not found in the receive buffer", what));
+    rx_mode = BP_READY;
+    return;
+  end
+
+  // The parity bit of the first byte of the frame's last word, which is payload and too far
+  // into the packet to have been read ahead of m_rx.
+  address = last_word(address + (1 << RBUF_AW) - 3, frame.size(), 1 << RBUF_AW);
+  wait_cycles(600);
+  par_flip(PAR_RBUF, address, 128);
+  rx_parity_ok = 1;
+  flagged = rx_parity_packets;
+  ev_expect(s, OE_EV_PARITY);
+  rx_mode = BP_READY;
+
+  // Segments the session took before the reset are still delivered, so the session is opened
+  // again only once the venue's bytes are through or a while has passed.
+  deadline = cyc + 5000;
+  while (rst_n && cyc < deadline && rx_delivered[s] < sptr_oe_v_tx_length(s)) @(posedge clk);
+  parity_session_reset(s, what);
+  if (rx_parity_packets != flagged + 1)
+    tb_fail($sformatf("%s: %0d packets ended with m_rx_tuser, expected 1", what,
+                      rx_parity_packets - flagged));
+  parity_record_check(PAR_RBUF, address, what);
+  rx_parity_ok = 0;
+endtask
+
+// The host FIFO word that holds byte 0 of a frame, found by bytes 16 to 47 in the two words
+// after it (the first 16 bytes of two frames can be equal)
+function automatic int host_find(int ram, bit [7:0] bytes[$]);
+  int depth;
+  depth = 1 << HOST_AW;
+  for (int w = 0; w < depth; w++) begin
+    bit [143:0] first, second;
+    bit same;
+    first = par_peek(ram, (w + 1) % depth);
+    second = par_peek(ram, (w + 2) % depth);
+    same = 1;
+    for (int b = 0; b < 16; b++) begin
+      if (first[8*b+:8] !== bytes[16+b]) same = 0;
+      if (second[8*b+:8] !== bytes[32+b]) same = 0;
+    end
+    if (same) return w;
+  end
+  return -1;
+endfunction
+
+// The last word of a frame in a FIFO or ring of the given depth, from the word of its byte 0
+function automatic int last_word(int first, int length, int depth);
+  return (first + (length + 15) / 16 - 1) % depth;
+endfunction
+
+// A frame for the host waits in the receive-side FIFO with m_host held off; its last word
+// fails parity, so it is delivered with m_host_tuser and a PARITY event of session 0. The last
+// word is chosen because the FIFO may have read its first words ahead.
+task automatic parity_host_rx();
+  bit [7:0] bytes[$];
+  int first, address, flagged, waiting;
+  longint deadline;
+  string what;
+  what = "parity, receive-side host FIFO";
+  host_mode = BP_HOLD;
+  wait_cycles(100);
+  waiting = host_exp.size();
+  inject_rx(host_rx_frame($urandom % 3, 100 + $urandom % 400));
+  deadline = cyc + 20000;
+  while (rst_n && host_exp.size() == waiting && cyc < deadline) @(posedge clk);
+  if (host_exp.size() == waiting) begin
+    tb_fail($sformatf("%s: the frame for the host was never driven", what));
+    host_mode = BP_READY;
+    return;
+  end
+  bytes = host_exp[$].bytes;
+  wait_cycles(16);
+  first = host_find(PAR_HRX, bytes);
+  if (first < 0) begin
+    tb_fail($sformatf("%s: frame not found in the FIFO", what));
+    host_mode = BP_READY;
+    return;
+  end
+  address = last_word(first, bytes.size(), 1 << HOST_AW);
+  par_flip(PAR_HRX, address, 128);
+  hrx_parity_ok = 1;
+  flagged = host_rx_flagged;
+  ev_expect(0, OE_EV_PARITY);
+  host_mode = BP_READY;
+  wait_host_quiet();
+  if (host_rx_flagged != flagged + 1)
+    tb_fail($sformatf("%s: %0d frames ended with m_host_tuser, expected 1", what,
+                      host_rx_flagged - flagged));
+  ev_wait(0, OE_EV_PARITY, 4000, what);
+  parity_record_check(4, address, what);
+  hrx_parity_ok = 0;
+endtask
+
+// An s_host frame waits in the transmit-side FIFO with transmit disabled; its last word fails
+// parity, so it is sent with a bad FCS and a PARITY event of session 0.
+task automatic parity_host_tx();
+  oe_frame f;
+  int first, address, bad, taken;
+  string what;
+  what = "parity, transmit-side host FIFO";
+  reg_wr(OE_REG_CONTROL, 1 << OE_CTRL_RX_EN);
+  wait_mac_idle();
+  taken = shost_taken;
+  f = host_tx_frame(100 + $urandom % 400);
+  shost_send(f);
+  while (rst_n && shost_taken == taken) @(posedge clk);
+  wait_cycles(16);
+  first = host_find(PAR_HTX, f.bytes);
+  if (first < 0) begin
+    tb_fail($sformatf("%s: frame not found in the FIFO", what));
+    reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
+    return;
+  end
+  address = last_word(first, f.bytes.size(), 1 << HOST_AW);
+  par_flip(PAR_HTX, address, 128);
+  host_tx_bad_ok = 1;
+  bad = host_tx_bad;
+  ev_expect(0, OE_EV_PARITY);
+  reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
+  wait_host_quiet();
+  if (host_tx_bad != bad + 1)
+    tb_fail($sformatf("%s: %0d s_host frames sent with a bad FCS, expected 1", what,
+                      host_tx_bad - bad));
+  ev_wait(0, OE_EV_PARITY, 4000, what);
+  parity_record_check(4, (1 << 23) | address, what);
+  host_tx_bad_ok = 0;
+endtask
+
+task automatic t_parity();
+  string which;
+  int s;
+  if (!$value$plusargs("case=%s", which)) which = "sbuf_new";
+  space_check = 0;  // parity losses and resets are beyond the space bookkeeping
+  open_sessions(SESSIONS);
+  reg_wr(OE_REG_PRESCALE, 15);
+  reg_wr(OE_REG_RTO_INIT, 150);
+  reg_wr(OE_REG_RTO_MIN, 100);
+  reg_wr(OE_REG_RTO_MAX, 4000);
+
+  // The message of the send-buffer case waits 250 cycles for its launch. SPEC_DELAY is
+  // written before any traffic, so that no message is in flight when it changes.
+  if (which == "sbuf_new") reg_wr(OE_REG_SPEC_DELAY, 250);
+  bg_run = 1;
+  for (int round = 0; round < 3; round++) begin
+    // a session of its own each round, because a descriptor's lost words stay lost
+    s = 1 + round;
+    fork
+      bg_traffic(s);
+    join_none
+    wait_cycles(500);
+    case (which)
+      "sbuf_new": parity_sbuf_new(s);
+      "sbuf_rtx": parity_sbuf_rtx(s);
+      "desc": parity_desc(s);
+      "rbuf": parity_rbuf(s);
+      "host_rx": parity_host_rx();
+      "host_tx": parity_host_tx();
+      default: tb_fail($sformatf("parity: no case %s", which));
+    endcase
+    bg_stop();
+    bg_run = 1;
+  end
+  bg_run = 0;
+  wait_quiet();
+  ev_drain("parity");
+  counters_check("parity");
+endtask
+
 task automatic run_stress(input string name, output bit found);
   found = 1;
   case (name)
     "reset_ports": t_reset_ports();
     "stress_random": t_stress_random();
     "host_load": t_host_load();
+    "parity": t_parity();
     default: found = 0;
   endcase
 endtask
