@@ -208,18 +208,22 @@ module sptr_oe_hostrx #(
 
   // READ SIDE
   // The length of a frame comes back with its first word, so the reader knows in that cycle
-  // whether to go on with the frame or start the next.
+  // whether to go on with the frame or start the next. A length that fails parity or runs
+  // past the tail cannot be followed, so that frame and every frame kept behind it are dropped.
   reg  [  PTR_W-1:0] rd_left;  // words of the frame not yet read
   reg                pend_valid;  // a word read last cycle
   reg                pend_first;  // ... the first of its frame
   reg                pend_last;  // ... the last of its frame, not being the first
-  reg  [HOST_AW-1:0] pend_addr;
+  reg  [  PTR_W-1:0] pend_ptr;
+  wire [HOST_AW-1:0] pend_addr;
   reg                frame_hi;  // the frame's last word has an upper beat
   reg  [        2:0] frame_keep_top;
   reg  [     Q_AW:0] q_count;
   wire [BYTES_W-1:0] ret_bytes_m1;
   wire               ret_len_perr;
   wire [  PTR_W-1:0] ret_words_m1;
+  wire [  PTR_W-1:0] ret_avail;
+  wire               len_drop;
   wire [  PTR_W-1:0] cur_left;
   wire               more;
   wire               q_room;
@@ -229,11 +233,14 @@ module sptr_oe_hostrx #(
   assign ret_bytes_m1 = len_rdata[BYTES_W-1:0];
   assign ret_len_perr = ^len_rdata;
   assign ret_words_m1 = {1'b0, ret_bytes_m1[BYTES_W-1:4]};
-  assign cur_left = pend_first ? ret_words_m1 : rd_left;
+  assign ret_avail = tail - pend_ptr;
+  assign len_drop = pend_first & (ret_len_perr | (ret_words_m1 >= ret_avail));
+  assign pend_addr = pend_ptr[HOST_AW-1:0];
+  assign cur_left = (pend_first & ~len_drop) ? ret_words_m1 : rd_left;
   assign more = cur_left != {PTR_W{1'b0}};
   assign q_room = ({1'b0, q_count} + {{(Q_AW + 1) {1'b0}}, pend_valid}) < {1'b0, Q_DEPTH};
   assign issue_next = more & q_room;
-  assign issue_first = ~more & (rd_ptr != tail) & q_room;
+  assign issue_first = ~more & ~len_drop & (rd_ptr != tail) & q_room;
   assign rd_issue = issue_next | issue_first;
 
   always @(posedge clk or negedge rst_n) begin
@@ -244,7 +251,9 @@ module sptr_oe_hostrx #(
       pend_first <= 1'b0;
       pend_last  <= 1'b0;
     end else begin
-      if (rd_issue) begin
+      if (len_drop) begin
+        rd_ptr <= tail;
+      end else if (rd_issue) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
       rd_left    <= cur_left - {{(PTR_W - 1) {1'b0}}, issue_next};
@@ -256,7 +265,7 @@ module sptr_oe_hostrx #(
 
   always @(posedge clk) begin
     if (rd_issue) begin
-      pend_addr <= rd_ptr[HOST_AW-1:0];
+      pend_ptr <= rd_ptr;
     end
     if (pend_first) begin
       frame_hi       <= ret_bytes_m1[3];
@@ -265,8 +274,7 @@ module sptr_oe_hostrx #(
   end
 
   // RETURNED WORD
-  // Parity is checked over the beats that leave, and a failed length word marks the frame's
-  // first word.
+  // Parity is checked over the beats that leave.
   wire                     ret_last;
   wire                     ret_hi;
   wire [              2:0] ret_keep_top;
@@ -283,16 +291,16 @@ module sptr_oe_hostrx #(
     end
   endgenerate
 
-  assign ret_bad = pend_valid & ((ret_perr[7:0] != 8'd0) | (ret_hi & (ret_perr[15:8] != 8'd0)) |
-      (pend_first & ret_len_perr));
+  assign ret_bad = pend_valid & ~len_drop &
+      ((ret_perr[7:0] != 8'd0) | (ret_hi & (ret_perr[15:8] != 8'd0)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hrx_perr_valid <= 1'b0;
       hrx_perr_addr  <= {HOST_AW{1'b0}};
     end else begin
-      hrx_perr_valid <= ret_bad;
-      if (ret_bad) begin
+      hrx_perr_valid <= ret_bad | len_drop;
+      if (ret_bad | len_drop) begin
         hrx_perr_addr <= pend_addr;
       end
     end
@@ -300,6 +308,8 @@ module sptr_oe_hostrx #(
 
   // WORD QUEUE
   reg  [OE_WORD_W-1:0] q_data    [0:Q_DEPTH-1];
+  reg  [    PTR_W-1:0] q_end     [0:Q_DEPTH-1];
+  reg  [  Q_DEPTH-1:0] q_skip;
   reg  [  Q_DEPTH-1:0] q_bad;
   reg  [  Q_DEPTH-1:0] q_last;
   reg  [  Q_DEPTH-1:0] q_hi;
@@ -314,12 +324,14 @@ module sptr_oe_hostrx #(
   always @(posedge clk) begin
     if (q_push) begin
       q_data[q_wr_ptr]     <= ram_rdata[OE_WORD_W-1:0];
+      q_end[q_wr_ptr]      <= tail;
       q_keep_top[q_wr_ptr] <= ret_keep_top;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      q_skip   <= {Q_DEPTH{1'b0}};
       q_bad    <= {Q_DEPTH{1'b0}};
       q_last   <= {Q_DEPTH{1'b0}};
       q_hi     <= {Q_DEPTH{1'b0}};
@@ -328,6 +340,7 @@ module sptr_oe_hostrx #(
       q_count  <= {(Q_AW + 1) {1'b0}};
     end else begin
       if (q_push) begin
+        q_skip[q_wr_ptr] <= len_drop;
         q_bad[q_wr_ptr]  <= ret_bad;
         q_last[q_wr_ptr] <= ret_last;
         q_hi[q_wr_ptr]   <= ret_hi;
@@ -341,9 +354,16 @@ module sptr_oe_hostrx #(
   end
 
   // OUTPUT
+  // A dropped run leaves the queue as one marker that frees its words once the word before it
+  // has left m_host.
   reg         out_half;  // the next beat is the upper half of the head word
   reg         out_bad;  // a word of the frame on m_host failed parity
   reg         out_word_end;  // the beat on m_host ends its word
+  reg  [ 1:0] ev_owed;  // events of dropped runs waiting for a free cycle
+  wire [ 1:0] ev_waiting;
+  wire        frame_event;
+  wire        q_any;
+  wire        out_skip;
   wire        out_load;
   wire        out_end;
   wire        out_frame_end;
@@ -351,12 +371,16 @@ module sptr_oe_hostrx #(
   wire [63:0] out_data;
   wire        host_take;
 
-  assign out_load = (q_count != {(Q_AW + 1) {1'b0}}) & (~m_host_tvalid | m_host_tready);
+  assign q_any = q_count != {(Q_AW + 1) {1'b0}};
+  assign out_skip = q_any & q_skip[q_rd_ptr] & (~m_host_tvalid | ~out_word_end | m_host_tready);
+  assign out_load = q_any & ~q_skip[q_rd_ptr] & (~m_host_tvalid | m_host_tready);
   assign out_end = out_half | ~q_hi[q_rd_ptr];
   assign out_frame_end = out_end & q_last[q_rd_ptr];
-  assign q_pop = out_load & out_end;
+  assign q_pop = (out_load & out_end) | out_skip;
   assign out_data = out_half ? q_data[q_rd_ptr][127:64] : q_data[q_rd_ptr][63:0];
   assign host_take = m_host_tvalid & m_host_tready;
+  assign frame_event = host_take & m_host_tlast & m_host_tuser;
+  assign ev_waiting = ev_owed + {1'b0, len_drop};
 
   assign out_keep = out_frame_end ? 8'hFF >> (3'd7 - q_keep_top[q_rd_ptr]) : 8'hFF;
 
@@ -368,6 +392,7 @@ module sptr_oe_hostrx #(
       out_half      <= 1'b0;
       out_bad       <= 1'b0;
       out_word_end  <= 1'b0;
+      ev_owed       <= 2'd0;
       head          <= {PTR_W{1'b0}};
       hrx_cnt_frame <= 1'b0;
       hrx_ev_valid  <= 1'b0;
@@ -382,11 +407,14 @@ module sptr_oe_hostrx #(
       end else if (m_host_tready) begin
         m_host_tvalid <= 1'b0;
       end
-      if (host_take && out_word_end) begin
+      if (out_skip) begin
+        head <= q_end[q_rd_ptr];
+      end else if (host_take && out_word_end) begin
         head <= head + 1'b1;
       end
       hrx_cnt_frame <= host_take & m_host_tlast;
-      hrx_ev_valid  <= host_take & m_host_tlast & m_host_tuser;
+      hrx_ev_valid  <= frame_event | (ev_waiting != 2'd0);
+      ev_owed       <= ev_waiting - {1'b0, ~frame_event & (ev_waiting != 2'd0)};
     end
   end
 

@@ -27,5 +27,7 @@ bind sptr_oe_hostrx sptr_oe_hostrx_checker #(
     .rd_ptr        (rd_ptr),
     .q_count       (q_count),
     .q_push        (q_push),
-    .q_pop         (q_pop)
+    .q_pop         (q_pop),
+    .len_drop      (len_drop),
+    .ev_owed       (ev_owed)
 );

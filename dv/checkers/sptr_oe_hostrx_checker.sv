@@ -20,19 +20,21 @@ module sptr_oe_hostrx_checker #(
     input logic hrx_perr_valid,
     input logic hrx_ev_valid,
 
-    input logic               in_valid,
-    input logic               in_last,
-    input logic [       63:0] in_data,
-    input logic [        7:0] in_keep,
-    input logic               frame_keep,
-    input logic               full_now,
-    input logic               word_write,
+    input logic             in_valid,
+    input logic             in_last,
+    input logic [     63:0] in_data,
+    input logic [      7:0] in_keep,
+    input logic             frame_keep,
+    input logic             full_now,
+    input logic             word_write,
     input logic [HOST_AW:0] tail,
     input logic [HOST_AW:0] head,
     input logic [HOST_AW:0] rd_ptr,
-    input logic [        2:0] q_count,
-    input logic               q_push,
-    input logic               q_pop
+    input logic [      2:0] q_count,
+    input logic             q_push,
+    input logic             q_pop,
+    input logic             len_drop,
+    input logic [      1:0] ev_owed
 );
 
   localparam int CAPACITY = 1 << HOST_AW;
@@ -87,9 +89,19 @@ module sptr_oe_hostrx_checker #(
   assert property (m_host_tvalid && m_host_tuser |-> m_host_tlast);
   a_frame_count :
   assert property (hrx_cnt_frame == $past(m_host_tvalid && m_host_tready && m_host_tlast));
+  // A flagged frame raises its event in the next cycle; a dropped run's event may wait behind it.
   a_event :
-  assert property (hrx_ev_valid == $past(m_host_tvalid && m_host_tready && m_host_tlast &&
-                                         m_host_tuser));
+  assert property (m_host_tvalid && m_host_tready && m_host_tlast && m_host_tuser |=> hrx_ev_valid);
+  a_event_cause :
+  assert property (hrx_ev_valid |-> $past(
+      m_host_tvalid && m_host_tready && m_host_tlast && m_host_tuser
+  ) || $past(
+      len_drop
+  ) || $past(
+      ev_owed != 2'd0
+  ));
+  a_drop_reported :
+  assert property (len_drop |=> hrx_perr_valid);
 
   // FRAMES IN ORDER
   // Every kept frame leaves whole and in order, byte for byte, and nothing else leaves. A
@@ -131,7 +143,11 @@ module sptr_oe_hostrx_checker #(
         if (kept_q.size() != 0) begin
           a_beat_match :
           assert (perr_seen || (m_host_tlast == kept_q[0].last && m_host_tkeep == kept_q[0].keep &&
-                  masked(m_host_tdata, m_host_tkeep) == masked(kept_q[0].data, kept_q[0].keep)))
+                  masked(
+              m_host_tdata, m_host_tkeep
+          ) == masked(
+              kept_q[0].data, kept_q[0].keep
+          )))
           else
             $error(
                 "m_host beat %h keep %b last %b, kept frame beat %h keep %b last %b",
