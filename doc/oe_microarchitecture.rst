@@ -130,8 +130,9 @@ host words        2\ :sup:`HOST_AW` × 144         sptr_ram_2p  sptr_oe_hostrx, 
 host lengths      2\ :sup:`HOST_AW` × (HOST_AW+5) sptr_ram_2p  sptr_oe_hostrx    written once a frame is
 (receive)                                                                        whole, read with its first
                                                                                  word
-host lengths      2\ :sup:`HOST_AW` × 12          sptr_ram_2p  sptr_oe_hosttx    as above
-(transmit)
+host lengths      2\ :sup:`HOST_AW` × 12          sptr_ram_2p  sptr_oe_hosttx    written once a frame is
+(transmit)                                                                       whole, read ahead of its
+                                                                                 words
 ================= =============================== ============ ================= =========================
 
 The send, receive and host buffer words hold 128 data bits and one parity bit per byte above
@@ -225,6 +226,7 @@ write queue         2 words                       rx
 packet queue        4 packets                     rxdel
 delivery words      4 words                       rxdel
 host words read     4 words                       hostrx, hosttx
+host frame lengths  4 frames                      hosttx
 events              16                            csr
 =================== ============================= ============
 
@@ -234,32 +236,52 @@ Host FIFOs
 Each direction has a FIFO of 2\ :sup:`HOST_AW` words with a lap bit on its pointers. A frame
 is stored from a word boundary, two beats to a word, and takes ``ceil(bytes / 16)`` words. A
 second RAM, indexed by the frame's first word, holds its bytes less one and a parity bit. It
-is written once the frame is whole and read together with the frame's first word, so the
-reader knows at once how many words follow and what the last beat's ``tkeep`` is. A word is
-free again when its last beat leaves the FIFO. The reader keeps a queue of four words, reads
-one word per cycle while the queue and the reads in flight leave room, and moves on to the
-next whole frame without a gap. Parity is checked on the beats that leave (the upper half of a
-frame's last word is not checked when the frame ends in its lower half), and a failed length
-word marks the frame's first word. Each failed word is reported with its address, the frame is
-flagged on its last beat, and one event pulse follows when that beat is taken.
+is written once the frame is whole, so the reader knows from it how many words follow and what
+the last beat's ``tkeep`` is. A word is free again when its last beat leaves the FIFO. The
+reader keeps a queue of four words, reads one word per cycle while the queue and the reads in
+flight leave room, and moves on to the next whole frame without a gap. Parity is checked on
+the beats that leave (the upper half of a frame's last word is not checked when the frame ends
+in its lower half). Each failed word is reported with its address, the frame is flagged on its
+last beat, and one event pulse follows when that beat is taken.
+
+A length word that fails parity, or whose frame would run past the tail, cannot be followed,
+because every later frame is found from it. The FIFO then drops that frame and every whole
+frame behind it:
+
+* the reader moves to the tail as it stands in that cycle, and a marker in the word queue frees
+  the dropped words once the words ahead of it have left;
+* the length word's address is reported with RAM code 4 (bit 23 set on the transmit side) and
+  one PARITY event with session 0 follows, after any event of a flagged frame in the same
+  cycle;
+* the dropped frames are counted nowhere (not in ``CNT_HOST_RX``, ``CNT_HOST_TX``,
+  ``DROP_HOST_FULL`` or ``CNT_HOST_TX_DROP``), and frames written after the drop are
+  unaffected.
 
 hostrx delays rx's beats by two cycles, so that a frame's last beat meets ``rx_host_end``. A
 frame is written at the tail as it arrives, word by word while each word fits beside the words
 held, and is kept only when ``rx_host_commit`` comes and every word fitted. A frame that did
 not fit pulses ``hrx_cnt_full``. The next frame starts at the tail as this decision leaves it,
-so a dropped frame is simply overwritten. The reader follows the tail, and ``m_host`` is a
-registered output that takes a beat whenever it is empty or its beat leaves. Back-to-back
-frames therefore leave at one beat per cycle while ``m_host_tready`` is high.
+so a dropped frame is simply overwritten. The reader follows the tail and reads a frame's
+length together with its first word. ``m_host`` is a registered output that takes a beat
+whenever it is empty or its beat leaves. Back-to-back frames therefore leave at one beat per
+cycle while ``m_host_tready`` is high.
 
 hosttx takes a beat of ``s_host`` when it fills the upper half of an open word, or when a word
 is free. A frame past 1,514 bytes (beat 189 with more than two bytes, or any later beat) gives
 its words back at once, takes the rest of its beats without storing them, and pulses
-``htx_cnt_drop`` at its last beat. A whole frame is visible to the reader one cycle after its
-last write. The reader runs ahead into exactly one frame that has not been launched. When that
-frame's first word returns, ``host_valid`` rises with ``host_bytes``, and it falls in the cycle
-after the HOST go. ``htx_valid`` is high while a launched frame has a word in the queue. Because
-the first words of a frame are already queued at its go and the reader refills a word per
-cycle, a launched frame has a beat in every cycle from its first to its last.
+``htx_cnt_drop`` at its last beat. A whole frame is visible to the readers two cycles after
+its last beat is taken.
+
+hosttx reads lengths ahead of the words, one read in flight, so that the next frame is offered
+while the one before it streams. A length goes into a queue of four frames for the word reader
+and into one of two offer registers: ``host_valid`` with ``host_bytes``, and the frame behind
+it. ``host_valid`` falls in the cycle after the HOST go and rises again in the next cycle with
+the frame behind it, which keeps the scheduler's starvation count for the class running. On an
+empty FIFO a frame is offered four cycles after its last beat is taken. The word reader runs
+ahead into at most one frame that has not been launched, so the first words of a frame are
+queued by its go. ``htx_valid`` is high while a launched frame has a word in the queue, and
+because the reader refills a word per cycle, a launched frame has a beat in every cycle from
+its first to its last.
 
 Transmit scheduling
 -------------------
