@@ -705,6 +705,15 @@ Not covered
 * Frames that a test builds itself with ``inject_rx`` and that are not for the host are
   unknown to the model.
 * There is no sweep of the register map, its unmapped addresses or its byte strobes.
+* The model is not told of the parity errors that the parity test injects, so every parity
+  run fails on the model's own checks (a PARITY record it expects SENT, a session it still
+  takes for open); the test's own checks of the ports and registers are the ones that judge
+  the engine there.
+* The host guard check of host_load counts frames of higher classes from 8 cycles after the
+  ``s_host`` frame's last beat was taken, because the ports do not show when the frame is
+  whole in the FIFO.
+* The descriptor parity case can only see a read of the corrupted word; whether the
+  reclaimer or the retransmission walker made it is not visible at the ports.
 * A packet on ``m_rx`` is credited to the earliest segment that holds its first byte and
   arrived after the previous packet's segment. When a dropped segment and its retransmission
   both qualify, the packet is credited to the dropped copy, so the receive room check can miss
