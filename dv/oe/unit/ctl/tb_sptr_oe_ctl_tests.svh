@@ -37,7 +37,16 @@ task automatic commit(int s, int len);
   drive_frame(s, OE_CLS_MSG, 3'd0, len, m_rcv[s]);
 endtask
 
+// Scenarios share sessions when there are few, so each starts from CLOSED.
+task automatic make_closed(int s);
+  if (m_state[s] == OE_ST_CLOSED) return;
+  drive_command(s, OE_CMD_ABORT);
+  if (m_rst[s]) serve(s, OE_CTL_RST);
+  settle(s);
+endtask
+
 task automatic open_session(int s, logic [15:0] wnd);
+  make_closed(s);
   drive_command(s, OE_CMD_OPEN);
   serve(s, OE_CTL_SYN);
   peer_synack(s, wnd, 16'd1460);
@@ -48,6 +57,7 @@ endtask
 // when that is the state.
 task automatic reach_state(int s, logic [3:0] target);
   if (target == OE_ST_SYN_SENT) begin
+    make_closed(s);
     drive_command(s, OE_CMD_OPEN);
     serve(s, OE_CTL_SYN);
     return;
