@@ -243,7 +243,7 @@ module sptr_oe_hosttx #(
   assign len_drop = len_wait & len_bad;
   assign offers = {1'b0, host_valid} + {1'b0, offer_next_valid} + {1'b0, len_wait};
   assign len_issue = ~len_wait & (len_ptr != tail) & (offers < 2'd2) &
-      (({1'b0, l_count} + {{L_AW{1'b0}}, len_wait}) < {1'b0, L_DEPTH});
+      (({1'b0, l_count} + {{(L_AW + 1) {1'b0}}, len_wait}) < {1'b0, L_DEPTH});
   assign l_push = len_wait;
 
   always @(posedge clk or negedge rst_n) begin
