@@ -205,6 +205,7 @@ class Engine:
         self.host_in = []       # s_host beats still to give
         self.retransmits = [0] * sessions
         self.streak = 0
+        self.event_period = 0   # cycles between EVENT reads, none when 0
         sess_aw = max(1, (sessions - 1).bit_length())
         lib.sptr_oe_reset(sess_aw, words.bit_length() - 1, descriptors.bit_length() - 1, seed)
         lib.sptr_oe_set_rx_buffer(rbuf_aw)
@@ -437,6 +438,8 @@ class Engine:
                     current = None
             if c % (self.prescale + 1) == self.prescale:
                 self.tick()
+            if self.event_period and c % self.event_period == 0:
+                self.read_event()
             self.mac_tx()
             self.mac_rx()
             self.host_ports()

@@ -496,7 +496,7 @@ def errors_of(lib):
 
 
 def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=False, loss=0.0,
-                 mac_errors=False, segment=None, tx_pause=False, close=False, **config):
+                 mac_errors=False, segment=None, tx_pause=False, close=False, impair=0, **config):
     rng = random.Random(seed)
     engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, **config)
     hook = None
@@ -509,9 +509,13 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
 
         hook = HOOK(drop)
         lib.sptr_oe_set_net_hook(ctypes.cast(hook, ctypes.c_void_p), None)
-    if loss or mac_errors or config.get("rx_busy"):
+    if loss or mac_errors or impair or config.get("rx_busy"):
         for session in range(len(engine.sessions)):
             lib.sptr_oe_v_set_rto(session, 3000, 12000)
+    for session in range(len(engine.sessions) if impair else 0):
+        for to_engine in (0, 1):
+            for kind in range(5 if to_engine else 4):
+                lib.sptr_oe_v_set_impair(session, to_engine, kind, 1 + rng.randrange(impair))
     engine.add_messages(8, 1, gap=(0, 3))
     end = engine.add_messages(messages, 300)
     for session in range(len(engine.sessions)):
@@ -557,7 +561,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
             for session in range(len(engine.sessions)):
                 lib.sptr_oe_v_rx_error_next(session)
     engine.run(end + 2000)
-    limit = engine.cycle + (800000 if loss or mac_errors or config.get("rx_busy") else 100000)
+    limit = engine.cycle + (800000 if loss or mac_errors or impair or config.get("rx_busy") else 100000)
     while engine.cycle < limit and not (engine.idle() and all(
             lib.sptr_oe_v_tx_acked(s) == report_bytes or engine.sessions[s].state == oe_engine.S_CLOSED
             for s in range(len(engine.sessions)))):
@@ -567,6 +571,145 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
     if hook:
         lib.sptr_oe_set_net_hook(None, None)
     return engine
+
+
+# SESSION CONTROL SCENARIOS
+
+SESSION_KINDS = ["retry_reset", "open_failed", "probes", "rfc5961", "close_paths", "host", "fast",
+                 "impairments"]
+
+
+def run_session(lib, seed, kind, fault=None):
+    """Four sessions opened with timers of a few hundred cycles, messages and reports, the
+    venue acting as the kind asks, and EVENT read every 50 cycles. Returns the engine."""
+    rng = random.Random(seed)
+    engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, ack_delay=40, venue_window=8000,
+                              host_busy=0.5 if kind == "host" else 0.0, host_aw=7)
+    engine.event_period = 50
+    sessions = len(engine.sessions)
+    for session in range(sessions):
+        lib.sptr_oe_v_set_ack_delay(session, 30)
+        lib.sptr_oe_v_set_rto(session, 3000, 12000)
+        lib.sptr_oe_v_send(session, 600, 0)
+        if kind == "impairments":
+            for to_engine in (0, 1):
+                for what in range(5 if to_engine else 4):
+                    lib.sptr_oe_v_set_impair(session, to_engine, what, 1 + rng.randrange(3))
+    end = engine.add_messages(60, 400, gap=(20, 60), size=(1, 200), bad_rate=0.0)
+    if kind == "open_failed":
+        lib.sptr_oe_v_set_silent(1, 1)
+        lib.sptr_oe_v_set_silent(2, 1)
+        # Session 2 is closed while its SYN waits: CLOSED and no RST
+        engine.later.append((900, lambda: engine.close(2)))
+    engine.open_all()
+    if kind == "retry_reset":
+        # Sessions 1 and 2 fall silent in traffic: their data and FIN go unanswered
+        engine.run(end // 2)
+        lib.sptr_oe_v_set_silent(1, 1)
+        lib.sptr_oe_v_set_silent(2, 1)
+    elif kind == "probes":
+        # E5: a zero window held for many RTO_MAX periods with the probes answered, then a
+        # venue that stops answering them
+        engine.run(end + 2000)
+        lib.sptr_oe_v_set_shrink(1, 1)
+        lib.sptr_oe_v_set_shrink(2, 1)
+        lib.sptr_oe_v_set_rcv_window(1, 0, engine.cycle)
+        engine.run(engine.cycle + 40000)
+        lib.sptr_oe_v_set_rcv_window(1, 8000, engine.cycle)
+        engine.run(engine.cycle + 3000)
+        lib.sptr_oe_v_set_rcv_window(2, 0, engine.cycle)
+        engine.run(engine.cycle + 6000)
+        lib.sptr_oe_v_set_probe_answer(2, 0)
+        engine.run(engine.cycle + 40000)
+    elif kind == "rfc5961":
+        engine.run(end // 2)
+        engine.run(engine.cycle + 3000)
+        lib.sptr_oe_v_send_rst(1, 100, 1, engine.cycle)      # in the window: challenge ACK
+        engine.run(engine.cycle + 500)
+        lib.sptr_oe_v_send_rst(1, 100000, 1, engine.cycle)   # beyond it: dropped
+        engine.run(engine.cycle + 500)
+        lib.sptr_oe_v_send_syn(1, engine.cycle)              # challenge ACK
+        engine.run(engine.cycle + 500)
+        lib.sptr_oe_v_send_rst(2, 0, 1, engine.cycle)        # at rcv_nxt: PEER_RST
+    elif kind == "close_paths":
+        engine.run(end // 2)
+        engine.close(0)                                      # ours first: FIN_WAIT to TIME_WAIT
+        lib.sptr_oe_v_set_close_on_fin(0, 1)
+        lib.sptr_oe_v_close(1, engine.cycle)                 # the venue's first: CLOSE_WAIT
+        engine.later.append((engine.cycle + 3000, lambda: engine.close(1)))
+        engine.abort(2)
+        lib.sptr_oe_v_close(3, engine.cycle)                 # both at once: CLOSING
+        engine.close(3)
+    elif kind == "host":
+        for number in range(40):
+            at = 500 + 400 * number
+            host_kind = (0, 1, 2)[number % 3]
+            engine.later.append((at, lambda k=host_kind: lib.sptr_oe_v_host_frame(
+                k, rng.randrange(14, 1515), engine.cycle)))
+            size = 1515 + number if number % 5 == 4 else rng.choice([14, 60, 61, 200, 1514])
+            engine.later.append((at + 200, lambda size=size: engine.send_host(rng.randbytes(size))))
+    elif kind == "fast":
+        # One lost data segment while later ones arrive: three duplicate ACKs
+        for number in range(6):
+            engine.later.append((2000 + 1500 * number,
+                                 lambda n=number: lib.sptr_oe_v_drop_next(n % 4, 0, 1)))
+    engine.run(end + (20000 if kind == "open_failed" else 2000))
+    limit = engine.cycle + 400000
+    while engine.cycle < limit and not (engine.idle() and not engine.later and all(
+            lib.sptr_oe_v_tx_acked(s) == 600 or engine.sessions[s].state == oe_engine.S_CLOSED
+            for s in range(sessions))):
+        engine.run(engine.cycle + 1000)
+    engine.host_busy = engine.host_hold = 0
+    engine.run(engine.cycle + 3000)
+    engine.event_period = 0
+    while engine.events:
+        engine.read_event()
+    lib.sptr_oe_final(engine.cycle)
+    return engine
+
+
+def check_session_scenarios(lib, chk, seeds):
+    least, most = ctypes.c_uint32(), ctypes.c_uint32()
+    for kind in SESSION_KINDS:
+        group = f"session control {kind}"
+        for seed in range(seeds):
+            engine = run_session(lib, 700 + 10 * seed + SESSION_KINDS.index(kind), kind)
+            count, shown = errors_of(lib)
+            chk.check(group, count == 0 and engine.mismatch == 0,
+                      f"seed {seed}: {count} errors {shown}, {engine.mismatch} mismatches")
+            chk.check(group, lib.sptr_oe_m_events_left() == 0 or engine.events_lost,
+                      f"seed {seed}: {lib.sptr_oe_m_events_left()} events never read")
+            states = [lib.sptr_oe_m_state(s) for s in range(4)]
+            chk.check(group, states == [e.state for e in engine.sessions],
+                      f"seed {seed}: model states {states}, engine {[e.state for e in engine.sessions]}")
+            for session in range(4):
+                lib.sptr_oe_m_counter(0x204 + 16 * session, ctypes.byref(least), ctypes.byref(most))
+                chk.check(group, least.value == most.value == engine.retransmits[session],
+                          f"seed {seed}: session {session} retransmissions {least.value} to {most.value}, "
+                          f"engine {engine.retransmits[session]}")
+            closed = [s for s in range(4) if states[s] == oe_engine.S_CLOSED]
+            venue = [lib.sptr_oe_v_count(s, k) for s in range(4) for k in (7, 9, 10, 11, 12)]
+            if kind == "retry_reset":
+                ok = closed == [1, 2] and engine.events_read > 0
+            elif kind == "open_failed":
+                ok = closed == [1, 2] and lib.sptr_oe_v_count(1, 12) == 0
+            elif kind == "probes":
+                ok = closed == [2] and lib.sptr_oe_v_count(1, 6) > 8
+            elif kind == "rfc5961":
+                ok = closed == [2] and lib.sptr_oe_v_count(1, 11) >= 2
+            elif kind == "close_paths":
+                ok = closed == [0, 1, 2, 3]
+            elif kind == "host":
+                lib.sptr_oe_m_counter(0x180, ctypes.byref(least), ctypes.byref(most))
+                rx = least.value
+                lib.sptr_oe_m_counter(0x184, ctypes.byref(least), ctypes.byref(most))
+                tx = least.value
+                lib.sptr_oe_m_counter(0x18C, ctypes.byref(least), ctypes.byref(most))
+                ok = rx > 10 and tx > 10 and least.value > 0
+            else:
+                ok = sum(lib.sptr_oe_v_count(s, 13) for s in range(4)) > 0 and sum(engine.retransmits) > 0
+            chk.check(group, ok, f"seed {seed}: scenario did not act: closed {closed}, venue counts "
+                      f"{venue}, retransmissions {engine.retransmits}")
 
 
 def check_counters(lib, chk, engine, group):
@@ -736,6 +879,7 @@ def main():
     check_beats(lib, chk, rng, args.cases // 4)
     check_reset_mid_message(lib, chk)
     check_scenarios(lib, chk, args.seeds)
+    check_session_scenarios(lib, chk, args.seeds)
     check_faults(lib, chk, max(1, args.seeds - 1))
 
     failures = chk.report()

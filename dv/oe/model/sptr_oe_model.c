@@ -110,6 +110,7 @@ typedef struct {
     int incarnation;
     uint64_t open_cycle;
     int rst_owed;           /* an abort or a reset by parity owes an RST */
+    int reset_closed;       /* this incarnation ended by a reset, not an orderly close */
     int rst_barred;         /* an abort in SYN_SENT sends none */
     uint32_t snd_nxt_before;
     uint64_t snd_nxt_changed;
@@ -584,6 +585,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
         s->open_cycle = cycle;
         s->rst_owed = 0;
         s->rst_barred = 0;
+        s->reset_closed = 0;
         s->syns = 0;
         s->last_message_end = 0;
         timer_reset(s);
@@ -594,6 +596,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
     } else if (code == 2 && s->now.state == S_SYN_SENT) {
         s->now.state = S_CLOSED;
         s->now.by_fin = 0;
+        s->reset_closed = 1;
         close_session(s);
         raise_event(index, EV_CLOSED, cycle + 1, late + EVENT_LATENCY);
         record(s, cycle);
@@ -609,6 +612,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
         s->now.state = S_CLOSED;
         close_session(s);
         raise_event(index, EV_ABORTED, cycle + 1, late + EVENT_LATENCY);
+        s->reset_closed = 1;
         record(s, cycle);
     }
 }
@@ -808,8 +812,15 @@ static const char *timer_name(int timer)
 }
 
 /* RFC 6298 section 2 on ranges: R is known only to a few ticks, and the engine's fixed point
-   may round either way, which SPTR_OE_WIN_RTT_SLACK allows for */
-static void rtt_sample(session_t *s, uint64_t cycle)
+   may round either way, which SPTR_OE_WIN_RTT_SLACK allows for. A sample in doubt (Karn's rule
+   may have dropped it) leaves the estimates as the union of taking it and not. */
+static void rtt_union(double *lo, double *hi, double other_lo, double other_hi)
+{
+    *lo = other_lo < *lo ? other_lo : *lo;
+    *hi = other_hi > *hi ? other_hi : *hi;
+}
+
+static void rtt_sample(session_t *s, uint64_t cycle, int doubt)
 {
     double t = (double)tick();
     double elapsed_lo = (double)cycle + 1.0 - (double)(s->timed_start + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
@@ -818,25 +829,43 @@ static void rtt_sample(session_t *s, uint64_t cycle)
     double r_lo = elapsed_lo > 0 ? floor(elapsed_lo / t) : 0.0;
     double r_hi = ceil(elapsed_hi / t) + 1.0;
     double slack = oe.windows[SPTR_OE_WIN_RTT_SLACK];
+    double srtt_lo = r_lo, srtt_hi = r_hi, var_lo = r_lo / 2, var_hi = r_hi / 2;
+    int rto_lo = s->rto_lo, rto_hi = s->rto_hi;
 
-    if (!s->have_srtt) {
-        s->srtt_lo = r_lo;
-        s->srtt_hi = r_hi;
-        s->var_lo = r_lo / 2;
-        s->var_hi = r_hi / 2;
-        s->have_srtt = 1;
-    } else {
+    if (s->have_srtt) {
         double d_lo = r_lo > s->srtt_hi ? r_lo - s->srtt_hi : s->srtt_lo > r_hi ? s->srtt_lo - r_hi : 0;
         double d_hi = fabs(s->srtt_hi - r_lo) > fabs(r_hi - s->srtt_lo) ? fabs(s->srtt_hi - r_lo)
                                                                         : fabs(r_hi - s->srtt_lo);
+        double upd_var_lo = 0.75 * s->var_lo + 0.25 * d_lo, upd_var_hi = 0.75 * s->var_hi + 0.25 * d_hi;
+        double upd_srtt_lo = 0.875 * s->srtt_lo + 0.125 * r_lo;
+        double upd_srtt_hi = 0.875 * s->srtt_hi + 0.125 * r_hi;
 
-        s->var_lo = 0.75 * s->var_lo + 0.25 * d_lo;
-        s->var_hi = 0.75 * s->var_hi + 0.25 * d_hi;
-        s->srtt_lo = 0.875 * s->srtt_lo + 0.125 * r_lo;
-        s->srtt_hi = 0.875 * s->srtt_hi + 0.125 * r_hi;
+        /* have_srtt 2: the first sample may not have been taken, so this may be the first */
+        if (s->have_srtt == 1) {
+            srtt_lo = upd_srtt_lo;
+            srtt_hi = upd_srtt_hi;
+            var_lo = upd_var_lo;
+            var_hi = upd_var_hi;
+        } else {
+            rtt_union(&srtt_lo, &srtt_hi, upd_srtt_lo, upd_srtt_hi);
+            rtt_union(&var_lo, &var_hi, upd_var_lo, upd_var_hi);
+        }
     }
-    s->rto_lo = clamp_rto(floor(s->srtt_lo + (4 * s->var_lo > 1 ? 4 * s->var_lo : 1)) - slack);
-    s->rto_hi = clamp_rto(ceil(s->srtt_hi + (4 * s->var_hi > 1 ? 4 * s->var_hi : 1)) + slack);
+    if (doubt && s->have_srtt) {
+        rtt_union(&srtt_lo, &srtt_hi, s->srtt_lo, s->srtt_hi);
+        rtt_union(&var_lo, &var_hi, s->var_lo, s->var_hi);
+    }
+    s->have_srtt = doubt && !s->have_srtt ? 2 : s->have_srtt ? s->have_srtt : 1;
+    s->srtt_lo = srtt_lo;
+    s->srtt_hi = srtt_hi;
+    s->var_lo = var_lo;
+    s->var_hi = var_hi;
+    s->rto_lo = clamp_rto(floor(srtt_lo + (4 * var_lo > 1 ? 4 * var_lo : 1)) - slack);
+    s->rto_hi = clamp_rto(ceil(srtt_hi + (4 * var_hi > 1 ? 4 * var_hi : 1)) + slack);
+    if (doubt) {
+        s->rto_lo = rto_lo < s->rto_lo ? rto_lo : s->rto_lo;
+        s->rto_hi = rto_hi > s->rto_hi ? rto_hi : s->rto_hi;
+    }
 }
 
 static void double_rto(session_t *s)
@@ -908,6 +937,9 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
 /* A message frame or the FIN committed at T */
 static void timer_on_commit(session_t *s, uint64_t t, uint32_t end, int timed)
 {
+    /* A frame launched before an abort or reset may still commit */
+    if (s->now.state == S_CLOSED)
+        return;
     if (s->timer != TM_DATA)
         timer_start(s, TM_DATA, t, t + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
     if (timed && !s->timing) {
@@ -940,17 +972,11 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
     }
     s->owed = 0;
     if (s->timing && SEQ_LE(s->timed_end, ack)) {
-        int rto_lo = s->rto_lo, rto_hi = s->rto_hi;
-
-        rtt_sample(s, cycle);
-        s->timing = 0;
         /* A frame still on m_mac may be a retransmission that Karn's rule counts before this
            ACK, and an expiry whose walk has not left may or may not have dropped the
-           measurement, so the old RTO stays possible */
-        if (oe.tx_length > 0 || s->timing_doubt) {
-            s->rto_lo = rto_lo < s->rto_lo ? rto_lo : s->rto_lo;
-            s->rto_hi = rto_hi > s->rto_hi ? rto_hi : s->rto_hi;
-        }
+           measurement */
+        rtt_sample(s, cycle, oe.tx_length > 0 || s->timing_doubt);
+        s->timing = 0;
         s->timing_doubt = 0;
     }
     if (s->now.snd_una != s->snd_nxt)
@@ -977,6 +1003,7 @@ static void timer_close(int index, session_t *s, int code, uint64_t earliest, ui
 {
     s->now.state = S_CLOSED;
     s->now.by_fin = code == EV_CLOSED;
+    s->reset_closed = code != EV_CLOSED;
     close_session(s);
     raise_event(index, code, earliest, latest + EVENT_LATENCY);
     record_between(s, earliest, latest);
@@ -1479,15 +1506,17 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
                      index, seq, (unsigned long long)launch);
         return;
     }
-    if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end)) {
-        s->walk_next = seq + (uint32_t)length;
-        s->walk = SEQ_LT(s->walk_next, s->walk_end);
-        return;
-    }
     in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
     for (k = first; k <= last; k++)
         if (SEQ_LE(seq, s->history[k].snd_una) && SEQ_LT(s->history[k].snd_una, seq + (uint32_t)length))
             oldest = 1;
+    /* The next segment of a walk, unless it starts a new walk on a later expiry */
+    if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end) &&
+        !(oldest && s->timer == TM_DATA && (s->owed || launch >= expiry_lo(s)))) {
+        s->walk_next = seq + (uint32_t)length;
+        s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        return;
+    }
     if (!oldest && !pending_for(index)) {
         oe_error("session %d: retransmission at %u out of order (snd_una %u, walk at %u)", index,
                  seq, s->now.snd_una, s->walk ? s->walk_next : s->now.snd_una);
@@ -1592,6 +1621,7 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         if (s->now.state != S_CLOSED) {
             s->now.state = S_CLOSED;
             s->now.by_fin = 0;
+            s->reset_closed = 1;
             close_session(s);
             record(s, cycle);
         }
@@ -1804,6 +1834,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         } else if ((hdr->flags & SPTR_OE_RST) && (hdr->flags & SPTR_OE_ACK) && hdr->ack == s->iss + 1) {
             now->state = S_CLOSED;
             close_session(s);
+            s->reset_closed = 1;
             raise_event(index, EV_OPEN_FAILED, cycle + 1, late + EVENT_LATENCY);
             record(s, cycle);
         } else {
@@ -1823,6 +1854,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
             now->by_fin = 0;
             close_session(s);
             raise_event(index, EV_PEER_RST, cycle + 1, late + EVENT_LATENCY);
+            s->reset_closed = 1;
             record(s, cycle);
         } else {
             count_drop(DROP_SEGMENT, 0);
@@ -2430,23 +2462,28 @@ void sptr_oe_host_rx_beat(uint64_t data, int keep, int last, int user, uint64_t 
             oe.host_rx_bytes[oe.host_rx_offset++] = (uint8_t)(data >> (8 * i));
     }
     if (oe.host_rx_offset <= 8) {
-        /* First beat: frames in doubt that it does not match were dropped for room */
-        while (oe.host_rx_head < oe.host_rx_count) {
-            host_frame_t *h = &oe.host_rx[oe.host_rx_head];
-            int n = h->length < oe.host_rx_offset ? h->length : oe.host_rx_offset;
-
-            if (!h->doubtful || !memcmp(h->data, oe.host_rx_bytes, (size_t)n))
+        /* The frame being read is the first one not in doubt, or one of those before it */
+        for (i = oe.host_rx_head; i < oe.host_rx_count; i++) {
+            oe.host_rx[i].started = 1;
+            if (!oe.host_rx[i].doubtful)
                 break;
-            count_drop(DROP_HOST_FULL, 1);
-            oe.drops_most[DROP_HOST_FULL]--;
-            oe.host_rx_head++;
         }
-        if (oe.host_rx_head < oe.host_rx_count)
-            oe.host_rx[oe.host_rx_head].started = 1;
     }
     if (!last)
         return;
     oe.host_rx_frames++;
+
+    /* Frames in doubt ahead of the one delivered were dropped for room */
+    while (oe.host_rx_head < oe.host_rx_count) {
+        host_frame_t *h = &oe.host_rx[oe.host_rx_head];
+
+        if (!h->doubtful || (h->length == oe.host_rx_offset &&
+                             !memcmp(h->data, oe.host_rx_bytes, (size_t)h->length)))
+            break;
+        count_drop(DROP_HOST_FULL, 1);
+        oe.drops_most[DROP_HOST_FULL]--;
+        oe.host_rx_head++;
+    }
     if (oe.host_rx_head >= oe.host_rx_count) {
         oe_error("m_host frame of %d bytes with no frame for the host received", oe.host_rx_offset);
     } else {
@@ -2757,6 +2794,11 @@ int sptr_oe_final(uint64_t cycle)
         const uint8_t *bytes;
         int length = venue_rx_stream(i, &bytes);
 
+        /* A session ended by a reset owes the venue only what the venue acknowledged */
+        reset = s->now.state == S_CLOSED && (s->reset_closed || sptr_oe_v_state(i) == V_CLOSED);
+        if (reset && length <= s->stream_length &&
+            length >= (int)(s->now.snd_una - s->iss - 1) - (s->fin_sent && s->now.snd_una == s->snd_nxt))
+            s->stream_length = length;
         if (length != s->stream_length ||
             (length && memcmp(bytes, s->stream, (size_t)length)))
             oe_error("final: session %d venue received %d bytes, SENT messages hold %d%s", i,
@@ -2765,7 +2807,6 @@ int sptr_oe_final(uint64_t cycle)
         /* After a reset of the session the venue's stream needs to be delivered only as far as
            the engine acknowledged it */
         length = venue_tx_stream(i, &bytes);
-        reset = s->now.state == S_CLOSED && sptr_oe_v_state(i) == V_CLOSED;
         if (reset && s->delivered_length < length) {
             if (s->delivered_length < sptr_oe_v_tx_acked(i))
                 oe_error("final: session %d m_rx carried %d bytes, the engine acknowledged %d", i,
