@@ -501,9 +501,11 @@ module tb_sptr_oe_ctl #(
         int s;
         s = int'(ctl_rtx_sess) % NS;
         checks++;
-        // the walker holds the session from the next cycle while it resends
-        rtx_hold[s]   = 1'b1;
-        hold_until[s] = cyc + 1 + $urandom_range(1, 30);
+        // The walker holds the session from the next cycle while it resends. A request during
+        // a walk restarts it, so the hold goes on without a gap.
+        if (!rtx_hold[s] || hold_until[s] < cyc + 2)
+          hold_until[s] = cyc + 1 + $urandom_range(1, 30);
+        rtx_hold[s] = 1'b1;
         if (ctl_rtx_one) begin
           if (m_fast_pend[s]) begin
             m_fast_pend[s] = 1'b0;
@@ -570,7 +572,9 @@ module tb_sptr_oe_ctl #(
         end
         if (m_probe_free[s] && ctl_req_probe[s] !== 1'b1) m_probe_free[s] = 1'b0;
         if (rtx_hold[s] && (cyc >= hold_until[s] || m_state[s] == OE_ST_CLOSED)) begin
-          rtx_hold[s]  = 1'b0;
+          rtx_hold[s] = 1'b0;
+          // the FIN owed again is simply owed once the walk after its expiry is over
+          m_fin_again[s] = 1'b0;
           hold_fell[s] = cyc;
         end
         if (ctl_req_fin[s] === 1'b1 && !prev_fin[s] && m_fin_again[s] && rtx_hold[s])
@@ -699,8 +703,13 @@ module tb_sptr_oe_ctl #(
       fail($sformatf("session %0d: SYN request %b, expected %b", s, ctl_req_syn[s], m_syn[s]));
     // the FIN sent again follows the fall of rtx_hold within a few cycles
     if ((ctl_req_fin[s] === 1'b1) != (m_fin[s] && !(m_fin_again[s] && rtx_hold[s])) &&
-        !(m_fin_again[s] && cyc - hold_fell[s] < SLACK))
-      fail($sformatf("session %0d: FIN request %b, expected %b", s, ctl_req_fin[s], m_fin[s]));
+        !(m_fin[s] && cyc - hold_fell[s] < SLACK))
+      fail($sformatf(
+           "session %0d: FIN request %b, expected %b",
+           s,
+           ctl_req_fin[s],
+           m_fin[s] && !(m_fin_again[s] && rtx_hold[s])
+           ));
     if ((ctl_req_rst[s] === 1'b1) != m_rst[s])
       fail($sformatf("session %0d: RST request %b, expected %b", s, ctl_req_rst[s], m_rst[s]));
     if ((ctl_req_probe[s] === 1'b1) != m_probe[s] && !m_probe_free[s])
