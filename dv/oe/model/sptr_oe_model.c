@@ -55,6 +55,8 @@ typedef struct {
     uint32_t seq;
     int offset;             /* in the committed stream */
     int length;
+    int parity;             /* its send buffer word fails parity when read again */
+    int message;
 } segment_t;
 
 /* ACK number of a session frame, kept while segments of the session wait to be judged */
@@ -111,6 +113,7 @@ typedef struct {
     uint64_t open_cycle;
     int rst_owed;           /* an abort or a reset by parity owes an RST */
     int reset_closed;       /* this incarnation ended by a reset, not an orderly close */
+    uint64_t closed_at;     /* last left for CLOSED, or NEVER */
     int rst_barred;         /* an abort in SYN_SENT sends none */
     uint32_t snd_nxt_before;
     uint64_t snd_nxt_changed;
@@ -135,6 +138,8 @@ typedef struct {
     uint64_t owed_since;
     int timing_doubt;       /* the timed segment may have been sent again */
     uint64_t rst_since;     /* a retry reset owes its RST from here */
+    uint64_t parity_from;   /* a parity error made then may reset the session from here */
+    int rx_parity;          /* its next m_rx packet carries a parity error */
     int walk;               /* retransmission walk in progress */
     uint32_t walk_next;
     uint32_t walk_end;
@@ -177,6 +182,8 @@ typedef struct {
     uint64_t frame_end;
     int aborted;
     int frame_outcome;
+    int parity;             /* its send buffer word fails parity when read */
+    int stuck;              /* its descriptor failed parity: its words are never freed */
     uint32_t seq;
 
     int resolved;
@@ -334,6 +341,7 @@ static struct {
     int irq_enable;
     uint64_t tx_enabled_cycle;  /* transmit enable last set */
     uint64_t tx_busy_cycle;     /* last m_mac beat taken */
+    uint64_t cycle;             /* of the latest call */
     uint32_t regs[0x50 / 4];    /* global registers as written */
     uint32_t regs_before[0x50 / 4];
     uint64_t regs_cycle[0x50 / 4];
@@ -369,6 +377,8 @@ static struct {
     int host_in_capacity;
     int host_in_head;
     int host_in_count;
+    int host_rx_parity;     /* m_host frames to end with tuser */
+    int host_tx_parity;     /* s_host frames to end with a bad FCS */
     int host_rx_used;       /* the testbench reports m_host */
     int host_tx_used;       /* the testbench reports s_host */
 } oe;
@@ -529,6 +539,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.id_rules = 1 << 1;
     for (i = 0; i < OE_MAX_SESSIONS; i++) {
         oe.session[i].inflight = 0xFFFF;
+        oe.session[i].closed_at = NEVER;
         timer_reset(&oe.session[i]);
         record(&oe.session[i], 0);
     }
@@ -554,6 +565,7 @@ void sptr_oe_set_host_fifo(int host_aw)
 /* The session leaves for CLOSED: its timers stop */
 static void close_session(session_t *s)
 {
+    s->closed_at = oe.cycle;
     s->timer = TM_OFF;
     s->time_wait = 0;
     s->walk = 0;
@@ -777,6 +789,8 @@ static void timer_reset(session_t *s)
     s->owed = 0;
     s->timing_doubt = 0;
     s->rst_since = NEVER;
+    s->parity_from = NEVER;
+    s->rx_parity = 0;
 }
 
 /* The timer is examined once per tick at the latest 2^SESS_AW cycles after the tick, and a
@@ -802,8 +816,27 @@ static void timer_start(session_t *s, int kind, uint64_t earliest, uint64_t late
 
 static int maybe_reset(const session_t *s, uint64_t cycle)
 {
+    if (s->parity_from != NEVER && cycle >= s->parity_from && s->now.state != S_CLOSED)
+        return 1;
     return (s->timer == TM_DATA || s->timer == TM_PROBE) &&
            (s->timer_lost || (s->retries_hi + 1 >= retry_limit() && cycle >= expiry_lo(s)));
+}
+
+/* A session reset by parity, shown at some cycle from earliest to latest */
+static void parity_reset(int index, session_t *s, uint64_t earliest, uint64_t latest)
+{
+    if (s->now.state == S_CLOSED)
+        return;
+    s->rst_owed = s->now.state != S_SYN_SENT;
+    s->rst_since = s->rst_owed ? latest : NEVER;
+    s->now.state = S_CLOSED;
+    s->now.by_fin = 0;
+    s->now.closing = 1;
+    s->reset_closed = 1;
+    s->parity_from = NEVER;
+    close_session(s);
+    raise_event(index, EV_PARITY, earliest, NEVER);
+    record_between(s, earliest, latest);
 }
 
 static const char *timer_name(int timer)
@@ -1015,6 +1048,8 @@ static void timer_close(int index, session_t *s, int code, uint64_t earliest, ui
    window after the expiry. */
 static void advance(uint64_t cycle)
 {
+    if (cycle > oe.cycle)
+        oe.cycle = cycle;
     uint64_t late_window = (uint64_t)oe.windows[SPTR_OE_WIN_TIMER_LATE];
     uint64_t quiet = oe.tx_enabled_cycle > oe.tx_busy_cycle ? oe.tx_enabled_cycle : oe.tx_busy_cycle;
     int i;
@@ -1094,6 +1129,16 @@ static int free_bounds(const message_t *m, uint64_t *early, uint64_t *late)
         *early = m->first;
         *late = m->first;
         return 1;
+    }
+    if (m->stuck)
+        return 0;
+    /* A closed session gives its sent messages' space back acknowledged or not */
+    if (m->has_frame && !m->aborted && m->acked_cycle == NEVER &&
+        oe.session[m->session].closed_at != NEVER &&
+        (oe.session[m->session].incarnation != m->incarnation ||
+         oe.session[m->session].now.state == S_CLOSED)) {
+        *early = oe.session[m->session].closed_at + 1;
+        return 0;
     }
     if (m->has_frame && m->aborted) {
         *early = m->deadline_beat + 1;
@@ -1374,6 +1419,8 @@ static void commit(session_t *s, message_t *m)
     s->segments[s->segment_count].seq = s->snd_nxt;
     s->segments[s->segment_count].offset = s->stream_length;
     s->segments[s->segment_count].length = m->actual;
+    s->segments[s->segment_count].parity = 0;
+    s->segments[s->segment_count].message = (int)(m - oe.messages);
     s->segment_count++;
     s->stream_length += m->actual;
     m->seq = s->snd_nxt;
@@ -1469,6 +1516,10 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         oe_error("message %d: frame offered at %llu although its verdict (%s) came at %llu",
                  (int)(m - oe.messages), (unsigned long long)launch,
                  v->tag != m->tag ? "wrong tag" : "drop", (unsigned long long)v->cycle);
+    if (m->parity) {
+        m->frame_outcome = PARITY;
+        raise_event(index, EV_PARITY, launch, NEVER);
+    }
     commits = m->frame_outcome == SENT;
     if (commits == bad_fcs)
         oe_error("message %d: frame %s, expected %s (verdict %s at %lld, T %llu)",
@@ -1495,6 +1546,7 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
 static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, uint64_t launch)
 {
     int first, last, k, oldest = 0, was;
+    uint64_t since;
 
     s->timing = 0;
     if (s->now.state == S_CLOSED) {
@@ -1506,7 +1558,10 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
                      index, seq, (unsigned long long)launch);
         return;
     }
-    in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
+    /* The oldest segment as it stood at any cycle the expiry may have come: an ACK after the
+       expiry does not stop the walk before the reclaimer has freed the segment */
+    since = launch > s->start_lo ? launch - s->start_lo : 0;
+    in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL] + (int)(since < 1000000 ? since : 1000000), &first, &last);
     for (k = first; k <= last; k++)
         if (SEQ_LE(seq, s->history[k].snd_una) && SEQ_LT(s->history[k].snd_una, seq + (uint32_t)length))
             oldest = 1;
@@ -1578,8 +1633,17 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     if (length > 0) {
         if (hdr->seq == s->snd_nxt)
             return message_frame(index, hdr, payload, length, bad_fcs, launch, offered_last, cycle);
-        if (bad_fcs)
-            oe_error("session %d: retransmission aborted", index);
+        if (bad_fcs) {
+            int i, known = 0;
+
+            for (i = 0; i < s->segment_count; i++)
+                known |= s->segments[i].seq == hdr->seq && s->segments[i].parity;
+            if (!known)
+                oe_error("session %d: retransmission aborted", index);
+            else
+                parity_reset(index, s, launch, cycle);
+            return SPTR_OE_TX_RETRANSMIT;
+        }
         return retransmission(index, hdr, payload, length, launch);
     }
     if (bad_fcs)
@@ -1604,6 +1668,10 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         if (hdr->seq != s->snd_nxt)
             oe_error("session %d: RST at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
         if (s->rst_owed) {
+            s->rst_owed = 0;
+            s->rst_since = NEVER;
+        } else if (maybe_reset(s, launch) && s->parity_from != NEVER) {
+            parity_reset(index, s, s->parity_from, launch);
             s->rst_owed = 0;
             s->rst_since = NEVER;
         } else if (s->rst_barred && s->now.state == S_CLOSED) {
@@ -2491,9 +2559,13 @@ void sptr_oe_host_rx_beat(uint64_t data, int keep, int last, int user, uint64_t 
 
         if (h->doubtful)
             h->doubtful = 0;
-        if (user)
+        if (user && oe.host_rx_parity > 0)
+            oe.host_rx_parity--;
+        else if (user)
             oe_error("m_host frame with tuser set (parity) and no parity error made");
-        else if (h->length != oe.host_rx_offset || memcmp(h->data, oe.host_rx_bytes, (size_t)h->length))
+        else if (oe.host_rx_parity > 0)
+            oe_error("m_host frame without tuser after its parity error");
+        if (h->length != oe.host_rx_offset || memcmp(h->data, oe.host_rx_bytes, (size_t)h->length))
             oe_error("m_host frame of %d bytes differs from the %d-byte frame received for the host "
                      "at cycle %llu", oe.host_rx_offset, h->length, (unsigned long long)h->last);
         h->done = cycle;
@@ -2552,8 +2624,12 @@ static void host_frame_out(const uint8_t *frame, int length, int bad_fcs, uint64
     if (launch <= h->last)
         oe_error("m_mac host frame offered at %llu, before its last s_host beat at %llu",
                  (unsigned long long)launch, (unsigned long long)h->last);
-    if (bad_fcs)
+    if (bad_fcs && oe.host_tx_parity > 0)
+        oe.host_tx_parity--;
+    else if (bad_fcs)
         oe_error("m_mac host frame ended with a bad FCS and no parity error made");
+    else if (oe.host_tx_parity > 0)
+        oe_error("m_mac host frame with a good FCS after its parity error");
 }
 
 uint64_t sptr_oe_mac_rx_beat(int index, uint64_t cycle, int *keep, int *last, int *error)
@@ -2698,11 +2774,11 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
     held = held_entry(p->held);
     if (oe.rx_offset == 0 && held)
         held->start = cycle;
-    if (dest != p->session || user) {
+    if (dest != p->session || (user && !oe.session[p->session].rx_parity)) {
         oe_error("m_rx packet for session %d (tuser %d), expected session %d", dest, user,
                  p->session);
     }
-    for (i = 0; i < 8; i++) {
+    for (i = 0; i < 8 && !oe.session[p->session].rx_parity; i++) {
         int at = oe.rx_offset + i;
         int want_keep = at < p->length;
 
@@ -2723,6 +2799,12 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
     if (last || oe.rx_offset >= p->length) {
         session_t *s = &oe.session[p->session];
 
+        if (s->rx_parity) {
+            if (!user)
+                oe_error("m_rx packet of session %d without tuser after its parity error", p->session);
+            s->rx_parity = 0;
+            parity_reset(p->session, s, cycle, cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
+        }
         GROW(s->delivered, s->delivered_capacity, s->delivered_length + p->length);
         memcpy(s->delivered + s->delivered_length, p->data, (size_t)p->length);
         s->delivered_length += p->length;
@@ -2786,6 +2868,9 @@ int sptr_oe_final(uint64_t cycle)
         oe_error("final: %d s_host frames never sent on m_mac", oe.host_tx_count - oe.host_tx_head);
     if (oe.host_rx_offset || oe.host_tx_arriving.length)
         oe_error("final: a host frame is still in the middle of a port");
+    for (i = 0; i < oe.sessions; i++)
+        if (oe.session[i].parity_from != NEVER)
+            oe_error("final: session %d never reset after its descriptor failed parity", i);
     for (i = 0; i < oe.floating_count; i++)
         oe_error("final: event %u of session %u read, never raised", oe.floating[i] & 0xF,
                  (oe.floating[i] >> 8) & 0xF);
@@ -3061,6 +3146,8 @@ static void event_evidence(int index, int code, uint64_t cycle)
     else if (code == EV_OPEN_FAILED && s->timer == TM_SYN && s->retries_lo + 1 >= retry_limit() &&
              cycle >= expiry_lo(s))
         timer_close(index, s, EV_OPEN_FAILED, expiry_lo(s), cycle);
+    else if (code == EV_PARITY && s->parity_from != NEVER && cycle >= s->parity_from)
+        parity_reset(index, s, s->parity_from, cycle);
     else if (code == EV_RETRY_RESET && maybe_reset(s, cycle)) {
         uint64_t lo = s->timer_lost ? s->start_lo : expiry_lo(s);
 
@@ -3158,4 +3245,47 @@ void sptr_oe_m_rto(int session, int *least, int *most)
 
     *least = s->rto_lo;
     *most = s->rto_hi;
+}
+
+/* PARITY */
+
+void sptr_oe_parity(int ram, int session, int which, uint64_t cycle)
+{
+    session_t *s = &oe.session[session & 15];
+    message_t *m = which >= 0 && which < oe.message_count ? &oe.messages[which] : NULL;
+    int i;
+
+    advance(cycle);
+    switch (ram) {
+    case 1:
+        if (!m) {
+            oe_error("parity: no message %d", which);
+        } else if (!m->has_frame) {
+            m->parity = 1;
+        } else {
+            for (i = 0; i < s->segment_count; i++)
+                if (s->segments[i].message == which)
+                    s->segments[i].parity = 1;
+        }
+        break;
+    case 2:
+        s->rx_parity = 1;
+        break;
+    case 3:
+        if (m)
+            m->stuck = 1;
+        s->parity_from = cycle + 1;
+        break;
+    case 4:
+        oe.host_rx_parity++;
+        raise_event(0, EV_PARITY, cycle + 1, NEVER);
+        break;
+    case 5:
+        oe.host_tx_parity++;
+        raise_event(0, EV_PARITY, cycle + 1, NEVER);
+        break;
+    default:
+        oe_error("parity: RAM code %d", ram);
+        break;
+    }
 }

@@ -208,6 +208,10 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
 /* Every s_host beat accepted and every m_host beat taken */
 void sptr_oe_host_tx_beat(uint64_t data, int keep, int last, uint64_t cycle);
 void sptr_oe_host_rx_beat(uint64_t data, int keep, int last, int user, uint64_t cycle);
+/* A stored bit flipped by the testbench: ram as in the PARITY register (1 send buffer, 2
+   receive buffer, 3 descriptors, 4 host FIFO receive side, 5 transmit side); which is the index
+   of the message since reset for 1 and 3 */
+void sptr_oe_parity(int ram, int session, int which, uint64_t cycle);
 /* Every register read; returns 1 when the value is one the specification allows then */
 int sptr_oe_reg_read(int address, uint32_t data, uint64_t cycle, uint32_t *expected);
 /* Every EVENT read; returns 1 when it matches */

@@ -74,6 +74,8 @@ import "DPI-C" function void sptr_oe_host_tx_beat(input longint unsigned data, i
 import "DPI-C" function void sptr_oe_host_rx_beat(input longint unsigned data, input int keep,
                                                   input int last, input int user,
                                                   input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_parity(input int ram, input int session, input int which,
+                                           input longint unsigned cycle);
 import "DPI-C" function int sptr_oe_reg_read(input int address, input int unsigned data,
                                              input longint unsigned cycle,
                                              output int unsigned expected);
