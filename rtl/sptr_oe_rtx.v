@@ -203,18 +203,34 @@ module sptr_oe_rtx #(
   // walked restarts that walk from the reclaimer's head. After each offer taken the walk
   // steps aside: its place is kept and the session waits again behind the others, so that
   // every session with an expiry gets its first segment out in turn.
-  reg  [     NS-1:0] pend_q;
-  reg  [     NS-1:0] resume_q;
-  reg  [  CNT_W-1:0] resume_ptr_q                                                      [0:NS-1];
-  reg  [SBUF_AW-1:0] resume_word_q                                                     [0:NS-1];
-  wire               park;
-  reg  [       31:0] pend_limit_q                                                      [0:NS-1];
-  reg  [     NS-1:0] pend_one_q;
-  reg  [SESS_AW-1:0] scan_q;
-  wire               start;
-  wire               start_req;  // the request arriving now is for the session started
+  reg     [     NS-1:0] pend_q;
+  reg     [     NS-1:0] resume_q;
+  reg     [  CNT_W-1:0] resume_ptr_q                                                      [0:NS-1];
+  reg     [SBUF_AW-1:0] resume_word_q                                                     [0:NS-1];
+  wire                  park;
+  reg     [       31:0] pend_limit_q                                                      [0:NS-1];
+  reg     [     NS-1:0] pend_one_q;
+  reg     [SESS_AW-1:0] turn_q;  // the session after the last one started
+  reg     [SESS_AW-1:0] scan_q;  // the next waiting session from turn_q on
+  reg                   scan_hit;
+  integer               step;
+  wire                  start;
+  wire                  start_req;  // the request arriving now is for the session started
 
-  assign start = !walk_q && pend_q[scan_q] && !closed[scan_q];
+  // A rotating priority pick, so a session that stepped aside comes after every other waiting
+  // one.
+  always @(*) begin
+    scan_hit = 1'b0;
+    scan_q   = turn_q;
+    for (step = NS - 1; step >= 0; step = step - 1) begin
+      if (pend_q[turn_q+step[SESS_AW-1:0]] && !closed[turn_q+step[SESS_AW-1:0]]) begin
+        scan_hit = 1'b1;
+        scan_q   = turn_q + step[SESS_AW-1:0];
+      end
+    end
+  end
+
+  assign start = !walk_q && scan_hit;
   assign start_req = ctl_rtx_valid && req_sess == scan_q;
   assign park = rtx_take && offer_q && !walk_one_q && !flush;
 
@@ -278,9 +294,9 @@ module sptr_oe_rtx #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_q <= {SESS_AW{1'b0}};
-    end else begin
-      scan_q <= (scan_q == SESS_LAST) ? {SESS_AW{1'b0}} : scan_q + SESS_ONE;
+      turn_q <= {SESS_AW{1'b0}};
+    end else if (start) begin
+      turn_q <= (scan_q == SESS_LAST) ? {SESS_AW{1'b0}} : scan_q + SESS_ONE;
     end
   end
 
