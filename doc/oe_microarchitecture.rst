@@ -712,9 +712,9 @@ Retransmission walker
 
 ``sptr_oe_rtx`` takes ctl's requests (``ctl_rtx_valid`` with the session, the limit and the
 one-segment flag). One request waits per session, and a newer one replaces its limit and flag.
-A request for the session being walked restarts that walk from the reclaimer's head. A scan
-visits one session per cycle and starts the walk of a waiting session that is not CLOSED
-whenever no walk is on. One walk reads at a time, and after each offer taken it steps aside:
+A request for the session being walked restarts that walk from the reclaimer's head. Whenever
+no walk is on, a rotating priority pick starts the first waiting session that is not CLOSED,
+counting from the session after the last one started. One walk reads at a time, and after each offer taken it steps aside:
 its read and word pointers are kept, and the session waits again behind the others. So every
 session with an expiry gets its first segment out in turn, rather than after every other
 session's whole walk.
