@@ -791,6 +791,12 @@ task automatic bg_stop();
   while (!bg_done) @(posedge clk);
 endtask
 
+// The message's index in the order the engine took messages since reset, as the model counts
+function automatic int msg_index(oe_msg m);
+  foreach (msgs[i]) if (msgs[i] == m) return i;
+  return -1;
+endfunction
+
 // The send buffer word that holds the first 16 bytes of a message, found by its contents
 function automatic int sbuf_find(oe_msg m);
   for (int w = 0; w < (1 << SBUF_AW); w++) begin
@@ -859,6 +865,7 @@ task automatic parity_sbuf_new(int s);
   end
   if (m.f_acc + 200 <= cyc) tb_fail($sformatf("%s: message %0d found too late", what, m.id));
   par_flip(PAR_SBUF, address, 128);
+  sptr_oe_parity(PAR_SBUF, s, msg_index(m), cyc);
   m.parity_bad = 1;
   ev_expect(s, OE_EV_PARITY);
   wait_record(m);
@@ -895,6 +902,7 @@ task automatic parity_sbuf_rtx(int s);
     return;
   end
   par_flip(PAR_SBUF, address, 128);
+  sptr_oe_parity(PAR_SBUF, s, msg_index(m), cyc);
   ev_expect(s, OE_EV_PARITY);
   parity_session_reset(s, what);
   parity_record_check(PAR_SBUF, address, what);
@@ -922,6 +930,7 @@ task automatic parity_desc(int s);
     return;
   end
   par_flip(PAR_DESC, address, 0);
+  sptr_oe_parity(PAR_DESC, s, msg_index(m), cyc);
   ev_expect(s, OE_EV_PARITY);
   parity_session_reset(s, what);
   parity_record_check(PAR_DESC, address, what);
@@ -995,6 +1004,7 @@ task automatic parity_rbuf(int s);
   address = last_word(address + (1 << RBUF_AW) - 3, frame.size(), 1 << RBUF_AW);
   wait_cycles(600);
   par_flip(PAR_RBUF, address, 128);
+  sptr_oe_parity(PAR_RBUF, s, 0, cyc);
   rx_parity_ok = 1;
   flagged = rx_parity_packets;
   ev_expect(s, OE_EV_PARITY);
@@ -1067,6 +1077,7 @@ task automatic parity_host_rx();
   end
   address = last_word(first, bytes.size(), 1 << HOST_AW);
   par_flip(PAR_HRX, address, 128);
+  sptr_oe_parity(PAR_HRX, 0, 0, cyc);
   hrx_parity_ok = 1;
   flagged = host_rx_flagged;
   ev_expect(0, OE_EV_PARITY);
@@ -1102,6 +1113,7 @@ task automatic parity_host_tx();
   end
   address = last_word(first, f.bytes.size(), 1 << HOST_AW);
   par_flip(PAR_HTX, address, 128);
+  sptr_oe_parity(PAR_HTX, 0, 0, cyc);
   host_tx_bad_ok = 1;
   bad = host_tx_bad;
   ev_expect(0, OE_EV_PARITY);
