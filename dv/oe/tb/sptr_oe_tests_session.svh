@@ -468,6 +468,8 @@ task automatic challenge_check(int s, int at, int mark, string what);
   int index;
   tx_wait(s, F_ACK, mark, 400, what, g, index);
   if (g == null) return;
+  $display("%s: challenge ACK offered %0d cycles after the segment's last beat", what,
+           g.offered - rx_segs[at].last);
   if (g.offered - rx_segs[at].last > 64)
     tb_fail($sformatf("%s: challenge ACK %0d cycles after the segment", what,
                       g.offered - rx_segs[at].last));
@@ -1026,6 +1028,103 @@ task automatic t_rst_timing();
   sess_finish("rst_timing");
 endtask
 
+// REOPEN AFTER AN ORDERLY CLOSE
+
+// A new incarnation after an orderly close: its SYN at the new ISS, its first message SENT at
+// ISS + 1, and with the venue holding its ACKs the whole descriptor ring taken again, one more
+// message refused with SPACE. The old incarnation's space must therefore all have come back.
+task automatic reopen_fill(int s, int unsigned iss, string what);
+  oe_msg list[$], extra;
+  oe_seg g;
+  int n, length, mark, index;
+  mark = tx_segs.size();
+  open_one(s, iss, $urandom);
+  tx_wait(s, F_SYN, mark, 100, {what, ", SYN"}, g, index);
+  if (g != null && g.seq != iss) tb_fail($sformatf("%s: SYN at %h, ISS %h", what, g.seq, iss));
+  if (tx_count(s, F_SYN, mark) != 1)
+    tb_fail($sformatf("%s: %0d SYNs for one open", what, tx_count(s, F_SYN, mark)));
+  n = 1 << DESC_AW;
+  length = 16 * (1 << SBUF_AW) / n;
+  if (length > 512) length = 512;
+  sptr_oe_v_set_ack_delay(s, 1500);
+  for (int i = 0; i < n; i++) begin
+    oe_msg m;
+    m = new_msg(s, i % 2, length);
+    build_beats(m);
+    send(m);
+    if (m.spec) give_verdict(m, 1, VM_NOW, 0);
+    list.push_back(m);
+  end
+  extra = new_msg(s, 0, 16);
+  build_beats(extra);
+  send(extra);
+  foreach (list[i]) expect_outcome(list[i], OE_OUT_SENT, {what, ", message filling the ring"});
+  expect_outcome(extra, OE_OUT_SPACE, {what, ", message beyond the ring"});
+  if (list[0].rec_seq != iss + 1)
+    tb_fail($sformatf("%s: first message SENT at %h, ISS + 1 is %h", what, list[0].rec_seq, iss + 1));
+  sptr_oe_v_set_ack_delay(s, 0);
+  sptr_oe_v_send(s, 300, cyc);
+  wait_quiet();
+endtask
+
+// Session 0 closes after the venue (CLOSE_WAIT, LAST_ACK), session 1 first (FIN_WAIT_2,
+// TIME_WAIT) and is sent an open during TIME_WAIT, which must be ignored, and session 2
+// closes with the venue at once, its FIN lost (CLOSING). Each is opened again once CLOSED.
+task automatic t_reopen_after_close();
+  oe_seg g;
+  int mark, rmark, index;
+  sess_setup(3, 400, 1000, 6, 50);
+  for (int s = 0; s < 3; s++) begin
+    for (int i = 0; i < 3; i++) send_msg(s, i % 2, rand_length(), 0, 1, VM_NOW, 5);
+    sptr_oe_v_send(s, 200, cyc);
+  end
+  wait_quiet();
+
+  // CLOSE_WAIT and LAST_ACK
+  ev_expect(0, OE_EV_PEER_FIN);
+  sptr_oe_v_close(0, cyc);
+  ev_wait(0, OE_EV_PEER_FIN, 3000, "peer FIN");
+  state_check(0, OE_ST_CLOSE_WAIT, "peer FIN in ESTABLISHED");
+  ev_expect(0, OE_EV_CLOSED);
+  cmd_close(0);
+  ev_wait(0, OE_EV_CLOSED, 3000, "close in CLOSE_WAIT");
+  state_check(0, OE_ST_CLOSED, "after LAST_ACK");
+  sess_known[0] = 2;
+  reopen_fill(0, 32'h0000_0FFF, "session 0 reopened after LAST_ACK");
+
+  // FIN_WAIT_2 and TIME_WAIT, with an open that TIME_WAIT ignores
+  cmd_close(1);
+  state_wait(1, OE_ST_FIN_WAIT_2, 3000, "FIN acknowledged");
+  ev_expect(1, OE_EV_CLOSED);
+  rmark = rx_segs.size();
+  sptr_oe_v_close(1, cyc);
+  venue_wait(1, 1 << OE_TCP_FIN, 1 << OE_TCP_FIN, rmark, 3000, "peer FIN in FIN_WAIT_2", g, index);
+  state_wait(1, OE_ST_TIME_WAIT, 200, "peer FIN in FIN_WAIT_2");
+  mark = tx_segs.size();
+  cmd(1, OE_CMD_OPEN);
+  repeat (20) @(posedge clk);
+  state_check(1, OE_ST_TIME_WAIT, "open command in TIME_WAIT");
+  ev_wait(1, OE_EV_CLOSED, tm_time_wait * SESS_TICK + 2000, "TIME_WAIT");
+  state_check(1, OE_ST_CLOSED, "after TIME_WAIT");
+  if (tx_count(1, F_SYN, mark) != 0) tb_fail("an open command in TIME_WAIT sent a SYN");
+  sess_known[1] = 2;
+  reopen_fill(1, 32'hFFFF_FFC0, "session 1 reopened after TIME_WAIT");
+
+  // CLOSING
+  mark = tx_segs.size();
+  sptr_oe_v_drop_next(2, 0, 1);
+  ev_expect(2, OE_EV_CLOSED);
+  cmd_close(2);
+  tx_wait(2, F_FIN, mark, 1000, "FIN", g, mark);
+  sptr_oe_v_close(2, cyc);
+  ev_wait(2, OE_EV_CLOSED, 2 * tm_rto_init * SESS_TICK + tm_time_wait * SESS_TICK + 4000,
+          "CLOSING to CLOSED");
+  state_check(2, OE_ST_CLOSED, "after CLOSING and TIME_WAIT");
+  sess_known[2] = 2;
+  reopen_fill(2, 32'h8000_0000, "session 2 reopened after CLOSING");
+  sess_finish("reopen_after_close");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1043,6 +1142,7 @@ task automatic run_session(input string name, output bit found);
     "reopen_incarnation": t_reopen_incarnation();
     "seq_wrap": t_seq_wrap();
     "rst_timing": t_rst_timing();
+    "reopen_after_close": t_reopen_after_close();
     default: found = 0;
   endcase
 endtask
