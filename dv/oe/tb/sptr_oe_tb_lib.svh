@@ -193,6 +193,7 @@ task automatic reg_wr(bit [11:0] addr, int unsigned data);
   bit [1:0] resp;
   longint h;
   axil_write(addr, data, resp, h);
+  if ($test$plusargs("trace")) $display("trace: write %h to %03h taken at %0d", data, addr, h);
   if (rst_n && resp !== 2'b00)
     tb_fail($sformatf("write of %h to %03h: response %b", data, addr, resp));
   if (addr == OE_REG_SPEC_DELAY) spec_delay = data & 8'hFF;
