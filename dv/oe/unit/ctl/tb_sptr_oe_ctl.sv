@@ -463,12 +463,13 @@ module tb_sptr_oe_ctl #(
 
   // MONITORS
   bit     [NS-1:0] prev_syn;
-  longint          hold_until    [NS];
-  longint          hold_fell     [NS];
+  longint          hold_until                                [NS];
+  int              hold_extra;  // cycles added to every walk
+  longint          hold_fell                                 [NS];
   bit     [NS-1:0] prev_fin;
   bit     [NS-1:0] prev_rst;
   bit     [NS-1:0] prev_probe;
-  longint          req_high_since[NS] [5];
+  longint          req_high_since                            [NS] [5];
 
   function automatic bit expiry_event(int code);
     return code == OE_EV_RETRY_RESET || code == OE_EV_OPEN_FAILED || code == OE_EV_CLOSED;
@@ -504,7 +505,7 @@ module tb_sptr_oe_ctl #(
         // The walker holds the session from the next cycle while it resends. A request during
         // a walk restarts it, so the hold goes on without a gap.
         if (!rtx_hold[s] || hold_until[s] < cyc + 2)
-          hold_until[s] = cyc + 1 + $urandom_range(1, 30);
+          hold_until[s] = cyc + 1 + hold_extra + $urandom_range(1, 30);
         rtx_hold[s] = 1'b1;
         if (ctl_rtx_one) begin
           if (m_fast_pend[s]) begin

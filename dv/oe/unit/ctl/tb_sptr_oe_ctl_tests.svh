@@ -983,6 +983,23 @@ task automatic test_fin_race();
       serve(s, OE_CTL_RST);
     end
   end
+
+  // a fast retransmit during the walk of an expiry: the FIN waits for the end of the walk
+  s = 0;
+  open_session(s, 16'd20000);
+  commit(s, 100);
+  commit(s, 100);
+  drive_command(s, OE_CMD_CLOSE);
+  serve(s, OE_CTL_FIN);
+  repeat (2) peer_ack(s, m_una[s], 16'd20000);
+  hold_extra = 40;
+  wait_expiry(s);
+  peer_ack(s, m_una[s], 16'd20000);
+  hold_extra = 0;
+  settle(s);
+  serve(s, OE_CTL_FIN);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  expect_state(s, OE_ST_FIN_WAIT_2);
 endtask
 
 // END OF RUN
