@@ -334,7 +334,10 @@ builds.
        an ``s_host`` frame held with transmit disabled, sent with a bad FCS; both with the
        PARITY event of session 0. Every case then reads PARITY (RAM code and word address,
        bit 31 for the transmit-side FIFO) and STATUS bit 2, clears them with CONTROL bit 2 and
-       reads both again. The descriptor case also runs at 4 sessions with 64-word buffers.
+       reads both again. Right after each flip the model is told which RAM, session and
+       message (by its index since reset) the error hits, so it predicts the outcome by the
+       Parity table and every port keeps its usual checks. The descriptor case also runs at 4
+       sessions with 64-word buffers.
      -
    * - rto_backoff
      - Ticks of 10 cycles. A segment lost three times is resent with its bytes and sequence
@@ -420,6 +423,16 @@ builds.
      - ``m_sts`` held off until launches stop, two messages of session 0 (one speculative)
        queued, the session aborted and opened again. Released, the two resolve CLOSED and
        never reach the new connection; messages taken after the open are SENT on it.
+     -
+   * - reopen_after_close
+     - Each orderly close ends in CLOSED and the session opens again: one session after
+       CLOSE_WAIT and LAST_ACK, one after FIN_WAIT_2 and TIME_WAIT, one after CLOSING with
+       its FIN lost. An open command during TIME_WAIT must be ignored (no SYN, still
+       TIME_WAIT). Each new incarnation sends one SYN at its new ``ISS`` and SENT its first
+       message at ``ISS`` + 1; with the venue holding its ACKs it takes a whole descriptor
+       ring of messages (every second one speculative), all SENT, and the message after
+       them is refused with SPACE, so the old incarnation gave back all its space. Run at 4
+       and at 16 sessions.
      -
    * - rst_timing
      - The venue's RST at ``rcv_nxt`` arrives while a 512-byte message frame of the session
@@ -555,7 +568,8 @@ Checks in every run:
      - The ACK of the FIN arriving after an expiry has owed the FIN again, before it is sent
        (FIN_WAIT_1 to FIN_WAIT_2, LAST_ACK to CLOSED): the FIN request must fall. The first
        FIN committed in the cycle after an expiry shows, and its ACK two cycles later: the
-       view must show FIN_WAIT_2 or CLOSED within the segment's bound.
+       view must show FIN_WAIT_2 or CLOSED within the segment's bound. A third duplicate ACK
+       during the walk of an expiry: the FIN sent again must wait for the end of the walk.
      -
    * - proto
      - Random runs of every event on every session with short timers (``PRESCALE`` 0 to 3,
@@ -700,15 +714,12 @@ Not covered
 * The state in the cycles right after our FIN is not checked, because the specification does
   not fix when FIN_WAIT_1 or LAST_ACK begins. The tests read those states only while the
   ACK of the FIN is lost.
-* A challenge ACK "at once" is taken as one offered within 64 cycles of the segment's last
-  beat.
+* A challenge ACK, like every ACK the rules send "at once", is taken as one offered within
+  64 cycles of the segment's last beat, because the specification gives no cycle bound for
+  it. rst_rfc5961 prints the delay it measures.
 * Frames that a test builds itself with ``inject_rx`` and that are not for the host are
   unknown to the model.
 * There is no sweep of the register map, its unmapped addresses or its byte strobes.
-* The model is not told of the parity errors that the parity test injects, so every parity
-  run fails on the model's own checks (a PARITY record it expects SENT, a session it still
-  takes for open); the test's own checks of the ports and registers are the ones that judge
-  the engine there.
 * The host guard check of host_load counts frames of higher classes from 8 cycles after the
   ``s_host`` frame's last beat was taken, because the ports do not show when the frame is
   whole in the FIFO.
