@@ -569,7 +569,6 @@ Checks in every run:
        (FIN_WAIT_1 to FIN_WAIT_2, LAST_ACK to CLOSED): the FIN request must fall. The first
        FIN committed in the cycle after an expiry shows, and its ACK two cycles later: the
        view must show FIN_WAIT_2 or CLOSED within the segment's bound. A third duplicate ACK
-       during the walk of an expiry: the FIN sent again must wait for the end of the walk. A third duplicate ACK
        during the walk of an expiry: the FIN sent again must wait for the end of the walk.
      -
    * - proto
