@@ -291,7 +291,8 @@ in a cycle in which either is high, so it gives at most one go or resolution eve
 cycles. The choice, in order:
 
 #. a resolution of the head without a frame;
-#. a control, retransmission or host frame whose starvation count has reached 8;
+#. a host, retransmission or control frame whose starvation count has reached 8, the lowest
+   class first;
 #. the head message;
 #. a control frame, then a retransmission, then a host frame.
 
@@ -311,10 +312,13 @@ itself. That go carries the offer's session, length, descriptor, first word and 
 classes.
 
 A starvation count that starts while a frame is already in the framer and not yet on the wire
-starts at one, because that frame leaves after the wait began. A starved frame too long to
-queue behind the wire (see the second rule of Wire time) holds back every other go until
-``wire_left`` is 3 or less. Messages handed over back to back would otherwise keep the wire
-busy for good, and a long retransmission or host frame would never leave.
+starts at one, because that frame leaves after the wait began. A starved class whose frame
+fits the head's guard is due, and holds back every other go until it can start (for a frame
+too long to queue behind the wire, see the second rule of Wire time, until ``wire_left`` is 3
+or less). Messages handed over back to back would otherwise keep the wire busy for good, and a
+long retransmission or host frame would never leave. Among due classes the lowest goes first:
+its frame is not of a higher class for the others, so each of them still sees at most eight
+frames of higher classes before it.
 
 The head is resolved without a frame with its intake outcome when it was refused, with
 DROPPED or PAIRING when its verdict is known and drops or carries another tag, and otherwise,

@@ -570,15 +570,18 @@ module sptr_oe_txsched #(
   assign rtx_ok = others_ok && rtx_ready && rtx_fits && rtx_soon;
   assign host_ok = others_ok && host_ready && host_fits && host_soon;
 
-  // A starved frame too long to queue behind the wire holds back every other go until the MAC
-  // is free for it. Messages handed over back to back would otherwise keep the wire busy for
-  // good, and a long retransmission or host frame would never leave.
-  wire starved_wait;
+  // A starved class is due once it fits the head's guard. A due class holds back every other
+  // go until it can start, because messages handed over back to back would otherwise keep the
+  // wire busy for good and a long retransmission or host frame would never leave. Among due
+  // classes the lowest goes first: its frame is not of a higher class for the others, so each
+  // still sees at most eight frames of higher classes.
+  wire ctl_due;
+  wire rtx_due;
+  wire host_due;
 
-  assign starved_wait =
-      (ctl_ready && ctl_starve_q == STARVE_LIMIT && ctl_fits && !ctl_soon) ||
-      (rtx_ready && rtx_starve_q == STARVE_LIMIT && rtx_fits && !rtx_soon) ||
-      (host_ready && host_starve_q == STARVE_LIMIT && host_fits && !host_soon);
+  assign ctl_due  = ctl_ready && ctl_starve_q == STARVE_LIMIT && ctl_fits;
+  assign rtx_due  = rtx_ready && rtx_starve_q == STARVE_LIMIT && rtx_fits;
+  assign host_due = host_ready && host_starve_q == STARVE_LIMIT && host_fits;
 
   // A frame already handed to the framer but not yet started when a class begins to wait
   // leaves after the wait began, so it counts as the first of the eight.
@@ -620,14 +623,12 @@ module sptr_oe_txsched #(
   always @(*) begin
     if (head_res) begin
       pick = PICK_RES;
-    end else if (ctl_ok && ctl_starve_q == STARVE_LIMIT) begin
-      pick = PICK_CTL;
-    end else if (rtx_ok && rtx_starve_q == STARVE_LIMIT) begin
-      pick = PICK_RTX;
-    end else if (host_ok && host_starve_q == STARVE_LIMIT) begin
-      pick = PICK_HOST;
-    end else if (starved_wait) begin
-      pick = PICK_NONE;
+    end else if (host_due) begin
+      pick = host_ok ? PICK_HOST : PICK_NONE;
+    end else if (rtx_due) begin
+      pick = rtx_ok ? PICK_RTX : PICK_NONE;
+    end else if (ctl_due) begin
+      pick = ctl_ok ? PICK_CTL : PICK_NONE;
     end else if (head_go) begin
       pick = PICK_MSG;
     end else if (ctl_ok) begin
