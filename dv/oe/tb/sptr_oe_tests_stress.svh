@@ -836,11 +836,19 @@ task automatic parity_record_check(int ram, int address, string what);
   reg_check(OE_REG_CONTROL, 32'h7, 3, $sformatf("%s: CONTROL after the clear", what));
 endtask
 
-// A session that parity reset: CLOSED with its PARITY event, then opened again
+// A session that parity reset: CLOSED with its PARITY event and an RST at snd_nxt, then opened
+// again. The RST is waited for before the open, because an open drops an RST still owed.
+int par_mark;  // frames logged before the flip
+
 task automatic parity_session_reset(int s, string what);
+  oe_seg g;
+  int index;
   ev_wait(s, OE_EV_PARITY, 40000, what);
   state_wait(s, OE_ST_CLOSED, 4000, what);
   sess_reset_seen(s);
+  tx_wait(s, F_RST, par_mark, 4000, {what, ", RST of the reset session"}, g, index);
+  if (g != null && g.seq != frame_seq_next[s])
+    tb_fail($sformatf("%s: RST at %h, snd_nxt %h", what, g.seq, frame_seq_next[s]));
   sptr_oe_v_set_ack_delay(s, 0);
   open_one(s, $urandom, $urandom);
 endtask
@@ -901,6 +909,7 @@ task automatic parity_sbuf_rtx(int s);
     tb_fail($sformatf("%s: message %0d not found in the send buffer", what, m.id));
     return;
   end
+  par_mark = tx_segs.size();
   par_flip(PAR_SBUF, address, 128);
   sptr_oe_parity(PAR_SBUF, s, msg_index(m), cyc);
   ev_expect(s, OE_EV_PARITY);
@@ -929,6 +938,7 @@ task automatic parity_desc(int s);
     tb_fail($sformatf("%s: message %0d not found in the descriptor RAM", what, m.id));
     return;
   end
+  par_mark = tx_segs.size();
   par_flip(PAR_DESC, address, 0);
   sptr_oe_parity(PAR_DESC, s, msg_index(m), cyc);
   ev_expect(s, OE_EV_PARITY);
@@ -968,10 +978,16 @@ task automatic parity_rbuf(int s);
   longint deadline;
   string what;
   what = "parity, receive buffer";
+
+  // The model expects the flag on the session's next packet, so the venue's earlier bytes are
+  // delivered first and its next segment is made long enough to be the one captured.
+  deadline = cyc + 5000;
+  while (rst_n && cyc < deadline && rx_delivered[s] < sptr_oe_v_tx_length(s)) @(posedge clk);
   rx_mode = BP_HOLD;
   wait_cycles(200);
   count = rx_session_frames[s];
-  sptr_oe_v_send(s, 40 + $urandom % 400, cyc);
+  sptr_oe_v_set_segment_min(s, 64);
+  sptr_oe_v_send(s, 64 + $urandom % 400, cyc);
   frame.delete();
   while (rst_n && frame.size() < 64) begin
     @(posedge clk);
@@ -980,6 +996,7 @@ task automatic parity_rbuf(int s);
       if (rxd_bytes.size() >= 64 && {rxd_bytes[36], rxd_bytes[37]} == sess_lport[s]) frame = rxd_bytes;
     end
   end
+  sptr_oe_v_set_segment_min(s, 0);
   wait_cycles(16);
   address = -1;
   if (frame.size() < 64 || {frame[36], frame[37]} != sess_lport[s])
@@ -1003,6 +1020,7 @@ task automatic parity_rbuf(int s);
   // into the packet to have been read ahead of m_rx.
   address = last_word(address + (1 << RBUF_AW) - 3, frame.size(), 1 << RBUF_AW);
   wait_cycles(600);
+  par_mark = tx_segs.size();
   par_flip(PAR_RBUF, address, 128);
   sptr_oe_parity(PAR_RBUF, s, 0, cyc);
   rx_parity_ok = 1;
