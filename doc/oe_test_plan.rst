@@ -326,10 +326,12 @@ builds.
        its session come, the session stay ESTABLISHED and the next message be SENT at the same
        sequence number. ``sbuf_rtx``: the first word of a SENT message the venue does not
        acknowledge, ``desc``: its descriptor in both copies; the session must be reset
-       (PARITY event, CLOSED), and after ``desc`` the reopened session, with the venue holding
+       (PARITY event, CLOSED, RST|ACK at ``snd_nxt`` within 4,000 cycles, waited for before
+       the session is opened again because an open drops an RST still owed), and after ``desc`` the reopened session, with the venue holding
        its ACKs, must take 512-byte messages only until the buffer less the lost words is full.
-       ``rbuf``: the last word of a venue segment held with ``m_rx`` off; the packet must end
-       with ``m_rx_tuser`` and the session be reset. ``host_rx``: the last word of a frame
+       ``rbuf``: the last word of a venue segment held with ``m_rx`` off, the session's earlier
+       bytes delivered first and the segment at least 64 bytes, so that it is the session's
+       next packet; the packet must end with ``m_rx_tuser`` and the session be reset as above. ``host_rx``: the last word of a frame
        held with ``m_host`` off, delivered with ``m_host_tuser``; ``host_tx``: the last word of
        an ``s_host`` frame held with transmit disabled, sent with a bad FCS; both with the
        PARITY event of session 0. Every case then reads PARITY (RAM code and word address,
