@@ -1335,8 +1335,8 @@ txsched, txin
 
 ``sched_seq`` (32, to txfrm) carries ``rtx_seq`` with a go of class RTX, and ``sched_sum`` and
 ``sched_len`` carry its sum and length. txsched's inputs ``host_valid`` and ``host_bytes``
-come from hosttx, which sees ``sched_go`` with class HOST itself and drops ``host_valid`` from
-the next cycle until its next frame is whole. A launch queue entry carries the session's
+come from hosttx, which sees ``sched_go`` with class HOST itself, drops ``host_valid`` for
+the next cycle and then offers the next whole frame, if any. A launch queue entry carries the session's
 ``ctl_epoch`` bit at its first beat (``lq_epoch``, txin → txsched), and a head whose bit
 differs from ``ctl_epoch`` now resolves with CLOSED.
 
