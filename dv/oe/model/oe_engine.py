@@ -458,7 +458,9 @@ class Engine:
     def idle(self):
         return not (self.queue or self.tx or self.rx or self.mrx or self.current or self.pending_app
                     or self.mhost or self.host_tx or self.host_in
-                    or any(s.ack_due is not None or s.walk or s.fast_due for s in self.sessions))
+                    or any(s.ack_due is not None or s.walk or s.fast_due
+                           or (s.state in SYNCHRONIZED and s.snd_una != s.snd_nxt)
+                           for s in self.sessions))
 
     # HOST PORTS
 

@@ -115,6 +115,8 @@ typedef struct {
     int reset_closed;       /* this incarnation ended by a reset, not an orderly close */
     uint64_t closed_at;     /* last left for CLOSED, or NEVER */
     int rst_barred;         /* an abort in SYN_SENT sends none */
+    uint32_t rst_old_seq;   /* an RST of the incarnation before may still start until */
+    uint64_t rst_old_until;
     uint32_t snd_nxt_before;
     uint64_t snd_nxt_changed;
 
@@ -190,6 +192,7 @@ typedef struct {
     int outcome;
     uint64_t record_cycle;
     uint64_t acked_cycle;   /* first ACK covering the segment arrived */
+    uint64_t maybe_acked;   /* first ACK that may have covered it, in a segment kept or not */
 } message_t;
 
 typedef struct {
@@ -295,6 +298,8 @@ static struct {
     int packet_count;
     int rx_offset;
     int rx_beat;
+    int rx_bad_byte;        /* first byte of the packet on m_rx that differs, or -1 */
+    int rx_bad_value;
 
     held_t *held;
     int held_capacity;
@@ -514,6 +519,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_COMMAND] = 8;
     oe.windows[SPTR_OE_WIN_READ_AHEAD] = -1;
     oe.windows[SPTR_OE_WIN_TIMER_LATE] = 1000;
+    oe.rx_bad_byte = -1;
     oe.windows[SPTR_OE_WIN_RTT_SLACK] = 2;
     oe.rbuf_words = 1 << 10;
     oe.host_words = 1 << 8;
@@ -582,6 +588,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
     if (code == 1 && s->now.state != S_CLOSED)
         s->open_pending = 1;
     if (code == 1 && s->now.state == S_CLOSED) {
+        s->rst_old_seq = s->snd_nxt;
         s->open_pending = 0;
         s->now.state = S_SYN_SENT;
         s->now.snd_una = s->iss;
@@ -595,6 +602,7 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
         s->delivered_length = 0;
         s->incarnation++;
         s->open_cycle = cycle;
+        s->rst_old_until = s->rst_owed ? late : 0;
         s->rst_owed = 0;
         s->rst_barred = 0;
         s->reset_closed = 0;
@@ -1001,14 +1009,14 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
 
     if (s->timer == TM_DATA && !s->timer_lost) {
         s->prev_lo = s->owed ? 0 : expiry_lo(s);
-        s->prev_until = s->owed ? NEVER : late;
+        s->prev_until = s->owed || oe.room_doubt ? NEVER : late;
     }
     s->owed = 0;
     if (s->timing && SEQ_LE(s->timed_end, ack)) {
         /* A frame still on m_mac may be a retransmission that Karn's rule counts before this
            ACK, and an expiry whose walk has not left may or may not have dropped the
            measurement */
-        rtt_sample(s, cycle, oe.tx_length > 0 || s->timing_doubt);
+        rtt_sample(s, cycle, oe.tx_length > 0 || s->timing_doubt || oe.room_doubt);
         s->timing = 0;
         s->timing_doubt = 0;
     }
@@ -1144,10 +1152,10 @@ static int free_bounds(const message_t *m, uint64_t *early, uint64_t *late)
         *early = m->deadline_beat + 1;
         *late = m->frame_end + 1;
     } else if (m->has_frame) {
-        if (m->acked_cycle != NEVER) {
-            *early = m->acked_cycle + 1;
+        if (m->maybe_acked != NEVER)
+            *early = m->maybe_acked + 1;
+        if (m->acked_cycle != NEVER)
             *late = m->acked_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
-        }
     } else if (m->skipped || m->resolved) {
         *early = m->first + 1;
         *late = m->resolved ? m->record_cycle + 1 : NEVER;
@@ -1265,6 +1273,7 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
         m->first = cycle;
         m->spec_index = m->spec ? oe.spec_count++ : -1;
         m->acked_cycle = NEVER;
+        m->maybe_acked = NEVER;
         m->outcome = -1;
         m->frame_outcome = -1;
         m->intake = ACCEPT;
@@ -1565,6 +1574,25 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
     for (k = first; k <= last; k++)
         if (SEQ_LE(seq, s->history[k].snd_una) && SEQ_LT(s->history[k].snd_una, seq + (uint32_t)length))
             oldest = 1;
+    /* A segment acknowledged long enough before the launch has been reclaimed, and a reclaimed
+       segment is not resent. Reclaim takes up to 2^SESS_AW + 8 cycles per descriptor, in ring
+       order from the first one the same ACK covered. */
+    for (k = 0; k < s->segment_count; k++) {
+        const message_t *m = &oe.messages[s->segments[k].message];
+        int rank = 0, j;
+
+        if (s->segments[k].seq != seq || m->acked_cycle == NEVER)
+            continue;
+        for (j = k - 1; j >= 0 && oe.messages[s->segments[j].message].acked_cycle == m->acked_cycle; j--)
+            rank++;
+        if (launch > m->acked_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] +
+                         (uint64_t)(rank + 1) * (uint64_t)oe.windows[SPTR_OE_WIN_RECLAIM])
+            oe_error("session %d: retransmission at %u launched at %llu, its segment acknowledged at "
+                     "%llu and reclaimed by then", index, seq, (unsigned long long)launch,
+                     (unsigned long long)m->acked_cycle);
+        break;
+    }
+
     /* The next segment of a walk, unless it starts a new walk on a later expiry */
     if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end) &&
         !(oldest && s->timer == TM_DATA && (s->owed || launch >= expiry_lo(s)))) {
@@ -1577,7 +1605,8 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
                  seq, s->now.snd_una, s->walk ? s->walk_next : s->now.snd_una);
         return;
     }
-    if (s->fast_allowed > 0 && (s->timer != TM_DATA || launch < expiry_lo(s))) {
+    if (s->fast_allowed > 0 && !(s->owed && s->timer == TM_DATA) &&
+        (s->timer != TM_DATA || launch < expiry_lo(s))) {
         s->fast_allowed--;
         s->fast_due = NEVER;
         return;
@@ -1664,6 +1693,10 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         } else {
             expiry(index, s, launch, "SYN again", 0);
         }
+    } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK) && launch <= s->rst_old_until &&
+               hdr->seq == s->rst_old_seq) {
+        /* The RST owed before the open, launched before the open took effect */
+        s->rst_old_until = 0;
     } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK)) {
         if (hdr->seq != s->snd_nxt)
             oe_error("session %d: RST at %u, snd_nxt %u", index, hdr->seq, s->snd_nxt);
@@ -1862,8 +1895,11 @@ static void note_acked(int index, uint32_t ack, uint64_t cycle)
     for (i = s->held_first; i < s->held_count; i++) {
         message_t *m = &oe.messages[s->held[i]];
 
-        if (m->has_frame && !m->aborted && m->acked_cycle == NEVER &&
-            SEQ_LE(m->seq + (uint32_t)m->actual, ack))
+        if (!m->has_frame || m->aborted || !SEQ_LE(m->seq + (uint32_t)m->actual, ack))
+            continue;
+        if (m->maybe_acked == NEVER)
+            m->maybe_acked = cycle;
+        if (m->acked_cycle == NEVER && !oe.room_doubt)
             m->acked_cycle = cycle;
     }
 }
@@ -2778,7 +2814,9 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
         oe_error("m_rx packet for session %d (tuser %d), expected session %d", dest, user,
                  p->session);
     }
-    for (i = 0; i < 8 && !oe.session[p->session].rx_parity; i++) {
+    /* A byte that differs is reported at the packet's end, unless its tuser shows the parity
+       error the testbench made */
+    for (i = 0; i < 8; i++) {
         int at = oe.rx_offset + i;
         int want_keep = at < p->length;
 
@@ -2786,10 +2824,9 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
             oe_error("m_rx beat %d: tkeep %02x, packet of %d bytes", oe.rx_beat, keep, p->length);
             break;
         }
-        if (want_keep && (uint8_t)(data >> (8 * i)) != p->data[at]) {
-            oe_error("m_rx session %d byte %d: %02x, expected %02x", p->session, at,
-                     (unsigned)(uint8_t)(data >> (8 * i)), p->data[at]);
-            break;
+        if (want_keep && (uint8_t)(data >> (8 * i)) != p->data[at] && oe.rx_bad_byte < 0) {
+            oe.rx_bad_byte = at;
+            oe.rx_bad_value = (uint8_t)(data >> (8 * i));
         }
     }
     oe.rx_offset += 8;
@@ -2799,9 +2836,12 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
     if (last || oe.rx_offset >= p->length) {
         session_t *s = &oe.session[p->session];
 
-        if (s->rx_parity) {
-            if (!user)
-                oe_error("m_rx packet of session %d without tuser after its parity error", p->session);
+        if (oe.rx_bad_byte >= 0 && !(user && s->rx_parity))
+            oe_error("m_rx session %d byte %d: %02x, expected %02x", p->session, oe.rx_bad_byte,
+                     oe.rx_bad_value, p->data[oe.rx_bad_byte]);
+        oe.rx_bad_byte = -1;
+        /* The packet that holds the flipped word may come after others of the session */
+        if (s->rx_parity && user) {
             s->rx_parity = 0;
             parity_reset(p->session, s, cycle, cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
         }
@@ -2868,6 +2908,9 @@ int sptr_oe_final(uint64_t cycle)
         oe_error("final: %d s_host frames never sent on m_mac", oe.host_tx_count - oe.host_tx_head);
     if (oe.host_rx_offset || oe.host_tx_arriving.length)
         oe_error("final: a host frame is still in the middle of a port");
+    for (i = 0; i < oe.sessions; i++)
+        if (oe.session[i].rx_parity)
+            oe_error("final: session %d never delivered a packet with tuser after its parity error", i);
     for (i = 0; i < oe.sessions; i++)
         if (oe.session[i].parity_from != NEVER)
             oe_error("final: session %d never reset after its descriptor failed parity", i);
