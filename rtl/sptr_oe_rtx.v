@@ -96,6 +96,8 @@ module sptr_oe_rtx #(
   reg                offer_q;
   reg  [SESS_AW-1:0] offer_sess_q;
   reg  [SESS_AW-1:0] shown_sess_q;  // session of the offer as txsched saw it last cycle
+  reg                shown_q;  // an offer was shown last cycle
+  reg                withdrawn_q;  // and snd_una passed it then
   wire [SESS_AW-1:0] req_sess;
   wire               req_hit_walk;
   wire               walk_closed;
@@ -133,7 +135,12 @@ module sptr_oe_rtx #(
   wire [     31:0] d_gap;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign flush = req_hit_walk || walk_closed;
+  // A one-segment walk whose offer was withdrawn in the cycle txsched took it has sent its
+  // segment, so it ends there rather than offer the next one too.
+  wire             late_take;
+
+  assign late_take = rtx_take && withdrawn_q && walk_q && walk_one_q;
+  assign flush = req_hit_walk || walk_closed || late_take;
 
   // The segment is wholly acknowledged when snd_una is at or past its end, modulo 2^32.
   assign c_gap = una_q - c_end_q;
@@ -322,7 +329,7 @@ module sptr_oe_rtx #(
       walk_limit_q <= ctl_rtx_limit;
       walk_one_q   <= ctl_rtx_one;
       load_q       <= 1'b1;
-    end else if (walk_closed || c_bad || c_last || walk_done || (rtx_take && offer_q)) begin
+    end else if (walk_closed || late_take || c_bad || c_last || walk_done || (rtx_take && offer_q)) begin
       walk_q <= 1'b0;
       load_q <= 1'b0;
     end else if (load_q) begin
@@ -433,7 +440,6 @@ module sptr_oe_rtx #(
   // back to the intake. RTX frames reach T in go order and at most two are in the framer.
   localparam PIN_W = SESS_AW + DESC_AW;
 
-  reg              shown_q;
   reg  [PIN_W-1:0] shown_pin_q;
   reg  [      1:0] pin_count_q;
   reg  [PIN_W-1:0] pin_old_q;
@@ -449,12 +455,14 @@ module sptr_oe_rtx #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_q     <= 1'b0;
+      withdrawn_q <= 1'b0;
       shown_pin_q <= {PIN_W{1'b0}};
       pin_count_q <= 2'd0;
       pin_old_q   <= {PIN_W{1'b0}};
       pin_new_q   <= {PIN_W{1'b0}};
     end else begin
       shown_q     <= offer_q;
+      withdrawn_q <= offer_acked && !flush && !rtx_take;
       shown_pin_q <= offer_pin;
       pin_count_q <= pin_count_q + {1'b0, pin_push} - {1'b0, pin_pop};
       if (pin_pop) begin

@@ -50,5 +50,8 @@ bind sptr_oe_txsched sptr_oe_txsched_checker #(
     .host_valid       (host_valid),
     .host_seen_q      (host_seen_q),
     .sched_len        (sched_len),
-    .sched_seq        (sched_seq)
+    .sched_seq        (sched_seq),
+    .ctl_due          (ctl_due),
+    .rtx_due          (rtx_due),
+    .host_due         (host_due)
 );

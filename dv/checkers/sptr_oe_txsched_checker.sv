@@ -56,7 +56,10 @@ module sptr_oe_txsched_checker #(
     input logic                    host_valid,
     input logic                    host_seen_q,
     input logic [             9:0] sched_len,
-    input logic [            31:0] sched_seq
+    input logic [            31:0] sched_seq,
+    input logic                    ctl_due,
+    input logic                    rtx_due,
+    input logic                    host_due
 );
 
   `include "sptr_oe_defs.vh"
@@ -192,6 +195,18 @@ module sptr_oe_txsched_checker #(
   ) && $past(
       host_seen_q
   ));
+
+  // STARVED CLASSES
+  // A due class lets no frame of a higher class go before it, and the lowest due class goes
+  // first.
+  a_host_due_first :
+  assert property (sched_go && sched_cls != OE_CLS_HOST |-> !$past(host_due));
+  a_rtx_due_first :
+  assert property (sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL) |-> !$past(
+      rtx_due
+  ));
+  a_ctl_due_first :
+  assert property (sched_go && sched_cls == OE_CLS_MSG |-> !$past(ctl_due));
 
   // INCARNATIONS
   // A message frame never leaves for a session opened again since the message arrived.
