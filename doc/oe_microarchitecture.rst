@@ -748,6 +748,8 @@ the request had the one-segment flag. It also ends when the pointer reaches
 ``frm_res_count`` with no read in flight, and is abandoned when the session becomes CLOSED.
 Passing over costs one cycle per descriptor, and an offer shows three cycles after its read.
 An offer that ``snd_una`` passes before its go is withdrawn, and the walk goes on behind it.
+When txsched took the offer in the cycle it was withdrawn, the segment is sent all the same,
+and a one-segment walk ends there.
 
 ``rtx_hold`` goes to ctl, which raises a FIN owed again only once it falls. It is high for a
 session while its request waits or its walk is parked, while it is walked, and while one of its
