@@ -480,6 +480,8 @@ timer generation  4     advanced by every timer command of the session
 timing            1     an RTT measurement is on
 timing start      17    tick stamp of the timed frame's commit
 timing end        32    ``frm_sent_end`` of the timed frame
+Karn              1     a retransmission of the session reached ``T`` since the
+                        measurement began (a flop beside the record)
 close pending     1     close taken, the FIN waits for the launch queue
 FIN sent          1     the first FIN since the open has been committed
 FIN again         1     the FIN is owed again after an expiry
@@ -548,10 +550,10 @@ Segments. Any segment clears the retry count.
 * A segment without the ACK flag is dropped, and one whose ACK number is beyond ``snd_nxt`` is
   dropped and owes an ACK at once.
 * Otherwise an ACK number past ``snd_una`` advances it, takes the window, clears the duplicate
-  count and ends the RTT measurement when it covers the timed frame. An ACK equal to
-  ``snd_una`` takes the window and, without payload and with data in flight, counts a
-  duplicate. The third duplicate requests a retransmission of the oldest segment
-  (``ctl_rtx_one``), drops the measurement and starts the count again.
+  count and ends the RTT measurement when it covers the timed frame, with a sample unless the
+  Karn flag is set. An ACK equal to ``snd_una`` takes the window and, without payload and with
+  data in flight, counts a duplicate. The third duplicate requests a retransmission of the
+  oldest segment (``ctl_rtx_one``) and starts the count again.
 * Payload moves ``rcv_nxt`` to the segment's end and owes a delayed ACK. A FIN in
   ESTABLISHED, FIN_WAIT_1 or FIN_WAIT_2 moves ``rcv_nxt`` one further and owes an ACK at once.
 * Our FIN is acknowledged by an acceptable ACK equal to ``snd_nxt`` once the FIN has been
@@ -567,12 +569,12 @@ Segments. Any segment clears the retry count.
 
 Commits.
 
-* A message frame starts a stopped timer and, when no measurement is on, starts one with the
-  current tick and ``frm_sent_end``.
+* A message frame starts a stopped timer and, when no measurement is on or the Karn flag is
+  set, starts one with the current tick and ``frm_sent_end`` and clears the flag.
 * A SYN clears the SYN request and starts a stopped timer. The first FIN after the open sets
   FIN sent and moves ESTABLISHED to FIN_WAIT_1 or CLOSE_WAIT to LAST_ACK, and every FIN clears
-  the close and FIN-again flags and starts a stopped timer. An RST clears the RST request, a
-  probe the probe request.
+  the close and FIN-again flags and starts a stopped timer. A FIN sent again drops the
+  measurement. An RST clears the RST request, a probe the probe request.
 * Every commit but the SYN clears an owed ACK when the frame carried the current ``rcv_nxt``.
   When it carried an older one while the request was up, the request falls for at least one
   cycle and rises again, so the scheduler's mask clears and the ACK is sent anew.
@@ -596,13 +598,23 @@ the offer's.
 * With data or the FIN in flight, or with a zero window in ESTABLISHED or CLOSE_WAIT, the retry
   count goes up. At RETRY_MAX the session moves to CLOSED with RETRY_RESET and owes an RST.
   Otherwise RTO doubles and the timer restarts. With data in flight ctl requests a walk
-  (``ctl_rtx_limit`` is ``frm_snd_nxt`` of stage 1) and drops the measurement, and with the
-  FIN sent it owes the FIN again. With nothing in flight it owes a probe.
+  (``ctl_rtx_limit`` is ``frm_snd_nxt`` of stage 1), and with the FIN sent it owes the FIN
+  again. With nothing in flight it owes a probe.
 * Any other expiry stops the timer.
 
 Every path to CLOSED clears the owed ACK, the SYN, FIN, close and probe requests, the
 measurement and the duplicate count, and stops the timer. Only an RST can stay owed in CLOSED,
 until its commit or the next open.
+
+Karn's rule is applied to the frames that are actually sent again, not to the expiry or the
+third duplicate that asks for them, because a walk can wait thousands of cycles for the wire
+and may find everything acknowledged by then. Retransmissions do not pass through the
+pipeline, so ``frm_rtx_done`` sets the session's Karn flag at their ``T``, and the next
+message commit that starts a measurement clears it in stage 2. A retransmission reaching
+``T`` in that same cycle left after the commit, and the flag stays set for it. A commit
+reaches stage 2 at most 6 cycles after its ``frm_sent``, and the next frame reaches ``T`` 7
+cycles after it at the earliest, so a flag set before stage 2 always belongs to an earlier
+frame.
 
 Deadlines of owed ACKs are 16-bit cycle stamps compared for equality. A delayed ACK gets a
 deadline ``ACK_DELAY`` cycles (2 at least) after its stage 2, and a later segment leaves a
@@ -657,13 +669,15 @@ and writes it.
 The scan reads and compares one session's running flag and deadline per cycle and never
 waits. A passed deadline sets a flag of the session, and the flags feed a one-entry offer on
 ``tmr_valid``, lowest session first, with the session's generation. A rewrite of a session's
-deadline clears its flag and withdraws its offer. Once an offer is taken, its session is not
-flagged again until its deadline is rewritten, which every taken offer causes within seven
-cycles. Without that, the passed deadline would be offered a second time, and the stale event
-would hold back the session's commits. A deadline written late can still make the scan offer
-an expiry that is already stale, so stage 2 drops an offer whose generation differs from the
-session's. Generations wrap after 16 commands of one session, at least 30 cycles, far longer
-than the six stages plus an offer's wait.
+deadline clears its flag and withdraws its offer, and no offer of that session is loaded in
+the cycle of the rewrite, since it would carry the old generation. Once an offer is taken, its
+session is not flagged again until its deadline is rewritten. A live offer causes that
+rewrite within seven cycles, and a stale one can only have been taken while a newer command
+of the session was on its way to the deadline. Without that, the passed deadline would be
+offered a second time, and the stale event would hold back the session's commits. A deadline
+written late can still make the scan offer an expiry that is already stale, so stage 2 drops
+an offer whose generation differs from the session's. Generations wrap after 16 commands of
+one session, at least 30 cycles, far longer than the six stages plus an offer's wait.
 
 An expiry is taken within 2\ :sup:`SESS_AW` + 1 cycles of the tick at which it falls due plus
 the offer's wait, and shows three cycles later. The offer waits only behind segments, commits
@@ -1281,6 +1295,8 @@ signal                 width        from → to     meaning
 ``frm_sent_end``       32           txfrm → ctl   with ``frm_sent``: the sequence number after the
                                                   frame (``seq + length`` of a message, ``seq + 1``
                                                   of a first FIN or a SYN, else ``snd_nxt``)
+``frm_rtx_done``       1            txfrm → ctl   at ``T`` of every retransmission, with
+                                                  ``frm_rtx_done_sess`` (4): Karn's rule
 ====================== ============ ============= =================================================
 
 ``ctl_rtx_req`` is removed. The control requests keep their rule: up until ctl has

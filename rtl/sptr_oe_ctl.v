@@ -45,6 +45,8 @@ module sptr_oe_ctl #(
     input wire [             31:0] frm_sent_ack,
     input wire [             31:0] frm_sent_end,
     input wire [(32<<SESS_AW)-1:0] frm_snd_nxt,
+    input wire                     frm_rtx_done,
+    input wire [              3:0] frm_rtx_done_sess,
 
     output wire [ (4<<SESS_AW)-1:0] ctl_state,
     output wire [ (1<<SESS_AW)-1:0] ctl_data_ok,
@@ -286,6 +288,7 @@ module sptr_oe_ctl #(
   wire [       31:0] snd_nxt_arr  [0:NS-1];
   wire [       31:0] iss_arr      [0:NS-1];
   reg  [     NS-1:0] due_q;
+  reg  [     NS-1:0] karn_q;
   reg                wr_due_clear;
 
   // STAGE 1: READ
@@ -320,10 +323,13 @@ module sptr_oe_ctl #(
   reg  [       31:0] p2_sent_end;
   reg  [        3:0] p2_gen;
   reg  [        1:0] p2_code;
+  reg                p2_karn;
+  wire               karn_now;
 
   assign fwd_hit  = wr_valid && wr_sess == arb_sess;
   assign rec_read = fwd_hit ? wr_rec : rec_arr[arb_sess];
   assign due_read = !(fwd_hit && wr_due_clear) && due_q[arb_sess];
+  assign karn_now = frm_rtx_done && frm_rtx_done_sess[SESS_AW-1:0] == arb_sess;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,6 +367,7 @@ module sptr_oe_ctl #(
     p2_sent_end <= arb_sent_end;
     p2_gen      <= arb_gen;
     p2_code     <= arb_code;
+    p2_karn     <= karn_q[arb_sess] || karn_now;
   end
 
   // STAGE 2: RULES
@@ -373,6 +380,7 @@ module sptr_oe_ctl #(
   wire             rtx_valid;
   wire             rtx_one;
   wire             fin_after_walk;
+  wire             rtt_start;
   wire [      2:0] tmr_op;
   wire             tmr_sample;
   wire [     10:0] trim;
@@ -404,6 +412,7 @@ module sptr_oe_ctl #(
       .p2_sent_end   (p2_sent_end),
       .p2_gen        (p2_gen),
       .p2_code       (p2_code),
+      .p2_karn       (p2_karn),
       .soon_stamp    (soon_q),
       .later_stamp   (later_q),
       .tick          (tmr_tick),
@@ -417,6 +426,7 @@ module sptr_oe_ctl #(
       .rtx_valid     (rtx_valid),
       .rtx_one       (rtx_one),
       .fin_after_walk(fin_after_walk),
+      .rtt_start     (rtt_start),
       .tmr_op        (tmr_op),
       .tmr_sample    (tmr_sample),
       .trim          (trim),
@@ -498,6 +508,20 @@ module sptr_oe_ctl #(
           due_q[sess_index] <= 1'b0;
         end else if (deadline_hit) begin
           due_q[sess_index] <= 1'b1;
+        end
+      end
+
+      // KARN'S RULE
+      // Retransmissions never pass through the pipeline, so their T sets a flag that the next
+      // timed commit clears in stage 2. A frame reaching T in that same cycle left after the
+      // commit, and the flag stays set for it.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          karn_q[sess_index] <= 1'b0;
+        end else if (frm_rtx_done && frm_rtx_done_sess[SESS_AW-1:0] == SESS_ID) begin
+          karn_q[sess_index] <= 1'b1;
+        end else if (p2_valid && p2_sess == SESS_ID && rtt_start) begin
+          karn_q[sess_index] <= 1'b0;
         end
       end
 

@@ -25,6 +25,7 @@ module sptr_oe_ctl_rule #(
     input wire [     31:0] p2_sent_end,
     input wire [      3:0] p2_gen,
     input wire [      1:0] p2_code,
+    input wire             p2_karn,      // a retransmission left since the measurement started
 
     input wire [15:0] soon_stamp,
     input wire [15:0] later_stamp,
@@ -40,6 +41,7 @@ module sptr_oe_ctl_rule #(
     output reg              rtx_valid,
     output reg              rtx_one,
     output reg              fin_after_walk,  // the FIN is owed again behind a walk
+    output reg              rtt_start,
     output reg  [      2:0] tmr_op,
     output reg              tmr_sample,
     output wire [     10:0] trim,
@@ -182,6 +184,7 @@ module sptr_oe_ctl_rule #(
     rtx_valid      = 1'b0;
     rtx_one        = 1'b0;
     fin_after_walk = 1'b0;
+    rtt_start      = 1'b0;
     tmr_op         = CR_TOP_NONE;
     tmr_sample     = 1'b0;
     go_closed      = 1'b0;
@@ -250,7 +253,7 @@ module sptr_oe_ctl_rule #(
             flight_after                  = !ack_at_nxt;
             if (old_rtt_on && rtt_covered) begin
               new_rec[CR_RTT_ON_BIT] = 1'b0;
-              tmr_sample             = 1'b1;
+              tmr_sample             = !p2_karn;
             end
           end else if (ack_same) begin
             new_rec[CR_WND_LSB+:16] = p2_wnd;
@@ -258,7 +261,6 @@ module sptr_oe_ctl_rule #(
             if (!has_payload && data_in_flight) begin
               if (old_dup == DUP_FAST) begin
                 new_rec[CR_DUP_LSB+:CR_DUP_W] = {CR_DUP_W{1'b0}};
-                new_rec[CR_RTT_ON_BIT]        = 1'b0;
                 rtx_valid                     = 1'b1;
                 rtx_one                       = 1'b1;
               end else begin
@@ -343,7 +345,10 @@ module sptr_oe_ctl_rule #(
           if (synced && !old_armed) begin
             tmr_op = CR_TOP_START;
           end
-          if (synced && !old_rtt_on) begin
+          // Karn: a measurement that a retransmission has overtaken is dropped, so this frame
+          // is timed in its place.
+          if (synced && (!old_rtt_on || p2_karn)) begin
+            rtt_start                            = 1'b1;
             new_rec[CR_RTT_ON_BIT]               = 1'b1;
             new_rec[CR_RTT_STAMP_LSB+:CR_TICK_W] = tick;
             new_rec[CR_RTT_END_LSB+:32]          = p2_sent_end;
@@ -359,6 +364,10 @@ module sptr_oe_ctl_rule #(
             OE_CTL_FIN: begin
               new_rec[CR_CLOSE_BIT]     = 1'b0;
               new_rec[CR_FIN_AGAIN_BIT] = 1'b0;
+              // A FIN sent again is a retransmission, so Karn's rule drops the measurement.
+              if (old_fin_sent) begin
+                new_rec[CR_RTT_ON_BIT] = 1'b0;
+              end
               if (synced && !old_fin_sent) begin
                 new_rec[CR_FIN_SENT_BIT] = 1'b1;
                 if (old_state == OE_ST_ESTABLISHED) begin
@@ -458,9 +467,7 @@ module sptr_oe_ctl_rule #(
               new_rec[CR_RETRY_LSB+:CR_RETRY_W] = retry_next[CR_RETRY_W-1:0];
               tmr_op                            = CR_TOP_BACKOFF;
               if (in_flight) begin
-                // Karn: nothing timed survives a retransmission.
-                new_rec[CR_RTT_ON_BIT] = 1'b0;
-                rtx_valid              = data_in_flight;
+                rtx_valid = data_in_flight;
                 if (old_fin_sent) begin
                   new_rec[CR_FIN_AGAIN_BIT] = 1'b1;
                   fin_after_walk            = data_in_flight;

@@ -352,11 +352,15 @@ module sptr_oe_ctl_tmr #(
   assign scan_due   = armed_arr[scan_ptr] && !scan_late[KW-1];
   assign offer_gone = s5_valid && s5_sess == tmr_sess;
 
-  // The session taken in this cycle is not picked again from its flag, which clears now.
+  // The session taken in this cycle is not picked again from its flag, which clears now. Nor
+  // is the session whose deadline is rewritten in this cycle: its offer would carry the old
+  // generation, and once taken it would keep the session from being flagged until the next
+  // rewrite, which may never come.
   generate
     for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_pick
       localparam [SESS_AW-1:0] SESS_ID = sess_index;
-      assign due_pick[sess_index] = due_q[sess_index] && !(tmr_ready && tmr_sess == SESS_ID);
+      assign due_pick[sess_index] = due_q[sess_index] && !(tmr_ready && tmr_sess == SESS_ID) &&
+          !(s5_valid && s5_sess == SESS_ID);
     end
   endgenerate
 

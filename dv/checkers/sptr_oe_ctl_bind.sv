@@ -82,6 +82,7 @@ bind sptr_oe_ctl_tmr sptr_oe_ctl_tmr_checker #(
     .tmr_ready  (tmr_ready),
     .offer_gone (offer_gone),
     .taken_q    (taken_q),
+    .gen_now    (gen_arr[tmr_sess]),
     .rto_hit    (s4_valid),
     .rto_op     (s4_op),
     .rto_sample (s4_sample),

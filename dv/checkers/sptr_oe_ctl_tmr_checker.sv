@@ -19,6 +19,7 @@ module sptr_oe_ctl_tmr_checker #(
     input logic                    tmr_ready,
     input logic                    offer_gone,
     input logic [(1<<SESS_AW)-1:0] taken_q,
+    input logic [             3:0] gen_now,
 
     input logic        rto_hit,
     input logic [ 2:0] rto_op,
@@ -61,6 +62,10 @@ module sptr_oe_ctl_tmr_checker #(
   ));
   a_offer_once :
   assert property (tmr_ready |-> !taken_q[tmr_sess]);
+  // A taken offer blocks its session until the next deadline write, so it must never carry a
+  // generation that a write has already replaced.
+  a_offer_current :
+  assert property (tmr_valid |-> tmr_gen == gen_now);
 
   // RTO
   a_rto_sampled_range :
