@@ -732,20 +732,20 @@ Retransmission walker
 one-segment flag). One request waits per session, and a newer one replaces its limit and flag.
 A request for the session being walked restarts that walk from the reclaimer's head. Whenever
 no walk is on, a rotating priority pick starts the first waiting session that is not CLOSED,
-counting from the session after the last one started. One walk reads at a time, and after each offer taken it steps aside:
-its read and word pointers are kept, and the session waits again behind the others. So every
-session with an expiry gets its first segment out in turn, rather than after every other
-session's whole walk.
+counting from the session after the last one started. One walk reads at a time, and after
+each offer taken it steps aside: its read and word pointers are kept, and the session waits
+again behind the others. So every session with an expiry gets its first segment out in turn,
+rather than after every other session's whole walk.
 
 A new walk loads its read pointer from ``rcl_head`` and its word pointer from ``rcl_whead`` in
 the cycle after it starts. The two change together, so the pair is consistent in any cycle. A
 walk that resumes takes its kept pointers, unless the reclaimer's head has passed them
 meanwhile. Everything the reclaimer freed was acknowledged or dead, so the walk then loads from
 the head instead, before the ring can wrap onto the slot where it stopped. The walk reads one
-descriptor per cycle while the pointer is short of ``frm_res_count``. The fate word comes back in the next
-cycle, where the segment's end and the comparison of its sequence number with the limit are
-formed, and is decided in the cycle after that against ``snd_una`` (registered from the session
-view):
+descriptor per cycle while the pointer is short of ``frm_res_count``. The fate word comes back
+in the next cycle, where the segment's end and the comparison of its sequence number with the
+limit are formed, and is decided in the cycle after that against ``snd_una`` (registered from
+the session view):
 
 =================================================== ==============================================
 fate                                                action
