@@ -206,6 +206,7 @@ class Engine:
         self.retransmits = [0] * sessions
         self.streak = 0
         self.event_period = 0   # cycles between EVENT reads, none when 0
+        self.fast_sent = 0
         sess_aw = max(1, (sessions - 1).bit_length())
         lib.sptr_oe_reset(sess_aw, words.bit_length() - 1, descriptors.bit_length() - 1, seed)
         lib.sptr_oe_set_rx_buffer(rbuf_aw)
@@ -382,10 +383,12 @@ class Engine:
 
     # PLAN
 
-    def add_messages(self, count, start, spec_rate=0.5, bad_rate=0.05, gap=(0, 20), size=(1, 512)):
+    def add_messages(self, count, start, spec_rate=0.5, bad_rate=0.05, gap=(0, 20), size=(1, 512),
+                     session=None):
         cycle = start
+        chosen = session
         for number in range(count):
-            session = self.rng.randrange(len(self.sessions))
+            session = self.rng.randrange(len(self.sessions)) if chosen is None else chosen
             length = self.rng.randrange(size[0], size[1] + 1)
             spec = int(self.rng.random() < spec_rate)
             stated, keep_bad = length, False
@@ -412,6 +415,9 @@ class Engine:
                 vtag = tag if self.rng.random() < 0.93 else tag ^ (1 << self.rng.randrange(16))
                 self.verdicts.append((target, vtag | (send << 16)))
             cycle += beats_count + self.rng.randrange(*gap)
+        # Plain messages added later may start among earlier ones; speculative ones keep their
+        # order, so their verdicts still pair by count
+        self.plan.sort(key=lambda item: item[0])
         return cycle
 
     # CYCLE
@@ -760,6 +766,7 @@ class Engine:
                 s.fast_due = False
                 if s.sent and s.state in SYNCHRONIZED:
                     end, m, seq = s.sent[0]
+                    self.fast_sent += 1
                     self.retransmit(s, seq, m)
                     return True
             while s.walk and s.state in SYNCHRONIZED:

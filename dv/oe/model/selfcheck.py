@@ -460,6 +460,48 @@ def check_decode(lib, chk, rng, cases):
     chk.check("decode faults reach every result", not missing, f"never reached: {sorted(missing)}")
 
 
+def check_control_frames(lib, chk, rng, cases):
+    """FIN, RST, probe and SYN frames as the engine and the venue build them, and frames for the
+    host, each by both codecs."""
+    kinds = {"FIN ACK": (0x11, -1, 0), "RST ACK": (0x14, -1, 0), "RST": (0x04, -1, 0),
+             "probe": (0x10, -1, 0), "SYN with MSS": (0x02, None, 0), "SYN ACK with MSS": (0x12, None, 0)}
+    for name, (flags, mss, size) in kinds.items():
+        for _ in range(cases):
+            h = random_header(rng)
+            h.update(flags=flags, ip_frag=0x4000, mss=rng.getrandbits(16) if mss is None else mss)
+            if name == "probe":
+                h["seq"] = (rng.getrandbits(32) - 1) & 0xFFFFFFFF
+            if flags & 0x10 == 0:
+                h["ack"] = 0 if flags == 0x02 else h["ack"]
+            got, got_fields = c_encode(lib, h, b"")
+            want, want_fields = ref_encode(h, b"")
+            chk.check(f"codec {name} frames", got == want and got_fields == want_fields,
+                      f"{h}: {got.hex()} != {want.hex()}")
+            result, fields = c_decode(lib, got)
+            chk.check(f"codec {name} frames", result == OK and fields == want_fields
+                      and fields["data_offset"] == (6 if mss is None else 5)
+                      and fields["payload_length"] == 0,
+                      f"decode {result}: {fields}")
+    for _ in range(cases):
+        # A frame for the host: not IPv4, or IPv4 that is not TCP, with padding
+        size = rng.randrange(14, 1515)
+        frame = bytearray(rng.randbytes(size))
+        frame[12:14] = rng.choice([b"\x08\x06", b"\x86\xdd", b"\x88\xcc"])
+        result, _ = c_decode(lib, bytes(frame))
+        chk.check("codec host frames", result == ETHERTYPE == ref_decode(bytes(frame))[0],
+                  f"{bytes(frame[:16]).hex()}: {result}")
+        h = random_header(rng)
+        h["ip_frag"] = 0x4000
+        udp, _ = ref_encode(h, rng.randbytes(rng.randrange(0, 200)))
+        udp = bytearray(udp)
+        udp[23] = rng.choice([1, 17, 47])
+        udp[24:26] = b"\x00\x00"
+        udp[24:26] = struct.pack("!H", checksum(bytes(udp[14:34])))
+        udp = bytes(udp) + rng.randbytes(rng.choice([0, 0, 20]))
+        result, _ = c_decode(lib, udp)
+        chk.check("codec host frames", result == PROTOCOL == ref_decode(udp)[0], f"{udp[:40].hex()}: {result}")
+
+
 def check_beats(lib, chk, rng, cases):
     keep, last = ctypes.c_int(), ctypes.c_int()
     for _ in range(cases):
@@ -579,13 +621,15 @@ SESSION_KINDS = ["retry_reset", "open_failed", "probes", "rfc5961", "close_paths
                  "impairments"]
 
 
-def run_session(lib, seed, kind, fault=None):
+def run_session(lib, seed, kind, fault=None, hook=None):
     """Four sessions opened with timers of a few hundred cycles, messages and reports, the
     venue acting as the kind asks, and EVENT read every 50 cycles. Returns the engine."""
     rng = random.Random(seed)
     engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, ack_delay=40, venue_window=8000,
                               host_busy=0.5 if kind == "host" else 0.0, host_aw=7)
     engine.event_period = 50
+    if hook:
+        lib.sptr_oe_set_net_hook(ctypes.cast(hook, ctypes.c_void_p), None)
     sessions = len(engine.sessions)
     for session in range(sessions):
         lib.sptr_oe_v_set_ack_delay(session, 30)
@@ -597,10 +641,11 @@ def run_session(lib, seed, kind, fault=None):
                     lib.sptr_oe_v_set_impair(session, to_engine, what, 1 + rng.randrange(3))
     end = engine.add_messages(60, 400, gap=(20, 60), size=(1, 200), bad_rate=0.0)
     if kind == "open_failed":
-        lib.sptr_oe_v_set_silent(1, 1)
-        lib.sptr_oe_v_set_silent(2, 1)
-        # Session 2 is closed while its SYN waits: CLOSED and no RST
+        for session in (1, 2, 3):
+            lib.sptr_oe_v_set_silent(session, 1)
+        # Session 2 is closed and session 3 aborted while their SYNs wait: CLOSED and no RST
         engine.later.append((900, lambda: engine.close(2)))
+        engine.later.append((900, lambda: engine.abort(3)))
     engine.open_all()
     if kind == "retry_reset":
         # Sessions 1 and 2 fall silent in traffic: their data and FIN go unanswered
@@ -649,10 +694,15 @@ def run_session(lib, seed, kind, fault=None):
             size = 1515 + number if number % 5 == 4 else rng.choice([14, 60, 61, 200, 1514])
             engine.later.append((at + 200, lambda size=size: engine.send_host(rng.randbytes(size))))
     elif kind == "fast":
-        # One lost data segment while later ones arrive: three duplicate ACKs
-        for number in range(6):
-            engine.later.append((2000 + 1500 * number,
-                                 lambda n=number: lib.sptr_oe_v_drop_next(n % 4, 0, 1)))
+        # One lost data segment while later ones arrive: three duplicate ACKs, and the fast
+        # retransmission demanded within 100 cycles of a quiet wire
+        lib.sptr_oe_set_window(4, 100)
+        for number in range(4):
+            at = end + 1000 + 1500 * number
+            engine.later.append((at, lambda n=number: lib.sptr_oe_v_drop_next(n, 0, 1)))
+            engine.add_messages(6, at + 10, spec_rate=0.0, bad_rate=0.0, gap=(2, 4), size=(40, 60),
+                                session=number)
+        end += 7000
     engine.run(end + (20000 if kind == "open_failed" else 2000))
     limit = engine.cycle + 400000
     while engine.cycle < limit and not (engine.idle() and not engine.later and all(
@@ -692,7 +742,7 @@ def check_session_scenarios(lib, chk, seeds):
             if kind == "retry_reset":
                 ok = closed == [1, 2] and engine.events_read > 0
             elif kind == "open_failed":
-                ok = closed == [1, 2] and lib.sptr_oe_v_count(1, 12) == 0
+                ok = closed == [1, 2, 3] and lib.sptr_oe_v_count(1, 12) == 0
             elif kind == "probes":
                 ok = closed == [2] and lib.sptr_oe_v_count(1, 6) > 8
             elif kind == "rfc5961":
@@ -706,10 +756,65 @@ def check_session_scenarios(lib, chk, seeds):
                 tx = least.value
                 lib.sptr_oe_m_counter(0x18C, ctypes.byref(least), ctypes.byref(most))
                 ok = rx > 10 and tx > 10 and least.value > 0
+            elif kind == "fast":
+                ok = engine.fast_sent > 0
             else:
                 ok = sum(lib.sptr_oe_v_count(s, 13) for s in range(4)) > 0 and sum(engine.retransmits) > 0
             chk.check(group, ok, f"seed {seed}: scenario did not act: closed {closed}, venue counts "
                       f"{venue}, retransmissions {engine.retransmits}")
+
+
+# Deliberate engine bugs in session control, each with the scenario that makes it act
+SESSION_FAULTS = [("no_backoff", "retry_reset"), ("retry_reset_early", "retry_reset"),
+                  ("syn_extra", "open_failed"), ("probe_counts_answered", "probes"),
+                  ("fast_never", "fast"), ("rst_after_syn_abort", "open_failed"),
+                  ("time_wait_short", "close_paths"), ("peer_rst_ignored", "rfc5961")]
+
+
+def check_session_faults(lib, chk, seeds):
+    for fault, kind in SESSION_FAULTS:
+        for seed in range(seeds):
+            engine = run_session(lib, 900 + 10 * seed + SESSION_KINDS.index(kind), kind, fault=fault)
+            count, _ = errors_of(lib)
+            found = count > 0 or engine.mismatch > 0 or lib.sptr_oe_m_events_left() > 0
+            chk.check(f"planted engine fault {fault} found", found, f"seed {seed}: no error reported")
+
+
+def check_venue_twice(lib, chk, seeds):
+    """Under every impairment, a byte sent again with other contents (checksum made good) is
+    still reported: by the venue when it holds the first copy, at the end when the first copy
+    was lost."""
+    for seed in range(seeds):
+        seen = set()
+        done = []
+
+        def alter(to_engine, frame, length, cycle, context):
+            data = bytes(frame[:length[0]])
+            if to_engine or done or length[0] <= 54 or data[47] & 0x02:
+                return 1
+            seq = struct.unpack_from("!I", data, 38)[0]
+            key = (data[36:38], seq)
+            if key not in seen:
+                seen.add(key)
+                return 1
+            # A retransmission: its first byte changed, its TCP checksum made good
+            total = struct.unpack_from("!H", data, 16)[0]
+            frame[54] ^= 0x5A
+            frame[50] = frame[51] = 0
+            segment = bytes(frame[34:14 + total])
+            value = checksum(bytes(frame[26:34]) + struct.pack("!BBH", 0, 6, len(segment)) + segment)
+            frame[50], frame[51] = value >> 8, value & 0xFF
+            done.append(seq)
+            return 1
+
+        hook = HOOK(alter)
+        run_session(lib, 950 + seed, "impairments", hook=hook)
+        lib.sptr_oe_set_net_hook(None, None)
+        count, shown = errors_of(lib)
+        chk.check("venue finds a byte sent twice with other contents under impairments",
+                  done and any(("venue" in text and "earlier copy" in text) or "other contents" in text
+                               for text in shown),
+                  f"seed {seed}: altered {done}, errors {shown}")
 
 
 def check_counters(lib, chk, engine, group):
@@ -877,10 +982,13 @@ def main():
     check_encode(lib, chk, rng, args.cases)
     check_decode(lib, chk, rng, args.cases)
     check_beats(lib, chk, rng, args.cases // 4)
+    check_control_frames(lib, chk, rng, args.cases // 8)
     check_reset_mid_message(lib, chk)
     check_scenarios(lib, chk, args.seeds)
     check_session_scenarios(lib, chk, args.seeds)
     check_faults(lib, chk, max(1, args.seeds - 1))
+    check_session_faults(lib, chk, max(1, args.seeds - 1))
+    check_venue_twice(lib, chk, max(1, args.seeds - 1))
 
     failures = chk.report()
     total = sum(chk.counts.values())
