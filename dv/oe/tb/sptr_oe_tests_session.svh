@@ -1125,6 +1125,104 @@ task automatic t_reopen_after_close();
   sess_finish("reopen_after_close");
 endtask
 
+// RETRANSMISSIONS AFTER ACKNOWLEDGED SEGMENTS
+
+// Data frames of session s from index from that start below lowest, which the venue had
+// acknowledged before the expiry
+task automatic rtx_below(int s, int from, int unsigned lowest, string what);
+  for (int i = from; i < tx_segs.size(); i++) begin
+    int unsigned behind;
+    behind = tx_segs[i].seq - lowest;
+    if (tx_segs[i].session == s && tx_segs[i].flags == F_DATA && behind[31])
+      tb_fail($sformatf("%s: data frame at %h offered at %0d, below %h, acknowledged before", what,
+                        tx_segs[i].seq, tx_segs[i].offered, lowest));
+  end
+endtask
+
+// An expiry resends only what is unacknowledged. Session 0: a segment acknowledged with
+// nothing else in flight, then one lost. Session 1: two segments in flight, the second lost
+// after the first reached the venue. Session 2: the same after the descriptor ring has wrapped
+// three times, with a third segment behind the lost one that must be resent after it. Session
+// 3: a dropped message between acknowledged ones, then a loss.
+task automatic t_rtx_acked();
+  oe_msg a, b, c;
+  oe_seg g;
+  int mark, index;
+  sess_setup(4, 40, 120, 8);
+
+  // acknowledged, then lost
+  send_one(0, 100, a);
+  wait_quiet();
+  sptr_oe_v_drop_next(0, 0, 1);
+  send_one(0, 120, b);
+  mark = after_frame(b);
+  tx_wait(0, F_DATA, mark, 2 * tm_rto_init * SESS_TICK + 1000, "session 0 resend", g, index);
+  if (g != null && g.seq != b.frame_seq)
+    tb_fail($sformatf("session 0: resend at %h, the lost segment is at %h", g.seq, b.frame_seq));
+  wait_quiet();
+  rtx_below(0, mark, b.frame_seq, "session 0");
+
+  // both in flight, the second lost
+  a = new_msg(1, 0, 200);
+  build_beats(a);
+  send(a);
+  b = new_msg(1, 0, 150);
+  build_beats(b);
+  send(b);
+  while (rst_n && a.frame_t < 0) @(posedge clk);
+  sptr_oe_v_drop_next(1, 0, 1);
+  wait_record(b);
+  mark = after_frame(b);
+  tx_wait(1, F_DATA, mark, 2 * tm_rto_init * SESS_TICK + 1000, "session 1 resend", g, index);
+  if (g != null && g.seq != b.frame_seq)
+    tb_fail($sformatf("session 1: resend at %h, the lost segment is at %h", g.seq, b.frame_seq));
+  wait_quiet();
+  rtx_below(1, mark, b.frame_seq, "session 1");
+
+  // the ring wrapped, then a loss with a segment behind it
+  for (int i = 0; i < 3 * (1 << DESC_AW); i++) send_msg(2, i % 2, 16 + i, 0, 1, VM_NOW, 5);
+  wait_records();
+  wait_quiet();
+  a = new_msg(2, 0, 64);
+  build_beats(a);
+  send(a);
+  b = new_msg(2, 0, 80);
+  build_beats(b);
+  send(b);
+  c = new_msg(2, 0, 90);
+  build_beats(c);
+  send(c);
+  while (rst_n && a.frame_t < 0) @(posedge clk);
+  sptr_oe_v_drop_next(2, 0, 1);
+  wait_record(c);
+  mark = after_frame(c);
+  tx_wait(2, F_DATA, mark, 2 * tm_rto_init * SESS_TICK + 1000, "session 2 resend", g, index);
+  if (g != null && g.seq != b.frame_seq)
+    tb_fail($sformatf("session 2: first resend at %h, the lost segment is at %h", g.seq,
+                      b.frame_seq));
+  wait_quiet();
+  rtx_below(2, mark, b.frame_seq, "session 2");
+  if (tx_count(2, F_DATA, mark, 90) == 0)
+    tb_fail("session 2: the segment behind the lost one was not resent with it");
+
+  // Session 3: a dropped speculative message between two acknowledged ones, then a loss
+  send_one(3, 120, a);
+  send_msg(3, 1, 85, 0, 0, VM_NOW, 0);
+  wait_records();
+  wait_quiet();
+  send_one(3, 100, b);
+  wait_quiet();
+  sptr_oe_v_drop_next(3, 0, 1);
+  send_one(3, 140, c);
+  mark = after_frame(c);
+  tx_wait(3, F_DATA, mark, 2 * tm_rto_init * SESS_TICK + 1000, "session 3 resend", g, index);
+  if (g != null && g.seq != c.frame_seq)
+    tb_fail($sformatf("session 3: resend at %h, the lost segment is at %h", g.seq, c.frame_seq));
+  wait_quiet();
+  rtx_below(3, mark, c.frame_seq, "session 3");
+  sess_finish("rtx_acked");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1143,6 +1241,7 @@ task automatic run_session(input string name, output bit found);
     "seq_wrap": t_seq_wrap();
     "rst_timing": t_rst_timing();
     "reopen_after_close": t_reopen_after_close();
+    "rtx_acked": t_rtx_acked();
     default: found = 0;
   endcase
 endtask
