@@ -351,6 +351,15 @@ builds.
        commit or expiry to the resend's first beat must lie between a tick before the
        timeout and 2 ticks + 2\ :sup:`SESS_AW` + 160 cycles after it.
      -
+   * - rtx_acked
+     - Ticks of 10 cycles, ``RTO_INIT`` 40 ticks. Each expiry must resend only what is
+       unacknowledged, starting with the lost segment and never a frame below it: a segment
+       lost after an acknowledged one with nothing else in flight; two segments in flight
+       with the second lost after the first reached the venue; the same after three laps of
+       the descriptor ring, with a third segment behind the lost one that must be resent
+       too; and a loss after a dropped speculative message between two acknowledged ones.
+       Run at 4 and at 16 sessions.
+     -
    * - fast_retransmit
      - The first of six back-to-back segments is lost with ``RTO_INIT`` at 400 ticks. The
        venue's duplicate ACKs (3 at least) bring exactly one resend of the lost segment
