@@ -570,6 +570,8 @@ module sptr_oe_txsched #(
   assign rtx_ok = others_ok && rtx_ready && rtx_fits && rtx_soon;
   assign host_ok = others_ok && host_ready && host_fits && host_soon;
 
+  // A speculative head free to leave goes before any due class, because its launch cycle is
+  // exact and a due class that fitted its guard has had its turn while it waited.
   // A starved class is due once it fits the head's guard. A due class holds back every other
   // go until it can start, because messages handed over back to back would otherwise keep the
   // wire busy for good and a long retransmission or host frame would never leave. Among due
@@ -623,6 +625,8 @@ module sptr_oe_txsched #(
   always @(*) begin
     if (head_res) begin
       pick = PICK_RES;
+    end else if (head_go && lq_spec) begin
+      pick = PICK_MSG;
     end else if (host_due) begin
       pick = host_ok ? PICK_HOST : PICK_NONE;
     end else if (rtx_due) begin

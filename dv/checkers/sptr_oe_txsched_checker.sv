@@ -197,16 +197,19 @@ module sptr_oe_txsched_checker #(
   ));
 
   // STARVED CLASSES
-  // A due class lets no frame of a higher class go before it, and the lowest due class goes
-  // first.
+  // A due class lets no frame of a higher class go before it, except a speculative head free
+  // to leave, and the lowest due class goes first.
+  logic spec_go;
+  assign spec_go = sched_go && sched_cls == OE_CLS_MSG && sched_spec;
   a_host_due_first :
-  assert property (sched_go && sched_cls != OE_CLS_HOST |-> !$past(host_due));
+  assert property (sched_go && sched_cls != OE_CLS_HOST && !spec_go |-> !$past(host_due));
   a_rtx_due_first :
-  assert property (sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL) |-> !$past(
+  assert property (sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL) && !spec_go
+      |-> !$past(
       rtx_due
   ));
   a_ctl_due_first :
-  assert property (sched_go && sched_cls == OE_CLS_MSG |-> !$past(ctl_due));
+  assert property (sched_go && sched_cls == OE_CLS_MSG && !spec_go |-> !$past(ctl_due));
 
   // INCARNATIONS
   // A message frame never leaves for a session opened again since the message arrived.
