@@ -319,6 +319,8 @@ or less). Messages handed over back to back would otherwise keep the wire busy f
 long retransmission or host frame would never leave. Among due classes the lowest goes first:
 its frame is not of a higher class for the others, so each of them still sees at most eight
 frames of higher classes before it.
+A speculative head free to leave still goes before any due class, because its launch cycle
+is exact and a due class that fitted its guard has had its turn while it waited.
 
 The head is resolved without a frame with its intake outcome when it was refused, with
 DROPPED or PAIRING when its verdict is known and drops or carries another tag, and otherwise,
