@@ -484,6 +484,7 @@ timing start      17    tick stamp of the timed frame's commit
 timing end        32    ``frm_sent_end`` of the timed frame
 Karn              1     a retransmission of the session reached ``T`` since the
                         measurement began (a flop beside the record)
+RTX open          2     retransmissions between their go and ``T`` (beside the record)
 close pending     1     close taken, the FIN waits for the launch queue
 FIN sent          1     the first FIN since the open has been committed
 FIN again         1     the FIN is owed again after an expiry
@@ -553,9 +554,10 @@ Segments. Any segment clears the retry count.
   dropped and owes an ACK at once.
 * Otherwise an ACK number past ``snd_una`` advances it, takes the window, clears the duplicate
   count and ends the RTT measurement when it covers the timed frame, with a sample unless the
-  Karn flag is set. An ACK equal to ``snd_una`` takes the window and, without payload and with
-  data in flight, counts a duplicate. The third duplicate requests a retransmission of the
-  oldest segment (``ctl_rtx_one``) and starts the count again.
+  Karn flag is set or a retransmission of the session is between its go and ``T``. An ACK
+  equal to ``snd_una`` takes the window and, without payload and with data in flight, counts a
+  duplicate. The third duplicate requests a retransmission of the oldest segment
+  (``ctl_rtx_one``) and starts the count again.
 * Payload moves ``rcv_nxt`` to the segment's end and owes a delayed ACK. A FIN in
   ESTABLISHED, FIN_WAIT_1 or FIN_WAIT_2 moves ``rcv_nxt`` one further and owes an ACK at once.
 * Our FIN is acknowledged by an acceptable ACK equal to ``snd_nxt`` once the FIN has been
@@ -616,7 +618,9 @@ message commit that starts a measurement clears it in stage 2. A retransmission 
 ``T`` in that same cycle left after the commit, and the flag stays set for it. A commit
 reaches stage 2 at most 6 cycles after its ``frm_sent``, and the next frame reaches ``T`` 7
 cycles after it at the earliest, so a flag set before stage 2 always belongs to an earlier
-frame.
+frame. Two bits per session also count the retransmissions between their go (``rtx_take``
+with ``rtx_sess``) and ``T``, and an ACK read in stage 1 while one is open gives no sample,
+because that frame is already leaving.
 
 Deadlines of owed ACKs are 16-bit cycle stamps compared for equality. A delayed ACK gets a
 deadline ``ACK_DELAY`` cycles (2 at least) after its stage 2, and a later segment leaves a
@@ -1299,6 +1303,7 @@ signal                 width        from → to     meaning
                                                   of a first FIN or a SYN, else ``snd_nxt``)
 ``frm_rtx_done``       1            txfrm → ctl   at ``T`` of every retransmission, with
                                                   ``frm_rtx_done_sess`` (4): Karn's rule
+``rtx_take``           1            txsched → ctl the RTX go, with the walker's ``rtx_sess`` (4)
 ====================== ============ ============= =================================================
 
 ``ctl_rtx_req`` is removed. The control requests keep their rule: up until ctl has

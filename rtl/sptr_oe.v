@@ -906,6 +906,8 @@ module sptr_oe #(
       .frm_snd_nxt      (frm_snd_nxt),
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
+      .rtx_take         (rtx_take),
+      .rtx_sess         (rtx_sess),
       .ctl_state        (ctl_state),
       .ctl_data_ok      (ctl_data_ok),
       .ctl_send_ok      (ctl_send_ok),

@@ -47,6 +47,8 @@ module sptr_oe_ctl #(
     input wire [(32<<SESS_AW)-1:0] frm_snd_nxt,
     input wire                     frm_rtx_done,
     input wire [              3:0] frm_rtx_done_sess,
+    input wire                     rtx_take,
+    input wire [              3:0] rtx_sess,
 
     output wire [ (4<<SESS_AW)-1:0] ctl_state,
     output wire [ (1<<SESS_AW)-1:0] ctl_data_ok,
@@ -289,6 +291,7 @@ module sptr_oe_ctl #(
   wire [       31:0] iss_arr      [0:NS-1];
   reg  [     NS-1:0] due_q;
   reg  [     NS-1:0] karn_q;
+  wire [     NS-1:0] rtx_busy;
   reg                wr_due_clear;
 
   // STAGE 1: READ
@@ -324,6 +327,7 @@ module sptr_oe_ctl #(
   reg  [        3:0] p2_gen;
   reg  [        1:0] p2_code;
   reg                p2_karn;
+  reg                p2_rtx_busy;
   wire               karn_now;
 
   assign fwd_hit  = wr_valid && wr_sess == arb_sess;
@@ -368,6 +372,7 @@ module sptr_oe_ctl #(
     p2_gen      <= arb_gen;
     p2_code     <= arb_code;
     p2_karn     <= karn_q[arb_sess] || karn_now;
+    p2_rtx_busy <= rtx_busy[arb_sess] || (rtx_take && rtx_sess[SESS_AW-1:0] == arb_sess);
   end
 
   // STAGE 2: RULES
@@ -413,6 +418,7 @@ module sptr_oe_ctl #(
       .p2_gen        (p2_gen),
       .p2_code       (p2_code),
       .p2_karn       (p2_karn),
+      .p2_rtx_busy   (p2_rtx_busy),
       .soon_stamp    (soon_q),
       .later_stamp   (later_q),
       .tick          (tmr_tick),
@@ -522,6 +528,26 @@ module sptr_oe_ctl #(
           karn_q[sess_index] <= 1'b1;
         end else if (p2_valid && p2_sess == SESS_ID && rtt_start) begin
           karn_q[sess_index] <= 1'b0;
+        end
+      end
+
+      // Retransmissions between their go and T. An ACK taken while one is on its way gives no
+      // sample, since the frame has left or is about to.
+      reg  [1:0] rtx_open_q;
+      wire       rtx_go_hit;
+      wire       rtx_done_hit;
+
+      assign rtx_go_hit = rtx_take && rtx_sess[SESS_AW-1:0] == SESS_ID;
+      assign rtx_done_hit = frm_rtx_done && frm_rtx_done_sess[SESS_AW-1:0] == SESS_ID;
+      assign rtx_busy[sess_index] = rtx_open_q != 2'd0;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rtx_open_q <= 2'd0;
+        end else if (rtx_go_hit && !rtx_done_hit) begin
+          rtx_open_q <= rtx_open_q + 2'd1;
+        end else if (rtx_done_hit && !rtx_go_hit) begin
+          rtx_open_q <= rtx_open_q - 2'd1;
         end
       end
 

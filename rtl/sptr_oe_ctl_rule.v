@@ -26,6 +26,7 @@ module sptr_oe_ctl_rule #(
     input wire [      3:0] p2_gen,
     input wire [      1:0] p2_code,
     input wire             p2_karn,      // a retransmission left since the measurement started
+    input wire             p2_rtx_busy,  // a retransmission is between its go and T
 
     input wire [15:0] soon_stamp,
     input wire [15:0] later_stamp,
@@ -253,7 +254,7 @@ module sptr_oe_ctl_rule #(
             flight_after                  = !ack_at_nxt;
             if (old_rtt_on && rtt_covered) begin
               new_rec[CR_RTT_ON_BIT] = 1'b0;
-              tmr_sample             = !p2_karn;
+              tmr_sample             = !p2_karn && !p2_rtx_busy;
             end
           end else if (ack_same) begin
             new_rec[CR_WND_LSB+:16] = p2_wnd;

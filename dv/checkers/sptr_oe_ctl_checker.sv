@@ -34,6 +34,11 @@ module sptr_oe_ctl_checker #(
     input logic       ctl_rtx_valid,
     input logic [3:0] ctl_rtx_sess,
 
+    input logic       rtx_take,
+    input logic [3:0] rtx_sess,
+    input logic       frm_rtx_done,
+    input logic [3:0] frm_rtx_done_sess,
+
     input logic               dlv_valid,
     input logic [        3:0] dlv_sess,
     input logic [       10:0] dlv_len,
@@ -118,6 +123,28 @@ module sptr_oe_ctl_checker #(
   assert property (ctl_rtx_valid |-> !(ctl_state[4*ctl_rtx_sess[SESS_AW-1:0]+:4] inside
                    {OE_ST_CLOSED, OE_ST_SYN_SENT}));
 
+  // RETRANSMISSIONS BETWEEN GO AND T
+  // Every RTX go reaches T exactly once, and at most three are open per session, the width of
+  // session control's count.
+  int rtx_open[1<<SESS_AW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (rtx_open[i]) rtx_open[i] <= 0;
+    end else begin
+      foreach (rtx_open[i]) begin
+        rtx_open[i] <= rtx_open[i] + int'(rtx_take && rtx_sess == 4'(i)) -
+            int'(frm_rtx_done && frm_rtx_done_sess == 4'(i));
+      end
+    end
+  end
+
+  a_rtx_done_opened :
+  assert property (frm_rtx_done |-> rtx_open[frm_rtx_done_sess[SESS_AW-1:0]] > 0 ||
+                   (rtx_take && rtx_sess == frm_rtx_done_sess));
+  a_rtx_open_bound :
+  assert property (rtx_take |-> rtx_open[rtx_sess[SESS_AW-1:0]] < 3);
+
   // SESSION VIEW
   genvar sess_index;
   generate
@@ -149,8 +176,11 @@ module sptr_oe_ctl_checker #(
       a_fin_not_data :
       assert property (ctl_req_fin[sess_index] |-> !ctl_data_ok[sess_index]);
       a_epoch_at_open :
-      assert property (ctl_epoch[sess_index] != $past(ctl_epoch[sess_index]) |->
-                       state == OE_ST_SYN_SENT && $past(state) == OE_ST_CLOSED);
+      assert property (ctl_epoch[sess_index] != $past(
+          ctl_epoch[sess_index]
+      ) |-> state == OE_ST_SYN_SENT && $past(
+          state
+      ) == OE_ST_CLOSED);
     end
   endgenerate
 

@@ -141,6 +141,8 @@ module tb_sptr_oe_ctl #(
       .frm_snd_nxt      (frm_snd_nxt),
       .frm_rtx_done     (1'b0),             // until the bench plays the framer's retransmissions
       .frm_rtx_done_sess(4'd0),
+      .rtx_take         (1'b0),
+      .rtx_sess         (4'd0),
       .ctl_state        (ctl_state),
       .ctl_data_ok      (ctl_data_ok),
       .ctl_send_ok      (ctl_send_ok),
