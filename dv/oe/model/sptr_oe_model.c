@@ -147,6 +147,8 @@ typedef struct {
     uint32_t walk_end;
     int dup_acks;
     int fast_allowed;
+    uint32_t fast_end;      /* end of the segment last taken as a fast retransmission */
+    uint64_t fast_launch;
     uint64_t fast_due;      /* a fast retransmission must have started by then */
     int syns;               /* SYNs sent in this incarnation */
     int time_wait;          /* TIME_WAIT timer running */
@@ -520,7 +522,7 @@ void sptr_oe_reset(int sess_aw, int sbuf_aw, int desc_aw, int seed)
     oe.windows[SPTR_OE_WIN_READ_AHEAD] = -1;
     oe.windows[SPTR_OE_WIN_TIMER_LATE] = 1000;
     oe.rx_bad_byte = -1;
-    oe.windows[SPTR_OE_WIN_RTT_SLACK] = 2;
+    oe.windows[SPTR_OE_WIN_RTT_SLACK] = 1;
     oe.rbuf_words = 1 << 10;
     oe.host_words = 1 << 8;
     oe.prescale = 479;
@@ -870,15 +872,17 @@ static void rtt_sample(session_t *s, uint64_t cycle, int doubt)
     double r_lo = elapsed_lo > 0 ? floor(elapsed_lo / t) : 0.0;
     double r_hi = ceil(elapsed_hi / t) + 1.0;
     double slack = oe.windows[SPTR_OE_WIN_RTT_SLACK];
-    double srtt_lo = r_lo, srtt_hi = r_hi, var_lo = r_lo / 2, var_hi = r_hi / 2;
+    /* The engine may keep whole ticks and round every step down, so each lower bound loses up
+       to one tick per step */
+    double srtt_lo = r_lo, srtt_hi = r_hi, var_lo = r_lo / 2 - 1, var_hi = r_hi / 2;
     int rto_lo = s->rto_lo, rto_hi = s->rto_hi;
 
     if (s->have_srtt) {
         double d_lo = r_lo > s->srtt_hi ? r_lo - s->srtt_hi : s->srtt_lo > r_hi ? s->srtt_lo - r_hi : 0;
         double d_hi = fabs(s->srtt_hi - r_lo) > fabs(r_hi - s->srtt_lo) ? fabs(s->srtt_hi - r_lo)
                                                                         : fabs(r_hi - s->srtt_lo);
-        double upd_var_lo = 0.75 * s->var_lo + 0.25 * d_lo, upd_var_hi = 0.75 * s->var_hi + 0.25 * d_hi;
-        double upd_srtt_lo = 0.875 * s->srtt_lo + 0.125 * r_lo;
+        double upd_var_lo = 0.75 * s->var_lo + 0.25 * d_lo - 1, upd_var_hi = 0.75 * s->var_hi + 0.25 * d_hi;
+        double upd_srtt_lo = 0.875 * s->srtt_lo + 0.125 * r_lo - 1;
         double upd_srtt_hi = 0.875 * s->srtt_hi + 0.125 * r_hi;
 
         /* have_srtt 2: the first sample may not have been taken, so this may be the first */
@@ -901,6 +905,10 @@ static void rtt_sample(session_t *s, uint64_t cycle, int doubt)
     s->srtt_hi = srtt_hi;
     s->var_lo = var_lo;
     s->var_hi = var_hi;
+    if (var_lo < 0)
+        var_lo = 0;
+    if (srtt_lo < 0)
+        srtt_lo = 0;
     s->rto_lo = clamp_rto(floor(srtt_lo + (4 * var_lo > 1 ? 4 * var_lo : 1)) - slack);
     s->rto_hi = clamp_rto(ceil(srtt_hi + (4 * var_hi > 1 ? 4 * var_hi : 1)) + slack);
     if (doubt) {
@@ -1600,6 +1608,18 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
         return;
     }
+    if (!oldest && !pending_for(index) && !s->walk && seq == s->fast_end && s->fast_launch) {
+        /* The segment taken as a fast retransmission began a walk of an expiry */
+        s->fast_allowed++;
+        s->timer = TM_DATA;
+        if (expiry(index, s, s->fast_launch, "retransmission", 0)) {
+            s->walk_next = seq + (uint32_t)length;
+            s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
+            s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        }
+        s->fast_launch = 0;
+        return;
+    }
     if (!oldest && !pending_for(index)) {
         oe_error("session %d: retransmission at %u out of order (snd_una %u, walk at %u)", index,
                  seq, s->now.snd_una, s->walk ? s->walk_next : s->now.snd_una);
@@ -1609,6 +1629,8 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         (s->timer != TM_DATA || launch < expiry_lo(s))) {
         s->fast_allowed--;
         s->fast_due = NEVER;
+        s->fast_end = seq + (uint32_t)length;
+        s->fast_launch = launch;
         return;
     }
     if (s->timer != TM_DATA && s->fast_allowed == 0 && !(s->prev_lo != NEVER && launch >= s->prev_lo)) {
@@ -2170,7 +2192,7 @@ static void take(const arrival_t *a, int certain)
         h->done = NEVER;
         oe.taking = oe.held_base + oe.held_count;
     }
-    if (certain && !oe.room_doubt) {
+    if (certain && !oe.room_doubt && !maybe_reset(&oe.session[a->session], a->first)) {
         oe.session[a->session].segments_least++;
         oe.session[a->session].retries_hi = 0;
     }
