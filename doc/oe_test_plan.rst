@@ -445,6 +445,16 @@ builds.
        them is refused with SPACE, so the old incarnation gave back all its space. Run at 4
        and at 16 sessions.
      -
+   * - ignored_commands
+     - Commands the state does not take and configuration written outside CLOSED: an open
+       in ESTABLISHED, FIN_WAIT_2 and CLOSE_WAIT, a second close in FIN_WAIT_2, an abort
+       and a close in CLOSED, and every configuration register of the first three sessions
+       written with other values (send enable cleared, addresses, ports, ``ISS``, a window
+       of 100 and an in-flight cap of 10). No frame of the session for 300 cycles, the
+       state unchanged, every configuration register read back as written at the open, no
+       event, and a 200- or 300-byte message still SENT with the old headers. A write in
+       CLOSED is taken.
+     -
    * - rst_timing
      - The venue's RST at ``rcv_nxt`` arrives while a 512-byte message frame of the session
        is on the wire: the frame ends with a good FCS, its record is SENT, and PEER_RST

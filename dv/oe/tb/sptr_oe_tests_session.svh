@@ -1223,6 +1223,99 @@ task automatic t_rtx_acked();
   sess_finish("rtx_acked");
 endtask
 
+// COMMANDS AND WRITES THE STATE DOES NOT TAKE
+
+// A session's configuration read back as it was written at the open
+task automatic config_same(int s, string what);
+  reg_check(sreg(s, OE_SR_CFG), 32'hFFFF_FFFF, 1 << OE_SR_CFG_SEND_EN, {what, ", CFG"});
+  reg_check(sreg(s, OE_SR_REMOTE_MAC_HI), 32'hFFFF_FFFF, sess_rmac[s][47:32], {what, ", REMOTE_MAC_HI"});
+  reg_check(sreg(s, OE_SR_REMOTE_MAC_LO), 32'hFFFF_FFFF, sess_rmac[s][31:0], {what, ", REMOTE_MAC_LO"});
+  reg_check(sreg(s, OE_SR_REMOTE_IP), 32'hFFFF_FFFF, sess_rip[s], {what, ", REMOTE_IP"});
+  reg_check(sreg(s, OE_SR_PORTS), 32'hFFFF_FFFF, {sess_lport[s][15:0], sess_rport[s][15:0]},
+            {what, ", PORTS"});
+  reg_check(sreg(s, OE_SR_ISS), 32'hFFFF_FFFF, sess_iss[s], {what, ", ISS"});
+  reg_check(sreg(s, OE_SR_RCV_WND), 32'hFFFF_FFFF, sess_rcv_wnd[s], {what, ", RCV_WND"});
+  reg_check(sreg(s, OE_SR_INFLIGHT), 32'hFFFF_FFFF, sess_inflight[s], {what, ", INFLIGHT"});
+endtask
+
+// Every configuration register of a session written with other values
+task automatic config_scribble(int s);
+  reg_wr(sreg(s, OE_SR_CFG), 0);
+  reg_wr(sreg(s, OE_SR_REMOTE_MAC_HI), ~sess_rmac[s][47:32]);
+  reg_wr(sreg(s, OE_SR_REMOTE_MAC_LO), ~sess_rmac[s][31:0]);
+  reg_wr(sreg(s, OE_SR_REMOTE_IP), ~sess_rip[s]);
+  reg_wr(sreg(s, OE_SR_PORTS), ~{sess_lport[s][15:0], sess_rport[s][15:0]});
+  reg_wr(sreg(s, OE_SR_ISS), ~sess_iss[s]);
+  reg_wr(sreg(s, OE_SR_RCV_WND), 100);
+  reg_wr(sreg(s, OE_SR_INFLIGHT), 10);
+endtask
+
+// Commands that the state does not take, and configuration written outside CLOSED, change
+// nothing: no frame, no event, the same state, and the frames and limits of the session as
+// configured at the open. Session 0 in ESTABLISHED, 1 in FIN_WAIT_2, 2 in CLOSE_WAIT, 3 in
+// CLOSED after an abort, where a second abort and a close are ignored and a write is taken.
+task automatic t_ignored_commands();
+  oe_msg m;
+  oe_seg g;
+  int mark, rmark, index;
+  sess_setup(4);
+
+  // ESTABLISHED
+  mark = tx_segs.size();
+  cmd(0, OE_CMD_OPEN);
+  config_scribble(0);
+  tx_none(0, 300, "open and configuration in ESTABLISHED");
+  state_check(0, OE_ST_ESTABLISHED, "open in ESTABLISHED");
+  config_same(0, "configuration written in ESTABLISHED");
+  send_one(0, 200, m);
+  expect_outcome(m, OE_OUT_SENT, "message after writes in ESTABLISHED");
+
+  // FIN_WAIT_2
+  cmd_close(1);
+  state_wait(1, OE_ST_FIN_WAIT_2, 3000, "FIN acknowledged");
+  mark = tx_segs.size();
+  cmd(1, OE_CMD_OPEN);
+  cmd(1, OE_CMD_CLOSE);
+  config_scribble(1);
+  tx_none(1, 300, "open, close and configuration in FIN_WAIT_2");
+  state_check(1, OE_ST_FIN_WAIT_2, "open and close in FIN_WAIT_2");
+  config_same(1, "configuration written in FIN_WAIT_2");
+
+  // CLOSE_WAIT
+  ev_expect(2, OE_EV_PEER_FIN);
+  sptr_oe_v_close(2, cyc);
+  ev_wait(2, OE_EV_PEER_FIN, 3000, "peer FIN");
+  mark = tx_segs.size();
+  cmd(2, OE_CMD_OPEN);
+  config_scribble(2);
+  tx_none(2, 300, "open and configuration in CLOSE_WAIT");
+  state_check(2, OE_ST_CLOSE_WAIT, "open in CLOSE_WAIT");
+  config_same(2, "configuration written in CLOSE_WAIT");
+  send_one(2, 300, m);
+  expect_outcome(m, OE_OUT_SENT, "message after writes in CLOSE_WAIT");
+
+  // CLOSED
+  ev_expect(3, OE_EV_ABORTED);
+  cmd_abort(3);
+  ev_wait(3, OE_EV_ABORTED, 2000, "abort");
+  sess_reset_seen(3);
+  tx_wait(3, F_RST, 0, 2000, "RST of the abort", g, index);
+  mark = tx_segs.size();
+  cmd(3, OE_CMD_ABORT);
+  cmd(3, OE_CMD_CLOSE);
+  tx_none(3, 300, "abort and close in CLOSED");
+  state_check(3, OE_ST_CLOSED, "abort and close in CLOSED");
+  reg_wr(sreg(3, OE_SR_RCV_WND), 4321);
+  reg_check(sreg(3, OE_SR_RCV_WND), 32'hFFFF_FFFF, 4321, "RCV_WND written in CLOSED");
+  reg_wr(sreg(3, OE_SR_RCV_WND), sess_rcv_wnd[3]);
+
+  // traffic on the open sessions, then no event beyond those expected
+  for (int i = 0; i < 8; i++) send_msg(i % 3 == 1 ? 0 : i % 3, i % 2, rand_length(), 0, 1, VM_NOW, 5);
+  sptr_oe_v_send(0, 400, cyc);
+  sptr_oe_v_send(1, 300, cyc);
+  sess_finish("ignored_commands");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1242,6 +1335,7 @@ task automatic run_session(input string name, output bit found);
     "rst_timing": t_rst_timing();
     "reopen_after_close": t_reopen_after_close();
     "rtx_acked": t_rtx_acked();
+    "ignored_commands": t_ignored_commands();
     default: found = 0;
   endcase
 endtask
