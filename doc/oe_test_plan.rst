@@ -341,6 +341,15 @@ builds.
        Parity table and every port keeps its usual checks. The descriptor case also runs at 4
        sessions with 64-word buffers.
      -
+   * - reg_map
+     - Every address of the 4 KB register space read after reset, then every unmapped and
+       read-only address written with ones and read again: unmapped ones read zero, ``ID``
+       its value, the counters, ``STATUS``, ``PARITY`` and ``STATE`` zero. Every read-write
+       register written with all ones and with 5A5AA5A5 keeps the bits of its width, and
+       reads its reset value again once written back. Every read is also judged by the
+       model. The sessions then open and carry 200 messages and reports. Run at 16 sessions
+       and at 4, where the blocks of sessions 4 to 15 are unmapped.
+     -
    * - rto_backoff
      - Ticks of 10 cycles. A segment lost three times is resent with its bytes and sequence
        number after ``RTO_INIT`` (40 ticks), twice that, and ``RTO_MAX`` (120 ticks). Venue
@@ -740,7 +749,8 @@ Not covered
   it. rst_rfc5961 prints the delay it measures.
 * Frames that a test builds itself with ``inject_rx`` and that are not for the host are
   unknown to the model.
-* There is no sweep of the register map, its unmapped addresses or its byte strobes.
+* Byte strobes on register writes are not exercised: every write has all four strobes set,
+  because the specification does not say what a partial write does.
 * The host guard check of host_load counts frames of higher classes from 8 cycles after the
   ``s_host`` frame's last beat was taken, because the ports do not show when the frame is
   whole in the FIFO.

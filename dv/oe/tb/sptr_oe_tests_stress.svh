@@ -1185,6 +1185,143 @@ task automatic t_parity();
   counters_check("parity");
 endtask
 
+// REGISTER MAP
+
+localparam RK_NONE = 0;
+localparam RK_RO = 1;
+localparam RK_RW = 2;
+localparam RK_WO = 3;
+
+// What an address is at this size, by the register map
+function automatic int reg_kind(int a);
+  int s, offset;
+  if (a <= OE_REG_IRQ_ENABLE) begin
+    if (a == OE_REG_ID || a == OE_REG_STATUS || a == OE_REG_PARITY || a == OE_REG_EVENT)
+      return RK_RO;
+    return RK_RW;
+  end
+  if (a >= OE_REG_CNT_OUTCOME && a < OE_REG_CNT_OUTCOME + 4 * OE_OUT_COUNT) return RK_RO;
+  if (a >= OE_REG_CNT_DROP && a < OE_REG_CNT_DROP + 4 * OE_DROP_COUNT) return RK_RO;
+  if (a >= OE_REG_CNT_HOST_RX && a <= OE_REG_CNT_HOST_TX_DROP) return RK_RO;
+  if (a >= OE_REG_CNT_SESSION && a < 'h400) begin
+    s = (a - OE_REG_CNT_SESSION) / 16;
+    offset = (a - OE_REG_CNT_SESSION) % 16;
+    return (s < SESSIONS && offset <= OE_CNT_SESS_RCVD) ? RK_RO : RK_NONE;
+  end
+  if (a >= 'h400) begin
+    s = (a - 'h400) / 64;
+    offset = (a - 'h400) % 64;
+    if (s >= SESSIONS || offset > OE_SR_WINDOW) return RK_NONE;
+    if (offset == OE_SR_COMMAND) return RK_WO;
+    return (offset < OE_SR_COMMAND) ? RK_RW : RK_RO;
+  end
+  return RK_NONE;
+endfunction
+
+// The bits a read-write register keeps
+function automatic int unsigned reg_width_mask(int a);
+  if (a >= 'h400) begin
+    case ((a - 'h400) % 64)
+      OE_SR_CFG: return 32'h1;
+      OE_SR_REMOTE_MAC_HI, OE_SR_RCV_WND, OE_SR_INFLIGHT: return 32'hFFFF;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  end
+  case (a)
+    OE_REG_CONTROL: return 32'h3;
+    OE_REG_IP_CFG: return 32'h3FFF;
+    OE_REG_SPEC_DELAY: return 32'hFF;
+    OE_REG_RETRY_MAX: return 32'hF;
+    OE_REG_IRQ_ENABLE: return 32'h1;
+    OE_REG_LOCAL_MAC_LO, OE_REG_LOCAL_IP: return 32'hFFFF_FFFF;
+    default: return 32'hFFFF;
+  endcase
+endfunction
+
+// The value a read-write register takes in reset
+function automatic int unsigned reg_reset_value(int a);
+  if (a >= 'h400) return ((a - 'h400) % 64 == OE_SR_INFLIGHT) ? 32'hFFFF : 0;
+  case (a)
+    OE_REG_IP_CFG: return OE_RST_TTL;
+    OE_REG_SPEC_DELAY: return OE_RST_SPEC_DELAY;
+    OE_REG_ACK_DELAY: return OE_RST_ACK_DELAY;
+    OE_REG_PRESCALE: return OE_RST_PRESCALE;
+    OE_REG_RTO_INIT: return OE_RST_RTO_INIT;
+    OE_REG_RTO_MIN: return OE_RST_RTO_MIN;
+    OE_REG_RTO_MAX: return OE_RST_RTO_MAX;
+    OE_REG_RETRY_MAX: return OE_RST_RETRY_MAX;
+    OE_REG_TIME_WAIT: return OE_RST_TIME_WAIT;
+    OE_REG_MAC_RATE: return OE_RST_MAC_RATE;
+    OE_REG_LOCAL_MSS: return OE_RST_LOCAL_MSS;
+    default: return 0;
+  endcase
+endfunction
+
+// Every address read after reset, then every address that is not mapped or is read-only
+// written with ones, and every read-write register with two patterns and its reset value
+// again. Unmapped addresses read zero, the rest as the model has them (reset values, ID,
+// zero counters, CLOSED sessions); a read-write register keeps the bits of its width. Then
+// the sessions open and carry traffic as usual.
+task automatic t_reg_map();
+  int unsigned d;
+  int unmapped, read_only, read_write;
+  unmapped = 0;
+  read_only = 0;
+  read_write = 0;
+  for (int a = 0; a < 'h1000; a += 4) begin
+    reg_rd(a, d);
+    if (reg_kind(a) == RK_NONE && d != 0)
+      tb_fail($sformatf("register map: unmapped %03h reads %h after reset", a, d));
+    if (a == OE_REG_ID && d != OE_ID_VALUE) tb_fail($sformatf("register map: ID reads %h", d));
+  end
+  for (int a = 0; a < 'h1000; a += 4) begin
+    int k;
+    k = reg_kind(a);
+    if (k == RK_NONE || k == RK_RO) begin
+      reg_wr(a, 32'hFFFF_FFFF);
+      if (k == RK_NONE) unmapped++;
+      else read_only++;
+    end
+  end
+  for (int a = 0; a < 'h1000; a += 4) begin
+    int k;
+    k = reg_kind(a);
+    reg_rd(a, d);
+    if (k == RK_NONE && d != 0)
+      tb_fail($sformatf("register map: unmapped %03h reads %h after a write of ones", a, d));
+    if (k == RK_RO && a != OE_REG_ID && a != OE_REG_EVENT && a != OE_REG_STATUS && d != 0 &&
+        !(a >= 'h400 && (a - 'h400) % 64 >= OE_SR_SND_UNA))
+      tb_fail($sformatf("register map: read-only %03h reads %h after a write of ones", a, d));
+    if (a == OE_REG_ID && d != OE_ID_VALUE)
+      tb_fail($sformatf("register map: ID reads %h after a write of ones", d));
+  end
+  for (int a = 0; a < 'h1000; a += 4) begin
+    int unsigned patterns[2] = '{32'hFFFF_FFFF, 32'h5A5A_A5A5};
+    if (reg_kind(a) != RK_RW) continue;
+    read_write++;
+    foreach (patterns[i]) begin
+      reg_wr(a, patterns[i]);
+      reg_rd(a, d);
+      if ((d & reg_width_mask(a)) != (patterns[i] & reg_width_mask(a)))
+        tb_fail($sformatf("register map: %03h reads %h after a write of %h", a, d, patterns[i]));
+    end
+    reg_wr(a, reg_reset_value(a));
+    reg_check(a, 32'hFFFF_FFFF, reg_reset_value(a), $sformatf("register map: %03h back at its reset value", a));
+  end
+  $display("register map: %0d unmapped and %0d read-only addresses written, %0d read-write registers",
+           unmapped, read_only, read_write);
+  reg_wr(OE_REG_CONTROL, 1 << OE_CTRL_PAR_CLEAR);
+  open_sessions(SESSIONS);
+  for (int i = 0; i < 200; i++) begin
+    send_msg($urandom % SESSIONS, $urandom % 2, rand_length(), 10, ($urandom % 4) != 0, VM_FIXED, 10 + $urandom % 60);
+    if (i % 4 == 0) venue_reports(1, 1460);
+  end
+  wait_records();
+  wait_quiet();
+  ev_drain("register map");
+  counters_check("register map");
+endtask
+
 task automatic run_stress(input string name, output bit found);
   found = 1;
   case (name)
@@ -1192,6 +1329,7 @@ task automatic run_stress(input string name, output bit found);
     "stress_random": t_stress_random();
     "host_load": t_host_load();
     "parity": t_parity();
+    "reg_map": t_reg_map();
     default: found = 0;
   endcase
 endtask
