@@ -158,6 +158,8 @@ typedef struct {
     /* COUNTERS */
     uint32_t segments_least;
     uint32_t segments_most;
+    uint64_t recent[8];     /* last beats of the latest segments counted for certain */
+    int recent_next;
 } session_t;
 
 typedef struct {
@@ -2193,6 +2195,9 @@ static void take(const arrival_t *a, int certain)
         oe.taking = oe.held_base + oe.held_count;
     }
     if (certain && !oe.room_doubt && !maybe_reset(&oe.session[a->session], a->first)) {
+        session_t *counted = &oe.session[a->session];
+
+        counted->recent[counted->recent_next++ & 7] = a->cycle;
         oe.session[a->session].segments_least++;
         oe.session[a->session].retries_hi = 0;
     }
@@ -3135,8 +3140,17 @@ int sptr_oe_reg_read(int address, uint32_t data, uint64_t cycle, uint32_t *expec
         ok = data == *expected || (cycle <= oe.regs_cycle[word] + 8 && data == oe.regs_before[word]);
     } else if (is_counter(address)) {
         uint32_t least, most;
+        int k;
 
         sptr_oe_m_counter(address, &least, &most);
+        /* A segment's count may lag its last beat by the segment window */
+        if (address >= 0x200 && (address & 0xF) == 8) {
+            const session_t *counted = &oe.session[(address - 0x200) / 16];
+
+            for (k = 0; k < 8 && least > 0; k++)
+                if (counted->recent[k] && counted->recent[k] + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] + 8 > cycle)
+                    least--;
+        }
         *expected = least;
         ok = data >= least && data <= most;
     } else if (address >= 0x400) {
