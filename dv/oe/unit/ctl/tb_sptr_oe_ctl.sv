@@ -69,6 +69,10 @@ module tb_sptr_oe_ctl #(
   logic [     NS-1:0] txin_busy;
   logic [     NS-1:0] sess_rst;
   logic [     NS-1:0] rtx_hold;
+  logic               rtx_take;
+  logic [        3:0] rtx_sess;
+  logic               frm_rtx_done;
+  logic [        3:0] frm_rtx_done_sess;
   logic [   4*NS-1:0] ctl_state;
   logic [     NS-1:0] ctl_data_ok;
   logic [     NS-1:0] ctl_send_ok;
@@ -139,10 +143,10 @@ module tb_sptr_oe_ctl #(
       .frm_sent_ack     (frm_sent_ack),
       .frm_sent_end     (frm_sent_end),
       .frm_snd_nxt      (frm_snd_nxt),
-      .frm_rtx_done     (1'b0),             // until the bench plays the framer's retransmissions
-      .frm_rtx_done_sess(4'd0),
-      .rtx_take         (1'b0),
-      .rtx_sess         (4'd0),
+      .frm_rtx_done     (frm_rtx_done),
+      .frm_rtx_done_sess(frm_rtx_done_sess),
+      .rtx_take         (rtx_take),
+      .rtx_sess         (rtx_sess),
       .ctl_state        (ctl_state),
       .ctl_data_ok      (ctl_data_ok),
       .ctl_send_ok      (ctl_send_ok),
@@ -218,6 +222,10 @@ module tb_sptr_oe_ctl #(
     frm_sent_end = 32'd0;
     sess_rst = '0;
     rtx_hold = '0;
+    rtx_take = 1'b0;
+    rtx_sess = 4'd0;
+    frm_rtx_done = 1'b0;
+    frm_rtx_done_sess = 4'd0;
   endtask
 
   // The monitor looks at each falling edge before the drivers act on it.
@@ -303,7 +311,7 @@ module tb_sptr_oe_ctl #(
     logic [31:0] end_seq;
     while (cyc - last_frame < FRAME_GAP || cyc - last_ev[s] < EVENT_GAP) step();
     wait_clear(s);
-    while (cyc - last_frame < FRAME_GAP || cyc - last_ev[s] < EVENT_GAP) step();
+    while (cyc - last_frame < FRAME_GAP || cyc - last_ev[s] < EVENT_GAP || walk_due(s)) step();
     model_frame(s, cls, kind, len, ack, end_seq);
     if (trace)
       $display(
@@ -343,7 +351,10 @@ module tb_sptr_oe_ctl #(
     while (cyc - last_segment < SEG_GAP || (!ack_after_commit && cyc - last_ev[s] < EVENT_GAP))
       step();
     wait_clear(s);
-    while (cyc - last_segment < SEG_GAP || (!ack_after_commit && cyc - last_ev[s] < EVENT_GAP))
+    while (cyc - last_segment < SEG_GAP || (!ack_after_commit && cyc - last_ev[s] < EVENT_GAP) ||
+           walk_due(
+        s
+    ))
       step();
     data = ADDR_W'($urandom);
     last = RBUF_AW'($urandom);
@@ -445,8 +456,9 @@ module tb_sptr_oe_ctl #(
   // current rcv_nxt, and masked until it falls.
   task automatic serve_now(int s, int kind);
     req_mask[s][kind]   = 1'b1;
-    req_served[s][kind] = cyc;
+    req_served[s][kind] = cyc + 64'd1_000_000;
     drive_frame(s, OE_CLS_CTL, 3'(kind), 0, ctl_rcv_nxt[32*s+:32]);
+    req_served[s][kind] = last_frame;
   endtask
 
   task automatic serve(int s, int kind, int limit = 400);
@@ -475,11 +487,102 @@ module tb_sptr_oe_ctl #(
   bit     [NS-1:0] prev_probe;
   longint          req_high_since                            [NS] [5];
 
+  // WALKER AND FRAMER STAND-IN
+  // A walk request lists the session's sent segments still unacknowledged (the oldest only
+  // for a fast retransmit, else those starting below the limit) and replaces a waiting list.
+  // Each is taken with rtx_take and reaches T with frm_rtx_done some cycles later, one pulse
+  // of each kind per cycle. No take or T of a session falls within WALK_APART cycles of a
+  // driven event of the session, so the order of the two is known.
+  localparam int WALK_APART = 6;
+  int walk_delay;  // cycles a walk waits before its first take
+  segment_t walk_left[NS][$];
+  longint walk_next[NS];
+  longint leaving[NS][$];
+  longint walk_last[NS];  // the session's last take or T
+
+  task automatic walk_request(int s, bit one, logic [31:0] limit);
+    walk_left[s].delete();
+    foreach (sent_q[s][i]) begin
+      if (seq_lt(
+              m_una[s], sent_q[s][i].after
+          ) && seq_lt(
+              sent_q[s][i].first, limit
+          ) && (!one || walk_left[s].size() == 0))
+        walk_left[s].push_back(sent_q[s][i]);
+    end
+    if (walk_next[s] < cyc + 2) walk_next[s] = cyc + 2 + walk_delay + $urandom_range(0, NS);
+    if (!rtx_hold[s] || hold_until[s] < cyc + 2)
+      hold_until[s] = cyc + 1 + hold_extra + $urandom_range(1, 3);
+    rtx_hold[s] = 1'b1;
+  endtask
+
+  function automatic bit walk_clear(int s);
+    return cyc - last_ev[s] >= WALK_APART;
+  endfunction
+
+  // a driven event of the session waits for a take or T due within WALK_APART cycles
+  function automatic bit walk_due(int s);
+    if (cyc - walk_last[s] < WALK_APART) return 1'b1;
+    if (walk_left[s].size() != 0 && walk_next[s] <= cyc + WALK_APART) return 1'b1;
+    if (leaving[s].size() != 0 && leaving[s][0] <= cyc + WALK_APART) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The framer has two slots, so at most two retransmissions are between take and T, and
+  // they reach T in take order.
+  int rtx_order[$];
+
+  task automatic walk_step();
+    if (rtx_order.size() != 0) begin
+      int s;
+      s = rtx_order[0];
+      if (cyc >= leaving[s][0] && walk_clear(s)) begin
+        void'(rtx_order.pop_front());
+        void'(leaving[s].pop_front());
+        frm_rtx_done = 1'b1;
+        frm_rtx_done_sess = 4'(s);
+        rtx_open[s]--;
+        walk_last[s] = cyc;
+        if (timing[s]) hit(C_KARN_DROP);
+        timing[s] = 1'b0;
+        if (trace) $display("%0d: retransmission of session %0d at T", cyc, s);
+      end
+    end
+    for (int s = 0; s < NS; s++) begin
+      if (m_state[s] == OE_ST_CLOSED) walk_left[s].delete();
+      while (walk_left[s].size() != 0 && seq_le(
+          walk_left[s][0].after, m_una[s]
+      ))
+      void'(walk_left[s].pop_front());
+      if (!rtx_take && rtx_order.size() < 2 && walk_left[s].size() != 0 && cyc >= walk_next[s] &&
+          walk_clear(
+              s
+          )) begin
+        if (trace)
+          $display(
+              "%0d: retransmission of session %0d from %0h taken", cyc, s, walk_left[s][0].first
+          );
+        void'(walk_left[s].pop_front());
+        rtx_take = 1'b1;
+        rtx_sess = 4'(s);
+        rtx_open[s]++;
+        walk_last[s] = cyc;
+        leaving[s].push_back(cyc + 8 + $urandom_range(0, 10));
+        rtx_order.push_back(s);
+        walk_next[s] = cyc + 3 + $urandom_range(0, 5);
+        hit(C_RTX_SENT);
+      end
+    end
+  endtask
+
   function automatic bit expiry_event(int code);
     return code == OE_EV_RETRY_RESET || code == OE_EV_OPEN_FAILED || code == OE_EV_CLOSED;
   endfunction
 
   always @(negedge clk) begin
+    rtx_take = 1'b0;
+    frm_rtx_done = 1'b0;
+    if (monitor_on && rst_n) walk_step();
     if (monitor_on && rst_n) begin
       if (dlv_valid === 1'b1) begin
         checks++;
@@ -506,18 +609,12 @@ module tb_sptr_oe_ctl #(
         int s;
         s = int'(ctl_rtx_sess) % NS;
         checks++;
-        // The walker holds the session from the next cycle while it resends. A request during
-        // a walk restarts it, so the hold goes on without a gap.
-        if (!rtx_hold[s] || hold_until[s] < cyc + 2)
-          hold_until[s] = cyc + 1 + hold_extra + $urandom_range(1, 30);
-        rtx_hold[s] = 1'b1;
+        walk_request(s, ctl_rtx_one, ctl_rtx_limit);
         if (ctl_rtx_one) begin
           if (m_fast_pend[s]) begin
             m_fast_pend[s] = 1'b0;
             hit(C_FAST_RTX);
-          end else if (m_dup_free[s]) begin
-            timing[s] = 1'b0;
-          end else begin
+          end else if (!m_dup_free[s]) begin
             fail($sformatf("session %0d: fast retransmit with no third duplicate ACK", s));
           end
         end else begin
@@ -576,7 +673,8 @@ module tb_sptr_oe_ctl #(
           apply_expiry(s, "the RST request");
         end
         if (m_probe_free[s] && ctl_req_probe[s] !== 1'b1) m_probe_free[s] = 1'b0;
-        if (rtx_hold[s] && (cyc >= hold_until[s] || m_state[s] == OE_ST_CLOSED)) begin
+        if (rtx_hold[s] && cyc >= hold_until[s] && walk_left[s].size() == 0 &&
+            leaving[s].size() == 0) begin
           rtx_hold[s] = 1'b0;
           // the FIN owed again is simply owed once the walk after its expiry is over
           m_fin_again[s] = 1'b0;

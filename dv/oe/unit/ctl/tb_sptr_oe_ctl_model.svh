@@ -47,6 +47,14 @@ real srtt_hi[NS];
 real var_lo[NS];
 real var_hi[NS];
 bit timing[NS];
+int rtx_open[NS];  // retransmissions of the session between their go and T
+
+// Message segments committed and not yet acknowledged, for the walker stand-in
+typedef struct {
+  logic [31:0] first;
+  logic [31:0] after;
+} segment_t;
+segment_t sent_q[NS][$];
 logic [31:0] time_end[NS];
 longint time_at[NS];
 
@@ -144,6 +152,8 @@ typedef enum int {
   C_FIN_EXPIRY,
   C_SHOWN_IN_TIME,
   C_FIN_RACE,
+  C_RTX_SENT,
+  C_SAMPLE_AFTER_EXPIRY,
   C_COUNT
 } cover_e;
 int cover_hits[C_COUNT];
@@ -323,6 +333,7 @@ task automatic go_closed(int s);
   m_rtx_pend[s] = 1'b0;
   m_rtx_maybe[s] = 1'b0;
   timing[s] = 1'b0;
+  sent_q[s].delete();
   timer_stop(s);
 endtask
 
@@ -452,8 +463,6 @@ task automatic apply_expiry(int s, string seen_on, bit hidden = 1'b0);
   timer_start(s);
   if (in_flight(s)) begin
     hit(C_RTO_EXPIRY);
-    if (timing[s]) hit(C_KARN_DROP);
-    timing[s] = 1'b0;
     m_rtx_limit[s] = snd_nxt[s];
     if (data_in_flight(s)) begin
       m_rtx_pend[s] = 1'b1;
@@ -563,6 +572,7 @@ task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, lo
       time_at[s]  = cyc;
     end
     timer_on_commit(s);
+    sent_q[s].push_back('{snd_nxt[s], end_seq});
     snd_nxt[s] = end_seq;
   end else begin
     case (kind)
@@ -578,6 +588,11 @@ task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, lo
         hit(C_FIN_SENT);
         m_fin[s] = 1'b0;
         m_fin_again[s] = 1'b0;
+        // a FIN sent again is a retransmission for Karn's rule
+        if (m_fin_sent[s] && timing[s]) begin
+          hit(C_KARN_DROP);
+          timing[s] = 1'b0;
+        end
         if (!m_fin_sent[s]) begin
           timer_on_commit(s);
           m_fin_sent[s] = 1'b1;
@@ -743,7 +758,16 @@ task automatic model_segment(int s, logic [7:0] flags, logic [31:0] seq, logic [
     m_dup[s] = 0;
     m_dup_free[s] = 1'b0;
     hit(C_ACK_ADVANCE);
-    if (timing[s] && seq_le(time_end[s], ack)) rtt_sample(s);
+    while (sent_q[s].size() != 0 && seq_le(sent_q[s][0].after, ack)) void'(sent_q[s].pop_front());
+    // an ACK read while a retransmission of the session is leaving gives no sample
+    if (timing[s] && seq_le(time_end[s], ack)) begin
+      if (rtx_open[s] != 0) begin
+        timing[s] = 1'b0;
+        hit(C_KARN_DROP);
+      end else begin
+        rtt_sample(s);
+      end
+    end
     if (in_flight(s)) timer_start(s);
     else if (!t_wait[s]) timer_stop(s);
     if (m_fin_sent[s] && ack == m_fin_seq[s] + 32'd1) begin
@@ -777,8 +801,6 @@ task automatic model_segment(int s, logic [7:0] flags, logic [31:0] seq, logic [
         if (!m_dup_free[s]) begin
           m_fast_pend[s] = 1'b1;
           m_fast_by[s]   = cyc + SLACK;
-          if (timing[s]) hit(C_KARN_DROP);
-          timing[s] = 1'b0;
         end
       end
     end else if (data_in_flight(s)) begin

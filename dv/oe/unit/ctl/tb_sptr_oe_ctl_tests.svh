@@ -356,7 +356,13 @@ task automatic reset_dut(int cycles);
   txin_busy = '0;
   wait_cycles(cycles);
   model_reset();
-  for (int s = 0; s < NS; s++) ack_inflight[s] = 1'b0;
+  for (int s = 0; s < NS; s++) begin
+    ack_inflight[s] = 1'b0;
+    rtx_open[s] = 0;
+    walk_left[s].delete();
+    leaving[s].delete();
+  end
+  rtx_order.delete();
   rst_n = 1'b1;
 endtask
 
@@ -809,6 +815,23 @@ task automatic test_rtt_karn();
     peer_ack(s, snd_nxt[s], 16'd30000);
     settle(s);
   end
+
+  // an expiry whose walk has not sent anything yet leaves the measurement: the ACK of the timed
+  // segment before the walk's first take gives a sample, and RTO leaves its backoff for it
+  s = 1 % NS;
+  set_timers(3, 100, 30, 250, 8, 1000);
+  open_session(s, 16'd30000);
+  walk_delay = 80;
+  commit(s, 60);
+  wait_expiry(s);
+  commit(s, 60);
+  wait_cycles(20);
+  peer_ack(s, snd_nxt[s] - 32'd60, 16'd30000);
+  walk_delay = 0;
+  hit(C_SAMPLE_AFTER_EXPIRY);
+  wait_expiry(s);
+  peer_ack(s, snd_nxt[s], 16'd30000);
+  settle(s);
 endtask
 
 // FAST RETRANSMIT
@@ -970,13 +993,15 @@ task automatic test_fin_race();
     drive_command(s, OE_CMD_CLOSE);
     while (!dut_req(s, OE_CTL_FIN)) step();
     // launched now, committed after the expiry
-    req_mask[s][OE_CTL_FIN]   = 1'b1;
+    req_mask[s][OE_CTL_FIN] = 1'b1;
     req_served[s][OE_CTL_FIN] = cyc + 64'd1_000_000;
+    walk_delay = 60;
     wait_expiry(s);
-    req_served[s][OE_CTL_FIN] = cyc;
     drive_frame(s, OE_CLS_CTL, OE_CTL_FIN, 0, m_rcv[s]);
+    req_served[s][OE_CTL_FIN] = last_frame;
     hit(C_FIN_RACE);
     peer_ack(s, snd_nxt[s], 16'd20000);
+    walk_delay = 0;
     expect_state(s, (k == 0) ? OE_ST_FIN_WAIT_2 : OE_ST_CLOSED);
     if (k == 0) begin
       drive_command(s, OE_CMD_ABORT);
@@ -1038,7 +1063,8 @@ function automatic bit required(cover_e point);
     "rto":
     return point inside {C_RTO_EXPIRY, C_RTO_BACKOFF_MAX, C_RETRY_RESET, C_COUNT_CLEARED,
                          C_FIN_EXPIRY};
-    "rtt_karn": return point inside {C_RTT_SAMPLE, C_KARN_DROP, C_RTO_EXPIRY};
+    "rtt_karn":
+    return point inside {C_RTT_SAMPLE, C_KARN_DROP, C_RTO_EXPIRY, C_RTX_SENT, C_SAMPLE_AFTER_EXPIRY};
     "fin_race": return point inside {C_FIN_RACE, C_FW2, C_LAST_ACK_CLOSED};
     "fast_rtx": return point inside {C_FAST_RTX};
     "syn_retry": return point inside {C_SYN_EXPIRY, C_OPEN_FAILED};
