@@ -485,11 +485,15 @@ Session control unit testbench
 Session control (``sptr_oe_ctl``) has a testbench of its own in ``dv/oe/unit/ctl``, because
 its rules and timers are hard to reach from the top. It is the ``oe_ctl`` suite of
 ``make test-sim`` (``dv/oe/unit/ctl/tests.list``, selected with ``ONLY=oe_ctl:NAME``). The
-bench stands in for rx, txin, the scheduler, the framer and csr. It drives segment events,
-commits (``frm_sent`` with ``frm_sent_end``, and ``frm_snd_nxt`` as the commits give it),
-commands, parity resets (``sess_rst``), ``txin_busy`` and the timer registers, and serves
-each raised control request once with a control frame that carries the current
-``rcv_nxt``. Events of one session are driven at least two cycles apart and events of
+bench stands in for rx, txin, the scheduler, the walker, the framer and csr. It drives
+segment events, commits (``frm_sent`` with ``frm_sent_end``, and ``frm_snd_nxt`` as the commits
+give it), commands, parity resets (``sess_rst``), ``txin_busy`` and the timer registers, and
+serves each raised control request once with a control frame that carries the current
+``rcv_nxt``. For each walk request it resends the session's unacknowledged segments below the
+limit (the oldest only for a fast retransmit), each taken with ``rtx_take`` and reaching its
+``T`` with ``frm_rtx_done`` 8 to 18 cycles later, at most two at a time and in take order,
+with ``rtx_hold`` up until the last ``T``. No take or ``T`` of a session falls within 6 cycles
+of a driven event of the session. Events of one session are driven at least two cycles apart and events of
 different sessions in consecutive cycles; segments and commits are at least seven cycles
 apart.
 
@@ -524,8 +528,11 @@ Checks in every run:
   ``snd_nxt`` at the expiry; a fast retransmit (``ctl_rtx_one``) after the third duplicate
   ACK and at no other time
 * a probe request only in ESTABLISHED or CLOSE_WAIT
-* a FIN owed again by an expiry not requested while the walker's ``rtx_hold`` is high (the
-  bench raises it from the cycle after each walk request for 2 to 31 cycles)
+* a FIN owed again by an expiry not requested while the walk after the expiry holds
+  ``rtx_hold`` high
+* Karn's rule at the ``T`` of a retransmission and at a FIN sent again, not at the expiry,
+  and no sample from an ACK read while a retransmission of the session is between take and
+  ``T``, each seen through the timing of the next expiry
 * the bound checkers of ctl and its arbiter and timer scan
 
 .. list-table::
@@ -577,7 +584,9 @@ Checks in every run:
        ``RTO_INIT``; Karn's rule: the ACK of a resent segment leaves the doubled ``RTO``,
        which the next expiry shows (a sample there would give about 1.5 times as long, and
        a backoff cleared by the ACK a quarter as long); four samples inside the limits, each seen
-       through the expiry after it.
+       through the expiry after it; an ACK of the timed segment after an expiry whose walk has
+       not yet sent anything, which must give a sample (``RTO_MAX`` instead of the doubled
+       ``RTO``).
      -
    * - fast_rtx
      - Two duplicates (nothing), an advance that clears the count, three (one fast
