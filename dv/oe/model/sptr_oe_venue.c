@@ -609,6 +609,12 @@ void venue_take(int session, const sptr_oe_hdr_t *hdr, const uint8_t *payload, i
     check_window_edge(v, session, data_seq, length);
 
     if (!acceptable(v, hdr->seq, seg_length)) {
+        /* RFC 9293 3.10.7.4: with the window at zero, valid ACKs are still taken */
+        if (advertised(v) == 0 && (hdr->flags & SPTR_OE_ACK) && !(hdr->flags & SPTR_OE_RST) &&
+            v->state != V_SYN_RECEIVED) {
+            take_ack(v, session, hdr, length, cycle);
+            take_fin_ack(v);
+        }
         if (SEQ_LT(v->rcv_nxt, hdr->seq))
             v->counts[SPTR_OE_VC_GAPS]++;
         if (seg_length > 0)
