@@ -799,9 +799,10 @@ task automatic frame_done(int cls, bit bad);
   plen  = total - 20 - 4 * doff;
   s     = session_of_ports(lport, rport);
   if ($test$plusargs("trace"))
-    $display("trace: frame session %0d class %0d payload %0d flags %h seq %h offered %0d taken %0d T %0d bad %0d",
+    $display("trace: frame session %0d class %0d payload %0d flags %h seq %h ack %h offered %0d taken %0d T %0d bad %0d",
              s, cls, plen, flags, {mtx_bytes[38], mtx_bytes[39], mtx_bytes[40], mtx_bytes[41]},
-             mtx_first_offer, mtx_first_take, mtx_offer_cur, bad);
+             {mtx_bytes[42], mtx_bytes[43], mtx_bytes[44], mtx_bytes[45]}, mtx_first_offer,
+             mtx_first_take, mtx_offer_cur, bad);
   if (s < 0) tb_fail($sformatf("m_mac: frame with ports %0d %0d of no session", lport, rport));
   else begin
     oe_seg g;
