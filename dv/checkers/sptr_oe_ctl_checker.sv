@@ -166,7 +166,7 @@ module sptr_oe_ctl_checker #(
       assert property (state == OE_ST_ESTABLISHED |-> !flight[31]);
       a_rst_closed :
       assert property (ctl_req_rst[sess_index] |-> state == OE_ST_CLOSED);
-      // A probe owed when the FIN leaves stays owed until it is sent or the window opens.
+      // A probe owed when the FIN leaves stays owed until it is sent.
       a_probe_synced :
       assert property (ctl_req_probe[sess_index] |->
                        !(state inside {OE_ST_CLOSED, OE_ST_SYN_SENT}));
