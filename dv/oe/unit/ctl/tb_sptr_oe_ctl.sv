@@ -244,8 +244,23 @@ module tb_sptr_oe_ctl #(
   // so that their order is known.
   bit guard_expiry;
 
+  function automatic bit expiry_near(int s);
+    return guard_expiry && t_run[s] && !t_late_told[s] && cyc + 2 * SLACK >= expiry_lo(s);
+  endfunction
+
+  function automatic bit frame_held(int s);
+    if (cyc - last_frame < FRAME_GAP || cyc - last_ev[s] < EVENT_GAP) return 1'b1;
+    return walk_due(s) || expiry_near(s);
+  endfunction
+
+  function automatic bit segment_held(int s);
+    if (cyc - last_segment < SEG_GAP) return 1'b1;
+    if (!ack_after_commit && cyc - last_ev[s] < EVENT_GAP) return 1'b1;
+    return walk_due(s) || expiry_near(s);
+  endfunction
+
   task automatic wait_clear(int s);
-    while (guard_expiry && t_run[s] && !t_late_told[s] && cyc + 2 * SLACK >= expiry_lo(s)) step();
+    while (expiry_near(s)) step();
   endtask
 
   task automatic wait_session(int s);
@@ -309,9 +324,7 @@ module tb_sptr_oe_ctl #(
   // follows any event of its session by two cycles.
   task automatic drive_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, logic [31:0] ack);
     logic [31:0] end_seq;
-    while (cyc - last_frame < FRAME_GAP || cyc - last_ev[s] < EVENT_GAP) step();
-    wait_clear(s);
-    while (cyc - last_frame < FRAME_GAP || cyc - last_ev[s] < EVENT_GAP || walk_due(s)) step();
+    while (frame_held(s)) step();
     model_frame(s, cls, kind, len, ack, end_seq);
     if (trace)
       $display(
@@ -348,14 +361,7 @@ module tb_sptr_oe_ctl #(
 
     // A segment right after a commit of its session would be taken first, so the two are kept
     // two cycles apart unless that meeting is the case under test.
-    while (cyc - last_segment < SEG_GAP || (!ack_after_commit && cyc - last_ev[s] < EVENT_GAP))
-      step();
-    wait_clear(s);
-    while (cyc - last_segment < SEG_GAP || (!ack_after_commit && cyc - last_ev[s] < EVENT_GAP) ||
-           walk_due(
-        s
-    ))
-      step();
+    while (segment_held(s)) step();
     data = ADDR_W'($urandom);
     last = RBUF_AW'($urandom);
     seg_valid = 1'b1;
