@@ -149,6 +149,13 @@ typedef struct {
     int fast_allowed;
     uint32_t fast_end;      /* end of the segment last taken as a fast retransmission */
     uint64_t fast_launch;
+    uint64_t fast_grace;    /* an ACK advanced snd_una: a fast retransmission may start until */
+    uint32_t rtx_end;       /* end of the last data segment sent again */
+    int walk_known;         /* the walk began with a frame known to start it */
+    int dropped;            /* a measurement Karn's rule dropped at a retransmission's end */
+    uint32_t dropped_end;
+    uint64_t dropped_start;
+    uint64_t dropped_at;
     uint64_t fast_due;      /* a fast retransmission must have started by then */
     int syns;               /* SYNs sent in this incarnation */
     int time_wait;          /* TIME_WAIT timer running */
@@ -1029,14 +1036,29 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
         rtt_sample(s, cycle, oe.tx_length > 0 || s->timing_doubt || oe.room_doubt);
         s->timing = 0;
         s->timing_doubt = 0;
+    } else if (s->dropped && SEQ_LE(s->dropped_end, ack) &&
+               s->dropped_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] >= cycle) {
+        uint32_t end = s->timed_end;
+        uint64_t start = s->timed_start;
+
+        s->timed_end = s->dropped_end;
+        s->timed_start = s->dropped_start;
+        rtt_sample(s, cycle, 1);
+        s->timed_end = end;
+        s->timed_start = start;
     }
+    if (s->dropped && SEQ_LE(s->dropped_end, ack))
+        s->dropped = 0;
     if (s->now.snd_una != s->snd_nxt)
         timer_start(s, TM_DATA, cycle + 1, late);
     else if (s->timer == TM_DATA)
         s->timer = TM_OFF;
     s->dup_acks = 0;
-    if (s->fast_allowed && s->fast_due != NEVER)
-        s->fast_due = NEVER;
+    if (s->fast_allowed) {
+        s->fast_allowed = 1;
+        s->fast_grace = late;
+    }
+    s->fast_due = NEVER;
 }
 
 static void enter_time_wait(session_t *s, uint64_t cycle)
@@ -1562,11 +1584,20 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
 
 /* Which cause sends a data segment again: the next segment of a walk, the oldest
    unacknowledged one on an expiry, or on the third duplicate ACK */
-static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, uint64_t launch)
+static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, uint64_t launch,
+                             uint64_t end)
 {
     int first, last, k, oldest = 0, was;
     uint64_t since;
 
+    /* Karn's rule drops the measurement at the frame's last beat; an ACK that arrived before
+       then but is judged only now still gives its sample */
+    if (s->timing) {
+        s->dropped = 1;
+        s->dropped_end = s->timed_end;
+        s->dropped_start = s->timed_start;
+        s->dropped_at = end;
+    }
     s->timing = 0;
     if (s->now.state == S_CLOSED) {
         const snapshot_t *closed = &s->history[s->history_count - 1];
@@ -1606,6 +1637,10 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
     /* The next segment of a walk, unless it starts a new walk on a later expiry */
     if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end) &&
         !(oldest && s->timer == TM_DATA && (s->owed || launch >= expiry_lo(s)))) {
+        /* The oldest segment may as well begin the walk of an expiry that came just before an
+           ACK restarted the timer */
+        if (oldest && s->prev_lo != NEVER && launch >= s->prev_lo && s->prev_lo <= s->prev_until)
+            s->walk_known = 0;
         s->walk_next = seq + (uint32_t)length;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
         return;
@@ -1622,10 +1657,25 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         s->fast_launch = 0;
         return;
     }
+    if (!oldest && !pending_for(index) && !s->walk && !s->walk_known && seq == s->rtx_end) {
+        /* The frames taken as the end of an older walk began the walk of a later expiry,
+           whose limit is the later snd_nxt */
+        s->walk_next = seq + (uint32_t)length;
+        s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
+        s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        s->rtx_end = s->walk_next;
+        s->retries_hi++;
+        s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
+        return;
+    }
     if (!oldest && !pending_for(index)) {
         oe_error("session %d: retransmission at %u out of order (snd_una %u, walk at %u)", index,
                  seq, s->now.snd_una, s->walk ? s->walk_next : s->now.snd_una);
         return;
+    }
+    if (s->fast_allowed > 0 && s->fast_grace && launch > s->fast_grace) {
+        s->fast_allowed = 0;
+        s->fast_grace = 0;
     }
     if (s->fast_allowed > 0 && !(s->owed && s->timer == TM_DATA) &&
         (s->timer != TM_DATA || launch < expiry_lo(s))) {
@@ -1647,6 +1697,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         s->walk_next = seq + (uint32_t)length;
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        s->walk_known = 1;
     }
     if (was != TM_DATA)
         s->timer = was;
@@ -1666,7 +1717,8 @@ static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pa
                 oe_error("session %d: retransmission at %u differs from the segment first sent",
                          index, hdr->seq);
             oe.retransmits[index]++;
-            retransmit_cause(index, s, hdr->seq, length, launch);
+            retransmit_cause(index, s, hdr->seq, length, launch, oe.cycle);
+            s->rtx_end = hdr->seq + (uint32_t)length;
             return SPTR_OE_TX_RETRANSMIT;
         }
     }
@@ -2040,6 +2092,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
             ++s->dup_acks == 3) {
             s->dup_acks = 0;
             s->fast_allowed++;
+            s->fast_grace = 0;
             if (s->fast_due == NEVER)
                 s->fast_due = late;
         }
