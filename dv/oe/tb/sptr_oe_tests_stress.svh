@@ -926,6 +926,10 @@ task automatic parity_desc(int s);
   int address, lost, taken, fit;
   string what;
   what = "parity, descriptor";
+
+  // The reopened session starts with an RTO far beyond the refill below, because a
+  // retransmission would make the venue acknowledge at once and free words.
+  reg_wr(OE_REG_RTO_INIT, 4000);
   sptr_oe_v_set_ack_delay(s, 1_000_000);
   wait_cycles(2000);
   m = new_msg(s, 0, 400 + $urandom % 113);
@@ -952,15 +956,22 @@ task automatic parity_desc(int s);
   wait_cycles(3000);
   sptr_oe_v_set_ack_delay(s, 1_000_000);
   taken = 0;
-  for (int i = 0; i <= fit; i++) begin
-    oe_msg k;
-    k = new_msg(s, 0, 512);
-    build_beats(k);
-    send(k);
-    wait_record(k);
-    if (k.outcome == OE_OUT_SENT) taken++;
-    else if (k.outcome != OE_OUT_SPACE)
-      tb_fail($sformatf("%s: message %0d after the reset is %s", what, k.id, outcome_name(k.outcome)));
+  begin
+    oe_msg refill[$];
+    for (int i = 0; i <= fit; i++) begin
+      oe_msg k;
+      k = new_msg(s, 0, 512);
+      build_beats(k);
+      send(k);
+      refill.push_back(k);
+    end
+    foreach (refill[i]) begin
+      wait_record(refill[i]);
+      if (refill[i].outcome == OE_OUT_SENT) taken++;
+      else if (refill[i].outcome != OE_OUT_SPACE)
+        tb_fail($sformatf("%s: message %0d after the reset is %s", what, refill[i].id,
+                          outcome_name(refill[i].outcome)));
+    end
   end
   $display("%s: %0d words lost, %0d messages of 512 bytes taken after the reset, %0d expected",
            what, lost, taken, fit);
@@ -968,6 +979,7 @@ task automatic parity_desc(int s);
     tb_fail($sformatf("%s: %0d messages of 512 bytes taken with %0d words lost, expected %0d",
                       what, taken, lost, fit));
   sptr_oe_v_set_ack_delay(s, 0);
+  reg_wr(OE_REG_RTO_INIT, 150);
 endtask
 
 // A venue segment held in the receive buffer with m_rx held off: a word of its payload fails
