@@ -112,6 +112,7 @@ def load(library):
         "sptr_oe_v_set_probe_answer": (None, [i32, i32]),
         "sptr_oe_v_send_rst": (None, [i32, i32, i32, u64]),
         "sptr_oe_v_send_syn": (None, [i32, u64]),
+        "sptr_oe_v_set_refuse": (None, [i32, i32]),
         "sptr_oe_v_host_frame": (None, [i32, i32, u64]),
         "sptr_oe_v_abort": (None, [i32, u64]),
         "sptr_oe_host_tx_beat": (None, [u64, i32, i32, u64]),
@@ -618,7 +619,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
 # SESSION CONTROL SCENARIOS
 
 SESSION_KINDS = ["retry_reset", "open_failed", "probes", "rfc5961", "close_paths", "host", "fast",
-                 "impairments"]
+                 "impairments", "refused"]
 
 
 def run_session(lib, seed, kind, fault=None, hook=None):
@@ -646,6 +647,11 @@ def run_session(lib, seed, kind, fault=None, hook=None):
         # Session 2 is closed and session 3 aborted while their SYNs wait: CLOSED and no RST
         engine.later.append((900, lambda: engine.close(2)))
         engine.later.append((900, lambda: engine.abort(3)))
+    if kind == "refused":
+        # The SYN refused: RST ACK (OPEN_FAILED), a wrong ACK number and no ACK flag (both
+        # dropped, the SYN sent again and answered)
+        for session in (1, 2, 3):
+            lib.sptr_oe_v_set_refuse(session, session)
     engine.open_all()
     if kind == "retry_reset":
         # Sessions 1 and 2 fall silent in traffic: their data and FIN go unanswered
@@ -758,6 +764,8 @@ def check_session_scenarios(lib, chk, seeds):
                 ok = rx > 10 and tx > 10 and least.value > 0
             elif kind == "fast":
                 ok = engine.fast_sent > 0
+            elif kind == "refused":
+                ok = closed == [1] and states[2:] == [oe_engine.S_ESTABLISHED] * 2
             else:
                 ok = sum(lib.sptr_oe_v_count(s, 13) for s in range(4)) > 0 and sum(engine.retransmits) > 0
             chk.check(group, ok, f"seed {seed}: scenario did not act: closed {closed}, venue counts "

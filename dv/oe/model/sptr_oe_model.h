@@ -135,6 +135,9 @@ void sptr_oe_v_set_silent(int session, int on);             /* takes nothing, se
 void sptr_oe_v_set_probe_answer(int session, int on);       /* on by default */
 void sptr_oe_v_send_rst(int session, int offset, int with_ack, uint64_t cycle);
 void sptr_oe_v_send_syn(int session, uint64_t cycle);
+/* The next SYN refused with an RST: 1 RST ACK of the SYN, 2 with ACK one beyond, 3 without the
+   ACK flag, 0 answered as usual */
+void sptr_oe_v_set_refuse(int session, int mode);
 /* A frame for the host on s_mac, sent ahead of the venues' frames */
 void sptr_oe_v_host_frame(int kind, int length, uint64_t cycle);
 enum {

@@ -36,6 +36,7 @@ import "DPI-C" function void sptr_oe_v_set_silent(input int session, input int o
 import "DPI-C" function void sptr_oe_v_set_probe_answer(input int session, input int on);
 import "DPI-C" function void sptr_oe_v_send_rst(input int session, input int offset,
                                                input int with_ack, input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_v_set_refuse(input int session, input int mode);
 import "DPI-C" function void sptr_oe_v_send_syn(input int session, input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_v_host_frame(input int kind, input int length,
                                                  input longint unsigned cycle);

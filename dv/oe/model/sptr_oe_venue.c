@@ -71,6 +71,7 @@ typedef struct {
     int challenge_owed;     /* RSTs in window and SYNs sent, not yet answered */
     int reset_self;         /* closed by its own RST at rcv_nxt */
     int syn_now;
+    int refuse;             /* how the next SYN is refused, 0 when it is not */
     int impair[2][SPTR_OE_IMP_KINDS];
     int drop_next[2];
     uint32_t counts[SPTR_OE_VC_COUNT];
@@ -228,6 +229,12 @@ void sptr_oe_v_send_rst(int session, int offset, int with_ack, uint64_t cycle)
     } else {
         v->challenge_owed++;
     }
+}
+
+void sptr_oe_v_set_refuse(int session, int mode)
+{
+    if (venue_at(session))
+        venues[session].refuse = mode < 0 || mode > 3 ? 0 : mode;
 }
 
 void sptr_oe_v_send_syn(int session, uint64_t cycle)
@@ -586,6 +593,17 @@ void venue_take(int session, const sptr_oe_hdr_t *hdr, const uint8_t *payload, i
         }
         if (length)
             oe_error("venue %d: SYN carries %d bytes", session, length);
+        if (v->refuse) {
+            /* Refused with an RST, once: 1 RST ACK for the SYN, 2 with a wrong ACK number,
+               3 without the ACK flag; the venue goes on listening */
+            v->rst_now = 1;
+            v->rst_seq = 0;
+            v->rst_has_ack = v->refuse != 3;
+            v->rcv_nxt = hdr->seq + (v->refuse == 2 ? 2u : 1u);
+            v->refuse = 0;
+            return;
+        }
+        v->edge_valid = 0;
         v->irs = hdr->seq;
         v->rcv_nxt = hdr->seq + 1;
         v->peer_mss = hdr->mss >= 0 ? hdr->mss : DEFAULT_MSS;
