@@ -317,29 +317,32 @@ builds.
        before it. Every counter at the end.
      -
    * - parity
-     - One kind of parity error per run (``+case``), three times on sessions 1 to 3 or session
-       0, while the other sessions carry messages and reports. The word is found in the RAM
-       by its contents and one stored bit is flipped: a data bit of a descriptor, otherwise
-       the parity bit of a byte that the read must take. ``sbuf_new``: the first word of a
-       speculative message that waits for its launch cycle (``SPEC_DELAY`` 250) with a send
-       verdict; the frame must end with a bad FCS, the record be PARITY, the PARITY event of
-       its session come, the session stay ESTABLISHED and the next message be SENT at the same
-       sequence number. ``sbuf_rtx``: the first word of a SENT message the venue does not
-       acknowledge, ``desc``: its descriptor in both copies; the session must be reset
-       (PARITY event, CLOSED, RST|ACK at ``snd_nxt`` within 4,000 cycles, waited for before
-       the session is opened again because an open drops an RST still owed), and after ``desc`` the reopened session, with the venue holding
-       its ACKs, must take 512-byte messages only until the buffer less the lost words is full.
-       ``rbuf``: the last word of a venue segment held with ``m_rx`` off, the session's earlier
-       bytes delivered first and the segment at least 64 bytes, so that it is the session's
-       next packet; the packet must end with ``m_rx_tuser`` and the session be reset as above. ``host_rx``: the last word of a frame
-       held with ``m_host`` off, delivered with ``m_host_tuser``; ``host_tx``: the last word of
-       an ``s_host`` frame held with transmit disabled, sent with a bad FCS; both with the
-       PARITY event of session 0. Every case then reads PARITY (RAM code and word address,
-       bit 31 for the transmit-side FIFO) and STATUS bit 2, clears them with CONTROL bit 2 and
-       reads both again. Right after each flip the model is told which RAM, session and
-       message (by its index since reset) the error hits, so it predicts the outcome by the
-       Parity table and every port keeps its usual checks. The descriptor case also runs at 4
-       sessions with 64-word buffers.
+     - One kind of parity error per run (``+case``), three times on sessions 1 to 3 or
+       session 0, while the other sessions carry messages and reports. The word is found in
+       the RAM by its contents and one stored bit is flipped: a data bit of a descriptor,
+       otherwise the parity bit of a byte that the read must take. ``sbuf_new``: the first
+       word of a speculative message that waits for its launch cycle (``SPEC_DELAY`` 250)
+       with a send verdict; the frame must end with a bad FCS, the record be PARITY, the
+       PARITY event of its session come, the session stay ESTABLISHED and the next message be
+       SENT at the same sequence number. ``sbuf_rtx``: the first word of a SENT message the
+       venue does not acknowledge, ``desc``: its descriptor in both copies; the session must
+       be reset (PARITY event, CLOSED, RST|ACK at ``snd_nxt`` within 4,000 cycles, waited for
+       before the session is opened again because an open drops an RST still owed), and after
+       ``desc`` the reopened session, with the venue holding its ACKs, must take 512-byte
+       messages sent back to back only until the buffer less the lost words is full (its
+       ``RTO_INIT`` is 4,000 ticks, so no retransmission makes the venue acknowledge
+       meanwhile). ``rbuf``: the last word of a venue segment held with ``m_rx`` off, the
+       session's earlier bytes delivered first and the segment at least 64 bytes, so that it
+       is the session's next packet; the packet must end with ``m_rx_tuser`` and the session
+       be reset as above. ``host_rx``: the last word of a frame held with ``m_host`` off,
+       delivered with ``m_host_tuser``; ``host_tx``: the last word of an ``s_host`` frame
+       held with transmit disabled, sent with a bad FCS; both with the PARITY event of
+       session 0. Every case then reads PARITY (RAM code and word address, bit 31 for the
+       transmit-side FIFO) and STATUS bit 2, clears them with CONTROL bit 2 and reads both
+       again. Right after each flip the model is told which RAM, session and message (by its
+       index since reset) the error hits, so it predicts the outcome by the Parity table and
+       every port keeps its usual checks. The descriptor case also runs at 4 sessions with
+       64-word buffers.
      -
    * - reg_map
      - Every address of the 4 KB register space read after reset, then every unmapped and
