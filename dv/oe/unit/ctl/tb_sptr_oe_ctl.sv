@@ -325,6 +325,12 @@ module tb_sptr_oe_ctl #(
   task automatic drive_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, logic [31:0] ack);
     logic [31:0] end_seq;
     while (frame_held(s)) step();
+    // an expiry seen meanwhile may have closed the session or taken the window
+    if (guard_expiry && cls == OE_CLS_MSG && (!open_data(
+            m_state[s]
+        ) || int'(m_una[s] + 32'(m_wnd[s]) - snd_nxt[s]) < len))
+      return;
+    if (guard_expiry && cls == OE_CLS_CTL && !dut_req(s, kind)) return;
     model_frame(s, cls, kind, len, ack, end_seq);
     if (trace)
       $display(

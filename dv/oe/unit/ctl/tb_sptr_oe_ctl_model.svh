@@ -372,7 +372,7 @@ endtask
 function automatic bit expiry_hidden(int s);
   if (!t_run[s] || t_wait[s] || m_count[s] + 1 >= retry_limit()) return 1'b0;
   if (m_state[s] == OE_ST_SYN_SENT) return m_syn[s];
-  if (!in_flight(s)) return m_probe[s];
+  if (!in_flight(s)) return m_probe[s] || m_probe_free[s];
   return !data_in_flight(s) && m_fin[s];
 endfunction
 
