@@ -442,6 +442,14 @@ builds.
        A close in SYN_SENT ends the open with the CLOSED event and no further SYN. Both
        sessions then open once the venue answers.
      -
+   * - open_refused
+     - The venue answers a SYN with RST|ACK whose ACK number is ``ISS`` + 1: CLOSED with
+       OPEN_FAILED, one SYN and no RST sent, nothing more for three ``RTO_INIT`` periods, and
+       the session opens normally afterwards. On two more sessions the RST has a wrong ACK
+       number or no ACK flag: it is dropped, the session stays in SYN_SENT, and the SYN sent
+       again at ``ISS`` after ``RTO_INIT`` opens it. The drop counters are judged by the
+       model. Run at 4 and at 16 sessions.
+     -
    * - reopen_incarnation
      - ``m_sts`` held off until launches stop, two messages of session 0 (one speculative)
        queued, the session aborted and opened again. Released, the two resolve CLOSED and

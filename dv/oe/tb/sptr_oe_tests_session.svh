@@ -1316,6 +1316,85 @@ task automatic t_ignored_commands();
   sess_finish("ignored_commands");
 endtask
 
+// AN OPEN REFUSED WITH AN RST
+
+// A session opened with the venue's refusal set up: its configuration and the venue's, the
+// testbench's record started afresh, and the open command
+task automatic refused_open(int s, int mode);
+  config_session(s, 32'h1000_0000 * (s + 1) + 5, 65535, sess_inflight[s]);
+  sptr_oe_v_config(s, sess_rmac[s], sess_rip[s], sess_rport[s], 32'h2000_0000 * (s + 1),
+                   venue_mss[s], venue_window[s]);
+  sptr_oe_v_set_refuse(s, mode);
+  sent_list[s].delete();
+  rx_base_known[s] = 0;
+  rx_delivered[s] = 0;
+  sess_epoch[s] = cyc;
+  cmd_open(s);
+endtask
+
+// Session 0: the venue answers the SYN with RST|ACK acknowledging it, so the session is CLOSED
+// with OPEN_FAILED, sends nothing more, and opens normally afterwards. Sessions 1 and 2: an
+// RST whose ACK number is not ISS + 1, or that has no ACK flag, is dropped; the session stays
+// in SYN_SENT and its SYN sent again after RTO_INIT opens it.
+task automatic t_open_refused();
+  oe_seg g, syn;
+  int mark, rmark, index;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  timers_set(40, 20, 120, 4, 50);
+  config_global();
+
+  // refused
+  mark = tx_segs.size();
+  rmark = rx_segs.size();
+  ev_expect(0, OE_EV_OPEN_FAILED);
+  refused_open(0, 1);
+  tx_wait(0, F_SYN, mark, 1000, "SYN to a refusing venue", syn, index);
+  venue_wait(0, 1 << OE_TCP_RST, 1 << OE_TCP_RST, rmark, 2000, "RST refusing the SYN", g, index);
+  if (g != null && syn != null && g.ack != syn.seq + 1)
+    tb_fail($sformatf("the venue's RST acknowledges %h, the SYN is at %h", g.ack, syn.seq));
+  ev_wait(0, OE_EV_OPEN_FAILED, 2000, "RST with the SYN's ACK");
+  state_check(0, OE_ST_CLOSED, "after an RST with the SYN's ACK");
+  sess_known[0] = 2;
+  tx_none(0, 3 * tm_rto_init * SESS_TICK, "after OPEN_FAILED by RST");
+  if (tx_count(0, F_SYN, mark) != 1 || tx_count(0, F_RST, mark) != 0)
+    tb_fail($sformatf("refused open: %0d SYNs and %0d RSTs sent", tx_count(0, F_SYN, mark),
+                      tx_count(0, F_RST, mark)));
+
+  // RSTs that do not acknowledge the SYN
+  for (int s = 1; s < 3; s++) begin
+    oe_seg again;
+    int after_syn;
+    mark = tx_segs.size();
+    rmark = rx_segs.size();
+    ev_expect(s, OE_EV_OPENED);
+    refused_open(s, s + 1);
+    tx_wait(s, F_SYN, mark, 1000, $sformatf("session %0d SYN", s), syn, after_syn);
+    venue_wait(s, 1 << OE_TCP_RST, 1 << OE_TCP_RST, rmark, 2000,
+               $sformatf("session %0d RST not acknowledging the SYN", s), g, index);
+    repeat (20) @(posedge clk);
+    state_check(s, OE_ST_SYN_SENT, $sformatf("session %0d after an RST %s", s,
+                                              s == 1 ? "with a wrong ACK" : "without ACK"));
+    tx_wait(s, F_SYN, after_syn, 2 * tm_rto_init * SESS_TICK + 1000,
+            $sformatf("session %0d SYN sent again", s), again, index);
+    if (again != null && syn != null) begin
+      if (again.seq != syn.seq) tb_fail($sformatf("SYN sent again at %h, first at %h", again.seq, syn.seq));
+      check_timeout($sformatf("session %0d SYN sent again", s), again.offered - syn.offered,
+                    tm_rto_init, tm_rto_init);
+    end
+    ev_wait(s, OE_EV_OPENED, 4000, $sformatf("session %0d open after a dropped RST", s));
+    state_check(s, OE_ST_ESTABLISHED, "open after a dropped RST");
+    sent_seq_next[s] = sess_iss[s] + 1;
+    frame_seq_next[s] = sess_iss[s] + 1;
+    sess_known[s] = 1;
+  end
+
+  // the refused session opens, and all three carry traffic
+  open_one(0, 32'h0BAD_CAFE, 32'h1234_0000);
+  for (int i = 0; i < 9; i++) send_msg(i % 3, i % 2, rand_length(), 0, 1, VM_NOW, 5);
+  for (int s = 0; s < 3; s++) sptr_oe_v_send(s, 250, cyc);
+  sess_finish("open_refused");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1336,6 +1415,7 @@ task automatic run_session(input string name, output bit found);
     "reopen_after_close": t_reopen_after_close();
     "rtx_acked": t_rtx_acked();
     "ignored_commands": t_ignored_commands();
+    "open_refused": t_open_refused();
     default: found = 0;
   endcase
 endtask
