@@ -450,6 +450,13 @@ builds.
        again at ``ISS`` after ``RTO_INIT`` opens it. The drop counters are judged by the
        model. Run at 4 and at 16 sessions.
      -
+   * - event_overflow
+     - Twenty PAIRING events raised with nobody reading ``EVENT``: ``STATUS`` shows an event
+       waiting and one lost, ``irq`` follows ``IRQ_ENABLE`` both ways, the first 16 events
+       are read in order with their sessions and the 17th read is empty, ``irq`` falls,
+       the lost bit stays until ``CONTROL`` bit 2 clears it, and a later event is kept and
+       read. The model must still expect exactly the 4 lost events at the end.
+     -
    * - reopen_incarnation
      - ``m_sts`` held off until launches stop, two messages of session 0 (one speculative)
        queued, the session aborted and opened again. Released, the two resolve CLOSED and

@@ -746,6 +746,8 @@ endtask
 
 // Every counter of the map against the records, frames and host traffic seen at the ports and
 // the model's receive drops. Traffic must be stopped.
+int ev_lost_known;  // events a test made the full event FIFO lose
+
 task automatic counters_check(string what);
   int unsigned d, least, most;
   int sent[16];
@@ -765,8 +767,9 @@ task automatic counters_check(string what);
   reg_check(OE_REG_CNT_HOST_TX, 32'hFFFF_FFFF, host_tx_frames, $sformatf("%s: CNT_HOST_TX", what));
   reg_check(OE_REG_CNT_HOST_TX + 8, 32'hFFFF_FFFF, shost_long,
             $sformatf("%s: CNT_HOST_TX_DROP", what));
-  if (sptr_oe_m_events_left() != 0)
-    tb_fail($sformatf("%s: the model still expects %0d events", what, sptr_oe_m_events_left()));
+  if (sptr_oe_m_events_left() != ev_lost_known)
+    tb_fail($sformatf("%s: the model still expects %0d events, %0d were lost to a full FIFO", what,
+                      sptr_oe_m_events_left(), ev_lost_known));
   for (int s = 0; s < SESSIONS; s++) sent[s] = 0;
   foreach (msgs[i]) if (msgs[i].has_rec && msgs[i].outcome == OE_OUT_SENT) sent[msgs[i].session]++;
   for (int s = 0; s < SESSIONS; s++) begin

@@ -1395,6 +1395,69 @@ task automatic t_open_refused();
   sess_finish("open_refused");
 endtask
 
+// EVENT FIFO FULL
+
+// Twenty PAIRING events with nobody reading EVENT: the FIFO keeps the first 16, STATUS shows an
+// event waiting and one lost, irq follows IRQ_ENABLE, the 17th read is empty, the lost bit
+// stays until CONTROL bit 2 clears it, and a later event is kept again.
+task automatic t_event_overflow();
+  oe_msg list[$];
+  int unsigned d;
+  sess_setup(4);
+  for (int i = 0; i < 20; i++) begin
+    oe_msg m;
+    m = new_msg(i % 4, 1, 16 + i);
+    build_beats(m);
+    send(m);
+    give_verdict(m, 1, VM_NOW, 0, 1);
+    list.push_back(m);
+  end
+  foreach (list[i]) expect_outcome(list[i], OE_OUT_PAIRING, "message with a wrong tag");
+  repeat (20) @(posedge clk);
+  reg_check(OE_REG_STATUS, 32'h3, 32'h3, "STATUS with 20 events raised and none read");
+  if (irq !== 1'b1) tb_fail("irq low with events waiting and IRQ_ENABLE set");
+  reg_wr(OE_REG_IRQ_ENABLE, 0);
+  repeat (4) @(posedge clk);
+  if (irq !== 1'b0) tb_fail("irq high with IRQ_ENABLE clear");
+  reg_wr(OE_REG_IRQ_ENABLE, 1);
+  repeat (4) @(posedge clk);
+  if (irq !== 1'b1) tb_fail("irq low with events waiting once IRQ_ENABLE is set again");
+
+  // the first 16, in order
+  for (int i = 0; i < 16; i++) begin
+    reg_rd(OE_REG_EVENT, d);
+    if (!d[OE_EVW_VALID] || d[OE_EVW_CODE_LSB+:4] != OE_EV_PAIRING ||
+        d[OE_EVW_SESS_LSB+:4] != list[i].session)
+      tb_fail($sformatf("event %0d reads %h, expected PAIRING of session %0d", i, d,
+                        list[i].session));
+  end
+  reg_rd(OE_REG_EVENT, d);
+  if (d != 0) tb_fail($sformatf("a 17th event %h from a FIFO of 16", d));
+  ev_lost_known = 4;
+  repeat (4) @(posedge clk);
+  if (irq !== 1'b0) tb_fail("irq high with the event FIFO empty");
+  reg_check(OE_REG_STATUS, 32'h3, 32'h2, "STATUS after the FIFO was emptied");
+  reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN) | (1 << OE_CTRL_PAR_CLEAR));
+  reg_check(OE_REG_STATUS, 32'h3, 0, "STATUS after CONTROL bit 2");
+
+  // a later event is kept
+  begin
+    oe_msg m;
+    m = new_msg(1, 1, 40);
+    build_beats(m);
+    send(m);
+    give_verdict(m, 0, VM_NOW, 0, 1);
+    expect_outcome(m, OE_OUT_PAIRING, "message with a wrong tag after the clear");
+  end
+  repeat (20) @(posedge clk);
+  reg_check(OE_REG_STATUS, 32'h3, 32'h1, "STATUS with one event after the clear");
+  reg_rd(OE_REG_EVENT, d);
+  if (d != ((1 << OE_EVW_VALID) | (1 << OE_EVW_SESS_LSB) | OE_EV_PAIRING))
+    tb_fail($sformatf("event after the clear reads %h, expected PAIRING of session 1", d));
+  for (int i = 0; i < 8; i++) send_msg(i % 4, i % 2, rand_length(), 0, 1, VM_NOW, 5);
+  sess_finish("event_overflow");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1416,6 +1479,7 @@ task automatic run_session(input string name, output bit found);
     "rtx_acked": t_rtx_acked();
     "ignored_commands": t_ignored_commands();
     "open_refused": t_open_refused();
+    "event_overflow": t_event_overflow();
     default: found = 0;
   endcase
 endtask
