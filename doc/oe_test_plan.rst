@@ -768,9 +768,11 @@ Not covered
   frame's first beat, with a tick of slack before and 2 ticks + 2\ :sup:`SESS_AW` + 160
   cycles after. RTT samples and Karn's rule are judged through the model's RTO range, since
   the ports show no RTO.
-* The state in the cycles right after our FIN is not checked, because the specification does
-  not fix when FIN_WAIT_1 or LAST_ACK begins. The tests read those states only while the
-  ACK of the FIN is lost.
+* The state in the cycles right after our FIN is not checked, because the specification
+  shows FIN_WAIT_1 or LAST_ACK from the commit of the FIN without a cycle bound after its
+  last beat. The tests read those states only while the ACK of the FIN is lost.
+* The RST that an abort or a parity reset sends is required within 2,000 or 4,000 cycles, a
+  bound of the tests' own, since the specification gives none.
 * A challenge ACK, like every ACK the rules send "at once", is taken as one offered within
   64 cycles of the segment's last beat, because the specification gives no cycle bound for
   it. rst_rfc5961 prints the delay it measures.
