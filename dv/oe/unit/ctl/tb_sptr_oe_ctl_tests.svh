@@ -171,8 +171,8 @@ task automatic basic_event(int s);
         // the frame of a served request carries rcv_nxt as it stood at its launch
         if (ack_inflight[s]) begin
           ack_inflight[s] = 1'b0;
-          req_served[s][OE_CTL_ACK] = cyc;
           drive_frame(s, OE_CLS_CTL, OE_CTL_ACK, 0, ack_launched[s]);
+          req_served[s][OE_CTL_ACK] = last_frame;
         end else if (ctl_req_ack[s] && !req_mask[s][OE_CTL_ACK]) begin
           // launched now, committed at a later event of the session
           req_mask[s][OE_CTL_ACK] = 1'b1;
