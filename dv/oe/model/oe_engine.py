@@ -265,7 +265,7 @@ class Engine:
         s.srtt, s.timing, s.retries, s.dup, s.walk = None, None, 0, 0, []
         s.fast_due = s.probe_due = False
         s.tw_left = None
-        self.start_timer(s, "syn")
+        s.timer = None
 
     # EVENTS AND TIMERS
 
@@ -297,7 +297,7 @@ class Engine:
                     if s.state == S_TIME_WAIT:
                         s.state = S_CLOSED
                         self.event(s, EV_CLOSED)
-            if s.timer:
+            if s.timer in ("data", "probe", "syn"):
                 s.timer_left -= 1
                 if s.timer_left <= 0:
                     self.expire(s)
@@ -329,8 +329,6 @@ class Engine:
             s.walk = [(seq, m) for end, m, seq in s.sent]
             if s.fin_sent and s.snd_una != s.snd_nxt:
                 s.walk.append(None)
-            if self.fault != "karn_ignored":
-                s.timing = None
         else:
             s.probe_due = True
         if self.fault != "no_backoff":
@@ -743,11 +741,19 @@ class Engine:
                 s.snd_nxt = (s.snd_nxt + 1) & 0xFFFFFFFF
                 s.ack_due = None
                 if s.timer != "data":
-                    self.start_timer(s, "data")
+                    s.timer = None
+                    self.later.append((c + len(self.tx), lambda s=s: s.timer is None
+                                       and s.snd_una != s.snd_nxt and self.start_timer(s, "data")))
                 return True
             if s.syn_due:
                 s.syn_due = False
+                # The SYN's timer starts when the first SYN has been sent (its last beat);
+                # expiries restart it
                 self.send_frame(self.header(s, s.iss, SYN, mss=1460))
+                if s.timer != "syn":
+                    s.timer = "starting"
+                    self.later.append((c + len(self.tx), lambda s=s: s.timer == "starting"
+                                       and self.start_timer(s, "syn")))
                 return True
             if s.ack_due is not None and c >= s.ack_due and s.state in SYNCHRONIZED:
                 s.ack_due = None
@@ -773,6 +779,7 @@ class Engine:
                 item = s.walk.pop(0)
                 if item is None:
                     if s.snd_una != s.snd_nxt:
+                        s.timing = None
                         self.send_frame(self.header(s, s.snd_nxt - 1, FIN | ACK))
                         return True
                     continue
@@ -859,10 +866,14 @@ class Engine:
                 s.ack_due = None
                 s.probe_due = s.fast_due = False
                 self.event(s, EV_PEER_RST)
-            elif lt(s.rcv_nxt, f["seq"]) and lt(f["seq"], (s.rcv_nxt + self.rcv_wnd) & 0xFFFFFFFF):
-                s.ack_due = c + 1
+            else:
+                # Challenged in the window, dropped outside it, counted either way
+                self.drops["segment"] += 1
+                if lt(s.rcv_nxt, f["seq"]) and lt(f["seq"], (s.rcv_nxt + self.rcv_wnd) & 0xFFFFFFFF):
+                    s.ack_due = c + 1
             return
         if f["flags"] & SYN:
+            self.drops["segment"] += 1
             s.ack_due = c + 1
             return
         length = len(f["payload"])
@@ -937,6 +948,7 @@ class Engine:
         self.probe_timer(s)
         if length and s.state not in (S_ESTABLISHED, S_FIN_WAIT_1, S_FIN_WAIT_2):
             if lt(s.rcv_nxt, (f["seq"] + length) & 0xFFFFFFFF):
+                self.drops["segment"] += 1
                 s.ack_due = c + 1
             length = 0
         if length:

@@ -152,6 +152,10 @@ typedef struct {
     uint64_t fast_grace;    /* an ACK advanced snd_una: a fast retransmission may start until */
     uint32_t rtx_end;       /* end of the last data segment sent again */
     int walk_known;         /* the walk began with a frame known to start it */
+    int saved;              /* estimates before a sample that the frame on m_mac may void */
+    uint64_t saved_at;
+    double saved_srtt_lo, saved_srtt_hi, saved_var_lo, saved_var_hi;
+    int saved_rto_lo, saved_rto_hi, saved_have;
     int dropped;            /* a measurement Karn's rule dropped at a retransmission's end */
     uint32_t dropped_end;
     uint64_t dropped_start;
@@ -1033,7 +1037,20 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
         /* A frame still on m_mac may be a retransmission that Karn's rule counts before this
            ACK, and an expiry whose walk has not left may or may not have dropped the
            measurement */
-        rtt_sample(s, cycle, oe.tx_length > 0 || s->timing_doubt || oe.room_doubt);
+        /* A frame on m_mac voids the sample only if it is a retransmission of the session whose
+           last beat comes within the segment window, which its last beat will show */
+        if (oe.tx_length > 0) {
+            s->saved = 1;
+            s->saved_at = cycle;
+            s->saved_srtt_lo = s->srtt_lo;
+            s->saved_srtt_hi = s->srtt_hi;
+            s->saved_var_lo = s->var_lo;
+            s->saved_var_hi = s->var_hi;
+            s->saved_rto_lo = s->rto_lo;
+            s->saved_rto_hi = s->rto_hi;
+            s->saved_have = s->have_srtt;
+        }
+        rtt_sample(s, cycle, s->timing_doubt || oe.room_doubt);
         s->timing = 0;
         s->timing_doubt = 0;
     } else if (s->dropped && SEQ_LE(s->dropped_end, ack) &&
@@ -1124,7 +1141,6 @@ static void advance(uint64_t cycle)
             if (!s->owed)
                 s->owed_since = hi;
             s->owed = 1;
-            s->timing_doubt = s->timing;
             s->prev_lo = NEVER;
         }
         if (s->owed && cycle > sat_add(s->owed_since > quiet ? s->owed_since : quiet, late_window) &&
@@ -1592,6 +1608,27 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
 
     /* Karn's rule drops the measurement at the frame's last beat; an ACK that arrived before
        then but is judged only now still gives its sample */
+    if (s->saved && end <= s->saved_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) {
+        double lo, hi;
+
+        if (s->saved_have) {
+            lo = s->srtt_lo;
+            hi = s->srtt_hi;
+            rtt_union(&lo, &hi, s->saved_srtt_lo, s->saved_srtt_hi);
+            s->srtt_lo = lo;
+            s->srtt_hi = hi;
+            lo = s->var_lo;
+            hi = s->var_hi;
+            rtt_union(&lo, &hi, s->saved_var_lo, s->saved_var_hi);
+            s->var_lo = lo;
+            s->var_hi = hi;
+        } else {
+            s->have_srtt = 2;
+        }
+        s->rto_lo = s->saved_rto_lo < s->rto_lo ? s->saved_rto_lo : s->rto_lo;
+        s->rto_hi = s->saved_rto_hi > s->rto_hi ? s->saved_rto_hi : s->rto_hi;
+    }
+    s->saved = 0;
     if (s->timing) {
         s->dropped = 1;
         s->dropped_end = s->timed_end;
@@ -1765,6 +1802,7 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         if (s->now.state != S_SYN_SENT || hdr->seq != s->iss) {
             oe_error("session %d: SYN at %u in state %d", index, hdr->seq, s->now.state);
         } else if (s->syns++ == 0) {
+            s->start_lo = offered_last;
             s->start_hi = offered_last + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
         } else {
             expiry(index, s, launch, "SYN again", 0);
@@ -1907,6 +1945,8 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
                  hdr.ip_total);
     kind = session_frame(index, &hdr, oe.tx_frame + offset, length, bad_fcs,
                          oe.tx_offered_first, offered, cycle);
+    for (i = 0; i < OE_MAX_SESSIONS; i++)
+        oe.session[i].saved = 0;
     if (bad_fcs)
         count_ip_id(1, 0);
     if (!bad_fcs) {
@@ -2025,9 +2065,8 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
     if (now->state == S_CLOSED)
         return;
 
-    /* RFC 5961. Whether an RST or SYN answered by a challenge ACK, a segment without ACK or one
-       whose ACK is beyond snd_nxt counts as DROP_SEGMENT is open, so those count in the range
-       only. */
+    /* RFC 5961. Every drop by session control counts as DROP_SEGMENT but an RST that closes
+       the session. */
     if (hdr->flags & SPTR_OE_RST) {
         if (hdr->seq == now->rcv_nxt) {
             now->state = S_CLOSED;
@@ -2037,12 +2076,12 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
             s->reset_closed = 1;
             record(s, cycle);
         } else {
-            count_drop(DROP_SEGMENT, 0);
+            count_drop(DROP_SEGMENT, 1);
         }
         return;
     }
     if (hdr->flags & SPTR_OE_SYN) {
-        count_drop(DROP_SEGMENT, 0);
+        count_drop(DROP_SEGMENT, 1);
         return;
     }
 
@@ -2058,13 +2097,13 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         return;
     }
     if (!(hdr->flags & SPTR_OE_ACK)) {
-        count_drop(DROP_SEGMENT, 0);
+        count_drop(DROP_SEGMENT, 1);
         return;
     }
 
     /* ACK */
     if (SEQ_LT(s->snd_nxt, hdr->ack)) {
-        count_drop(DROP_SEGMENT, 0);
+        count_drop(DROP_SEGMENT, 1);
         return;
     }
     if (SEQ_LT(now->snd_una, hdr->ack)) {
@@ -2113,7 +2152,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         changed = 1;
     } else if (length > 0 && SEQ_LT(now->rcv_nxt, hdr->seq + (uint32_t)length)) {
         /* New payload after the peer's FIN or in a closing state is dropped and ACKed */
-        count_drop(DROP_SEGMENT, 0);
+        count_drop(DROP_SEGMENT, 1);
     }
     if (fin && hdr->seq + (uint32_t)length == now->rcv_nxt) {
         now->rcv_nxt++;
@@ -2360,8 +2399,16 @@ static void settle(int kept, int certain)
     arrival_t *a = &oe.arrivals[oe.arrival_head];
 
     if (kept) {
+        session_t *s = &oe.session[a->session];
+        int from = s->history_count, k;
+
         a->doubtful = 0;
         take(a, certain);
+        /* A later copy from the peer may have brought the bytes instead, so what this segment
+           changed is certain only from now */
+        for (k = from; !certain && k < s->history_count; k++)
+            if (s->history[k].sure < oe.cycle)
+                s->history[k].sure = oe.cycle;
     } else {
         count_drop(DROP_NO_ROOM, 1);
     }
