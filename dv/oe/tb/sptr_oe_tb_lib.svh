@@ -424,21 +424,39 @@ function automatic int sent_bytes(int s);
   return n;
 endfunction
 
+// Bytes acknowledged and delivered so far in both directions, to tell slow recovery from none
+function automatic longint stream_progress();
+  longint total;
+  total = 0;
+  for (int s = 0; s < SESSIONS; s++)
+    total += longint'(sptr_oe_v_tx_acked(s)) + sptr_oe_v_rx_length(s) + rx_delivered[s];
+  return total;
+endfunction
+
 // Traffic stopped: records in, every byte acknowledged both ways, and both links quiet for
-// longer than the ACK delay.
+// longer than the ACK delay. It fails once 200,000 cycles pass without a byte acknowledged or
+// delivered either way, or 2,000,000 in all, because a venue that loses a segment may take
+// many of its own timeouts to fill the hole.
 task automatic wait_quiet();
   int quiet;
-  longint start;
+  longint start, moved, progress;
   wait_records();
   quiet = 0;
   start = cyc;
+  moved = cyc;
+  progress = stream_progress();
   while (rst_n && quiet < ack_delay + 64) begin
     @(posedge clk);
     if (mtx_in_frame || m_mac_tvalid || rxd_n != 0 || m_rx_tvalid || !sessions_settled())
       quiet = 0;
     else quiet++;
-    if (cyc - start > 200_000) begin
-      tb_fail("traffic not settled 200,000 cycles after the last record");
+    if ((cyc & 255) == 0 && stream_progress() != progress) begin
+      progress = stream_progress();
+      moved = cyc;
+    end
+    if (cyc - moved > 200_000 || cyc - start > 2_000_000) begin
+      tb_fail($sformatf("traffic not settled %0d cycles after the last record, %0d after the last byte acknowledged or delivered",
+                        cyc - start, cyc - moved));
       for (int s = 0; s < SESSIONS; s++)
         if (sess_known[s] == 1)
           $display("session %0d: SENT %0d bytes, venue received %0d, venue sent %0d, acknowledged %0d",
