@@ -95,7 +95,9 @@ adds:
   ``s_host`` frame of up to 1,514 bytes on ``m_mac`` byte for byte, in order, with a good FCS
 * venue frames with a wrong checksum are no segments: they are kept out of the received
   stream and the segments-received count
-* a cycle watchdog (20,000 cycles without progress) and a cycle limit in every test
+* a cycle watchdog (20,000 cycles without progress) and a cycle limit in every test; the
+  wait for traffic to settle at the end fails after 200,000 cycles without a byte
+  acknowledged or delivered either way, or 2,000,000 in all
 
 Each test prints its target figures where it measures them, the cover points it hit, and one
 summary line (``TEST PASSED`` or ``TEST FAILED``). Any mismatch is an ``$error``.
