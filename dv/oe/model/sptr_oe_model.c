@@ -1053,8 +1053,7 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
         rtt_sample(s, cycle, s->timing_doubt || oe.room_doubt);
         s->timing = 0;
         s->timing_doubt = 0;
-    } else if (s->dropped && SEQ_LE(s->dropped_end, ack) &&
-               s->dropped_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] >= cycle) {
+    } else if (s->dropped && SEQ_LE(s->dropped_end, ack) && cycle < s->dropped_at) {
         uint32_t end = s->timed_end;
         uint64_t start = s->timed_start;
 
@@ -1141,6 +1140,9 @@ static void advance(uint64_t cycle)
             if (!s->owed)
                 s->owed_since = hi;
             s->owed = 1;
+            /* The specification drops the measurement only when the walk sends; the model
+               still allows a drop at the expiry, as an engine that knows the walk will send */
+            s->timing_doubt = s->timing;
             s->prev_lo = NEVER;
         }
         if (s->owed && cycle > sat_add(s->owed_since > quiet ? s->owed_since : quiet, late_window) &&
