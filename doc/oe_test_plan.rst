@@ -648,8 +648,14 @@ Not covered by the unit testbench:
 * Commands are timed from ``cmd_ready``, so their bound is looser than the specification's,
   which counts from the register port. The lower bound (nothing shown before ``c + 1``) is
   not checked.
-* ``ctl_rtx_limit`` of a fast retransmit, and the retransmission walk itself (the walker is
-  not in the bench).
+* ``ctl_rtx_limit`` of a fast retransmit. The walker and the framer are stand-ins that
+  resend what the model lists, so the real walk is not checked here.
+* An expiry that nothing can show (its request still raised) is taken as passed when its
+  window ends, and a retry reset after such expiries takes them all as passed, so their
+  timing is not checked.
+* The random runs never drive an event of a session within 20 cycles before its expiry
+  window or within 6 cycles of a take or ``T`` of its retransmissions, so those meetings are
+  left to the directed tests (``fin_race``) and the top-level tests.
 * Readings the bench leaves open accept either outcome: whether a payload or a FIN breaks a
   run of duplicate ACKs, whether a probe owed when the window opens or when the first FIN
   commits is still sent, the ``RTO`` after SYN retries, and a walk on an expiry with only the
