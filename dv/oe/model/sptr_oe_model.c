@@ -968,6 +968,11 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
         /* The timer may have expired just before an ACK restarted or stopped it */
         if (s->prev_lo != NEVER && launch >= s->prev_lo && s->prev_lo <= s->prev_until) {
             before_ack = 1;
+            /* The walk of an expiry already counted, which the ACK overtook */
+            if (s->prev_lo == 0) {
+                s->prev_lo = NEVER;
+                return 1;
+            }
         } else {
             oe_error("session %d: %s launched at %llu, before its %s timer could expire at %llu "
                      "(RTO %d to %d ticks)", index, what, (unsigned long long)launch,
