@@ -136,7 +136,9 @@ An accepted message is stored in the session's send buffer from a word boundary,
 resolved without being sent, or when every byte of its segment has been acknowledged. Space
 returns in message order within a session: a message's space is free at the latest
 2\ :sup:`SESS_AW` + 8 cycles after it became freeable and the space of the session's message
-before it was free, and never earlier than the cycle after it became freeable.
+before it was free, and never earlier than the cycle after it became freeable. A segment that
+is acknowledged while it is being retransmitted becomes freeable only once the retransmitted
+frame's last beat has been offered, because its words are still being read.
 
 Verdict port
 ------------
@@ -240,7 +242,9 @@ Frames leave one at a time. Between frames the engine picks the next one in this
 #. retransmissions;
 #. frames from ``s_host``.
 
-A lower class waiting while 8 frames of higher classes have left in a row goes next. While
+A lower class waiting while 8 frames of higher classes have left in a row goes before any
+further frame of a higher class; of several such classes the lowest goes first, so a waiting
+frame sees at most 8 frames of higher classes leave ahead of it. While
 ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
 queued, and those that resolve without a frame still resolve.
 
@@ -530,8 +534,9 @@ Timers count ticks of ``PRESCALE + 1`` cycles. Each session's timers are examine
 tick at which it falls due; its frames, state change and event follow from 3 cycles after
 that. A timer starts when the commit of the frame that starts it is processed, so the SYN's
 timer starts when the SYN has been sent, not at the open command, and nothing times a SYN that
-transmit enable holds back. Likewise the session shows FIN_WAIT_1 or LAST_ACK from the
-commit of its FIN, and ESTABLISHED or CLOSE_WAIT with intake closed until then.
+transmit enable holds back. Likewise the session shows FIN_WAIT_1 or LAST_ACK from a cycle
+in ``T + 1`` to ``T + 8`` of its FIN frame, and ESTABLISHED or CLOSE_WAIT with intake closed
+until then.
 
 RTT samples are whole ticks, from the tick count when the timed frame's commit is processed
 to the one when the covering ACK is, saturated at 65,535. ``SRTT`` and ``RTTVAR`` are kept in
@@ -585,6 +590,9 @@ receive buffer                     the packet is delivered with ``m_rx_tuser`` s
 receive-side host FIFO             the frame is delivered with ``m_host_tuser`` set on its last
                                    beat, PARITY event with session 0
 transmit-side host FIFO            the frame is sent with a bad FCS, PARITY event with session 0
+length word of a host FIFO         the frame and every whole frame held behind it are dropped
+                                   uncounted, PARITY event with session 0; frames written later
+                                   are unaffected
 ================================== ==========================================================
 
 A session reset by parity is closed as the abort command closes it, with the PARITY event
@@ -629,7 +637,14 @@ The reset passes through a two-stage synchronizer, so the engine leaves reset tw
 in reset through edge 2, and the cycle that ends at edge 3 is the first cycle after reset. The
 register port takes an access offered in the first cycle after reset no later than in the
 third cycle after reset (edge 5). A read of an unmapped address
-returns zero with OKAY, and a write to it or to a read-only register is ignored with OKAY.
+returns zero with OKAY, and a write to it or to a read-only register is ignored with OKAY. A
+write changes only the bytes whose ``s_axil_wstrb`` bit is set. A read of COMMAND returns zero,
+and a write to it takes effect only when the value written, with its strobes, is 1, 2 or 3.
+
+A counted event is in its counter from at most 8 cycles after it: a received frame's last
+beat on ``s_mac``, a message's resolution (its status record may still wait for ``m_sts``), a
+frame's last beat taken on ``m_mac`` or ``m_host``. A read returns the count as it stood in the
+cycle after its address was taken.
 MAC addresses are split with bytes 0 and 1 (first on the wire) in bits 15:0 of ``_HI``, byte
 0 in bits 15:8, and bytes 2 to 5 in ``_LO``, byte 2 in bits 31:24. IP addresses have their
 first octet in bits 31:24.
@@ -666,7 +681,8 @@ address      name             type description
 0x140        CNT_DROP         RO   9 counters, one per drop cause, at 0x140 + 4 × cause
 0x180        CNT_HOST_RX      RO   frames delivered on ``m_host``
 0x184        CNT_HOST_TX      RO   frames sent from ``s_host``
-0x188        CNT_PAIRING      RO   verdict tag mismatches
+0x188        CNT_PAIRING      RO   PAIRING outcomes; a wrong-tag verdict discarded against a
+                                   message already resolved is not counted
 0x18C        CNT_HOST_TX_DROP RO   frames from ``s_host`` longer than 1,514 bytes, dropped
 0x200        CNT_SESSION      RO   per session at 0x200 + 16 × session: messages sent (+0),
                                    segments retransmitted (+4), segments received (+8), the
