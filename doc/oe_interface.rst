@@ -458,7 +458,8 @@ that commits while none is being timed is timed until an acceptable ACK covers i
 byte. A measurement is dropped when the session retransmits anything (Karn's rule): when a
 retransmitted segment's last beat is offered on ``m_mac``, or a FIN or SYN is sent again. An
 expiry alone does not drop it, because its walk may find everything acknowledged before it
-sends. A
+sends. An ACK that takes effect while a retransmission of the session is
+being sent (between its launch and its last beat) gives no sample either. A
 sample ``R`` updates ``SRTT`` and ``RTTVAR`` as RFC 6298 section 2 says (the first sample sets
 ``SRTT = R``, ``RTTVAR = R/2``; later ones use alpha 1/8 and beta 1/4), and ``RTO`` becomes
 ``SRTT + max(1, 4 × RTTVAR)`` held between ``RTO_MIN`` and ``RTO_MAX``.
