@@ -126,6 +126,7 @@ typedef struct {
     uint64_t start_hi;
     uint64_t prev_lo;       /* earliest expiry of the timer an ACK restarted or stopped */
     uint64_t prev_until;    /* that expiry could still come before the ACK took effect */
+    int prev_sampled;       /* that ACK gave an RTT sample, which sets RTO after the expiry */
     int rto_lo;
     int rto_hi;
     double srtt_lo, srtt_hi, var_lo, var_hi;
@@ -987,7 +988,9 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
         oe_error("session %d: %s on expiry %d, where RETRY_MAX %d asks for %s", index, what,
                  s->retries_lo + 1, oe.retry_max,
                  s->timer == TM_SYN ? "OPEN_FAILED and no SYN" : "an RST");
-    double_rto(s);
+    /* An expiry just before an ACK that gave a sample: the sample sets RTO after the doubling */
+    if (!(before_ack && s->prev_sampled))
+        double_rto(s);
     s->prev_lo = NEVER;
     s->owed = 0;
     if (before_ack) {
@@ -1038,7 +1041,9 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
         s->prev_until = s->owed || oe.room_doubt ? NEVER : late;
     }
     s->owed = 0;
+    s->prev_sampled = 0;
     if (s->timing && SEQ_LE(s->timed_end, ack)) {
+        s->prev_sampled = 1;
         /* A frame still on m_mac may be a retransmission that Karn's rule counts before this
            ACK, and an expiry whose walk has not left may or may not have dropped the
            measurement */
