@@ -1683,6 +1683,24 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         break;
     }
 
+    /* The next segment of a walk that may as well begin the walk of a later expiry: both are
+       allowed, the expiry counted only at most */
+    if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end) && oldest &&
+        s->timer == TM_DATA && !s->owed && !s->timer_lost && launch >= expiry_lo(s)) {
+        uint64_t hi = expiry_hi(s);
+
+        s->retries_hi++;
+        s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
+        if (launch < hi)
+            hi = launch;
+        if (hi > s->start_hi)
+            s->start_hi = hi;
+        s->walk_next = seq + (uint32_t)length;
+        s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
+        s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        return;
+    }
+
     /* The next segment of a walk, unless it starts a new walk on a later expiry */
     if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end) &&
         !(oldest && s->timer == TM_DATA && (s->owed || launch >= expiry_lo(s)))) {
