@@ -736,7 +736,10 @@ Retransmission walker
 
 ``sptr_oe_rtx`` takes ctl's requests (``ctl_rtx_valid`` with the session, the limit and the
 one-segment flag). One request waits per session, and a newer one replaces its limit and flag.
-A request for the session being walked restarts that walk from the reclaimer's head. Whenever
+A request for the session being walked restarts that walk from the reclaimer's head. A
+one-segment request that meets an expiry's request or walk of its session keeps that limit and
+only restarts the walk from the head, whose first segment is the oldest unacknowledged one,
+so a third duplicate ACK never cuts an expiry's walk short. Whenever
 no walk is on, a rotating priority pick starts the first waiting session that is not CLOSED,
 counting from the session after the last one started. One walk reads at a time, and after
 each offer taken it steps aside: its read and word pointers are kept, and the session waits

@@ -239,6 +239,15 @@ module sptr_oe_rtx #(
 
   assign start = !walk_q && scan_hit;
   assign start_req = ctl_rtx_valid && req_sess == scan_q;
+
+  // A fast-retransmit request that meets a waiting, parked or running expiry walk of its
+  // session keeps that walk's limit and only restarts it from the head, whose first segment is
+  // the oldest unacknowledged one. Taking its flag would cut the expiry's walk short.
+  wire start_keep;
+  wire walk_keep;
+
+  assign start_keep = ctl_rtx_one && !pend_one_q[scan_q];
+  assign walk_keep = ctl_rtx_one && !walk_one_q;
   assign park = rtx_take && offer_q && !walk_one_q && !flush;
 
   // The reclaimer may pass a parked walk once its retransmissions have reached T. Everything it
@@ -254,10 +263,12 @@ module sptr_oe_rtx #(
     for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_pend
       localparam [SESS_AW-1:0] SESS_ID = sess_index;
       wire req_here;
+      wire keep_here;
       wire start_here;
       wire park_here;
 
       assign req_here   = ctl_rtx_valid && req_sess == SESS_ID && !req_hit_walk;
+      assign keep_here  = ctl_rtx_one && pend_q[sess_index] && !pend_one_q[sess_index];
       assign start_here = start && scan_q == SESS_ID;
       assign park_here  = park && walk_sess_q == SESS_ID;
 
@@ -277,7 +288,7 @@ module sptr_oe_rtx #(
             pend_q[sess_index]   <= 1'b1;
             resume_q[sess_index] <= 1'b1;
           end
-          if (req_here) begin
+          if (req_here && !keep_here) begin
             pend_one_q[sess_index] <= ctl_rtx_one;
           end else if (park_here) begin
             pend_one_q[sess_index] <= 1'b0;
@@ -286,7 +297,7 @@ module sptr_oe_rtx #(
       end
 
       always @(posedge clk) begin
-        if (req_here) begin
+        if (req_here && !keep_here) begin
           pend_limit_q[sess_index] <= ctl_rtx_limit;
         end else if (park_here) begin
           pend_limit_q[sess_index] <= walk_limit_q;
@@ -320,15 +331,17 @@ module sptr_oe_rtx #(
     end else if (start) begin
       walk_q       <= 1'b1;
       walk_sess_q  <= scan_q;
-      walk_limit_q <= start_req ? ctl_rtx_limit : pend_limit_q[scan_q];
-      walk_one_q   <= start_req ? ctl_rtx_one : pend_one_q[scan_q];
+      walk_limit_q <= (start_req && !start_keep) ? ctl_rtx_limit : pend_limit_q[scan_q];
+      walk_one_q   <= (start_req && !start_keep) ? ctl_rtx_one : pend_one_q[scan_q];
       load_q       <= start_req || !resume_q[scan_q] || resume_behind;
       rd_ptr_q     <= resume_ptr_q[scan_q];
       word_ptr_q   <= resume_word_q[scan_q];
     end else if (req_hit_walk) begin
-      walk_limit_q <= ctl_rtx_limit;
-      walk_one_q   <= ctl_rtx_one;
-      load_q       <= 1'b1;
+      if (!walk_keep) begin
+        walk_limit_q <= ctl_rtx_limit;
+        walk_one_q   <= ctl_rtx_one;
+      end
+      load_q <= 1'b1;
     end else if (walk_closed || late_take || c_bad || c_last || walk_done || (rtx_take && offer_q)) begin
       walk_q <= 1'b0;
       load_q <= 1'b0;
