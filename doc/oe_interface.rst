@@ -475,13 +475,23 @@ check clears the count.
 
 With data in flight, the third ACK in a row equal to ``snd_una`` without payload resends the
 oldest unacknowledged segment once, without touching the timer or ``RTO``; the count of
-duplicates then starts again. An ACK that advances ``snd_una`` clears it.
+duplicates then starts again. An ACK that advances ``snd_una`` clears it. A duplicate is an
+acceptable segment without payload (a bare FIN included) whose ACK is ``snd_una`` while data
+other than the FIN is in flight, in any state that takes ACKs; a segment with payload and a
+dropped segment leave the count alone. When an expiry's walk starts before a fast
+retransmission has been sent, the walk resends the oldest segment first and the fast
+retransmission is no longer owed. An expiry with only the FIN in flight sends the FIN again
+and nothing else. The SYN-ACK leaves ``RTO`` as the SYN's expiries doubled it, until the
+first RTT sample.
 
 When the peer's window is zero in ESTABLISHED or CLOSE_WAIT with nothing in flight, the
 timer runs for window probes: each expiry sends a probe, a zero-length segment at
 ``snd_una − 1`` that the peer must answer, doubles ``RTO`` up to ``RTO_MAX`` and counts like
 any expiry, so probes go on while the peer answers and only silence reaches ``RETRY_MAX``.
-The probe timer stops when the window opens.
+The probe timer stops when the window opens; a probe already owed is still sent. An answer
+to a probe that leaves the window at zero clears the count but does not restart the timer.
+Probes go on while a close waits for queued messages, and a probe owed when the FIN commits
+is still sent.
 
 Retransmitted data segments are counted per session (``CNT_SESSION`` + 4); SYNs, FINs and
 probes sent again are not.
