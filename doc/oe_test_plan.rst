@@ -303,8 +303,8 @@ builds.
        counters equal what the ports showed, every counter is inside the model's range, and
        every session is ESTABLISHED with ``SND_UNA``, ``SND_NXT`` and ``RCV_NXT`` equal to the
        model's. Run at full size, at 4 sessions with 64-word buffers and 8 descriptors, with
-       4-entry launch queue and verdict FIFO, and once at full size without impairments
-       (timers at their reset values).
+       4-entry launch queue and verdict FIFO, at 8 sessions, once with impairments up to
+       5 %, and once at full size without impairments (timers at their reset values).
      -
    * - host_load
      - Receive side: 300 frames for the host (non-IPv4, UDP, TCP to no session; a quarter of
