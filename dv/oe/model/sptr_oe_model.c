@@ -1047,9 +1047,9 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
         /* A frame still on m_mac may be a retransmission that Karn's rule counts before this
            ACK, and an expiry whose walk has not left may or may not have dropped the
            measurement */
-        /* A frame on m_mac voids the sample only if it is a retransmission of the session whose
-           last beat comes within the segment window, which its last beat will show */
-        if (oe.tx_length > 0) {
+        /* A retransmission of the session on m_mac or about to start may void the sample, which
+           its last beat will show */
+        {
             s->saved = 1;
             s->saved_at = cycle;
             s->saved_srtt_lo = s->srtt_lo;
@@ -1620,7 +1620,10 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
 
     /* Karn's rule drops the measurement at the frame's last beat; an ACK that arrived before
        then but is judged only now still gives its sample */
-    if (s->saved && end <= s->saved_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) {
+    /* The ACK came between the frame's go (up to 16 cycles before its first beat) and its
+       last beat */
+    if (s->saved && launch <= s->saved_at + 16 &&
+        s->saved_at <= end + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) {
         double lo, hi;
 
         if (s->saved_have) {
@@ -1976,7 +1979,8 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
     kind = session_frame(index, &hdr, oe.tx_frame + offset, length, bad_fcs,
                          oe.tx_offered_first, offered, cycle);
     for (i = 0; i < OE_MAX_SESSIONS; i++)
-        oe.session[i].saved = 0;
+        if (cycle > oe.session[i].saved_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] + 64)
+            oe.session[i].saved = 0;
     if (bad_fcs)
         count_ip_id(1, 0);
     if (!bad_fcs) {
