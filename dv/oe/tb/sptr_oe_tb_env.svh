@@ -1112,8 +1112,8 @@ task automatic rx_frame_done();
     end
   end
   if ($test$plusargs("trace") && flags[OE_TCP_ACK])
-    $display("trace: venue ack session %0d ack %h window %0d at %0d", s,
-             {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]},
+    $display("trace: venue ack session %0d seq %h length %0d ack %h window %0d at %0d", s, seq,
+             plen, {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]},
              {rxd_bytes[48], rxd_bytes[49]}, rxd_last_cyc);
   // A SYN in a synchronized state is only challenged, so only a SYN-ACK starts the stream.
   if (flags[OE_TCP_SYN] && !flags[OE_TCP_ACK]) return;
