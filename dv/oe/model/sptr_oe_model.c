@@ -138,6 +138,8 @@ typedef struct {
     int retries_hi;
     int timer_lost;         /* an expiry went unseen: timer checks off until the next restart */
     int owed;               /* an expiry passed whose frame has not been seen */
+    int owed_walk;          /* a walk of a passed expiry may still be under way, up to */
+    uint32_t owed_limit;
     uint64_t owed_since;
     int timing_doubt;       /* the timed segment may have been sent again */
     uint64_t rst_since;     /* a retry reset owes its RST from here */
@@ -1150,6 +1152,8 @@ static void advance(uint64_t cycle)
             if (!s->owed)
                 s->owed_since = hi;
             s->owed = 1;
+            s->owed_walk = 1;
+            s->owed_limit = s->snd_nxt - (uint32_t)s->fin_sent;
             /* The specification drops the measurement only when the walk sends; the model
                still allows a drop at the expiry, as an engine that knows the walk will send */
             s->timing_doubt = s->timing;
@@ -1707,6 +1711,10 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
     /* The next segment of a walk, unless it starts a new walk on a later expiry */
     if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end) &&
         !(oldest && s->timer == TM_DATA && (s->owed || launch >= expiry_lo(s)))) {
+        /* A walk taken for an older one may be that of a later expiry, with its later limit */
+        if (s->owed_walk && SEQ_LT(s->walk_end, s->owed_limit))
+            s->walk_end = s->owed_limit;
+        s->owed_walk = 0;
         /* The oldest segment may as well begin the walk of an expiry that came just before an
            ACK restarted the timer */
         if (oldest && s->prev_lo != NEVER && launch >= s->prev_lo && s->prev_lo <= s->prev_until)
@@ -1768,6 +1776,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
         s->walk_known = 1;
+        s->owed_walk = 0;
     }
     if (was != TM_DATA)
         s->timer = was;
