@@ -16,7 +16,7 @@ import sys
 
 UNITS = ["rx", "tx", "tbl", "csr", "date", "accr", "expo", "chk", "xrx", "oot", "scheduler"]
 OE_UNITS = ["oe_txin", "oe_sbuf", "oe_txsched", "oe_txfrm", "oe_rx", "oe_rbuf", "oe_rxdel",
-            "oe_ctl", "oe_csr"]
+            "oe_ctl", "oe_csr", "oe_rtx", "oe_hostrx", "oe_hosttx"]
 
 # Suites and the test each unit's rows run, before the keyword rules below.
 UNIT_SUITE = {"date": "date:bench:1", "accr": "accr:bench:1"}
@@ -32,6 +32,8 @@ UNIT_DEFAULT_TEST = {
     "scheduler": "random",
 }
 UNIT_DEFAULT_TEST.update({unit: "oe:plain_spec_random" for unit in OE_UNITS})
+UNIT_DEFAULT_TEST.update({"oe_rtx": "oe:stress_random", "oe_hostrx": "oe:host_load",
+                          "oe_hosttx": "oe:host_load"})
 
 # First matching rule picks the top-level test (unit, regular expression on the statement).
 TEST_RULES = [
@@ -51,6 +53,20 @@ TEST_RULES = [
     ("chk", r"perr|parity", "parity"),
     ("chk", r"bucket|token|level|bkt", "bucket"),
     ("chk", r"kill", "kill"),
+    # Rows of the engine's second step run against the tests of its features.
+    ("oe_ctl", r"sptr_oe_ctl_rcl", "oe:rtx_acked:321"),
+    ("oe_ctl", r"sptr_oe_ctl(_rule|_tmr|_arb)?\.v ", "oe_ctl:proto:26"),
+    ("oe_rtx", r".", "oe:stress_random:202"),
+    ("oe_hostrx", r".", "oe:host_load:205"),
+    ("oe_hosttx", r".", "oe:host_load:205"),
+    ("oe_txfrm", r"host|htx", "oe:host_load:205"),
+    ("oe_txfrm", r".", "oe:stress_random:202"),
+    ("oe_txsched", r"host", "oe:host_load:205"),
+    ("oe_txsched", r"rtx|epoch|starv|due", "oe:stress_random:202"),
+    ("oe_txin", r"busy|epoch|word_tail|ring_empty", "oe:stress_random:202"),
+    ("oe_rxdel", r"par|perr|tuser", "oe:parity:214"),
+    ("oe_csr", r"first|after_reset|ready_q", "oe:reset_ports:201"),
+    ("oe_csr", r"top_ev|hrx|htx|host|rtx", "oe:stress_random:202"),
     ("oe_csr", r".", "oe:counters"),
     ("oe_rx", r"room|rbuf|wr_base|ring", "oe:rx_overflow"),
     ("oe_rxdel", r".", "oe:backpressure"),
