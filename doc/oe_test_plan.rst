@@ -327,7 +327,8 @@ builds.
        with a send verdict; the frame must end with a bad FCS, the record be PARITY, the
        PARITY event of its session come, the session stay ESTABLISHED and the next message be
        SENT at the same sequence number. ``sbuf_rtx``: the first word of a SENT message the
-       venue does not acknowledge, ``desc``: its descriptor in both copies; the session must
+       venue does not acknowledge, ``desc``: its descriptor in both copies (with
+       ``+desc_copy=rcl``, seed 220, in the reclaimer's copy alone); the session must
        be reset (PARITY event, CLOSED, RST|ACK at ``snd_nxt`` within 4,000 cycles, waited for
        before the session is opened again because an open drops an RST still owed), and after
        ``desc`` the reopened session, with the venue holding its ACKs, must take 512-byte
@@ -792,7 +793,8 @@ Not covered
   ``s_host`` frame's last beat was taken, because the ports do not show when the frame is
   whole in the FIFO.
 * The descriptor parity case can only see a read of the corrupted word; whether the
-  reclaimer or the retransmission walker made it is not visible at the ports.
+  reclaimer or the retransmission walker made it is not visible at the ports. Seed 220 flips
+  the reclaimer's copy alone; no run flips the walker's copy alone.
 * A packet on ``m_rx`` is credited to the earliest segment that holds its first byte and
   arrived after the previous packet's segment. When a dropped segment and its retransmission
   both qualify, the packet is credited to the dropped copy, so the receive room check can miss

@@ -917,15 +917,21 @@ task automatic parity_sbuf_rtx(int s);
   parity_record_check(PAR_SBUF, address, what);
 endtask
 
-// A SENT message whose descriptor fails parity in both copies while the venue holds its ACK.
-// The session is reset, and the descriptor's words stay taken until the engine is reset: with
-// the venue holding its ACKs, the reopened session then takes 512-byte messages only until
-// the buffer less those words is full.
+// A SENT message whose descriptor fails parity in both copies (or, with +desc_copy=rcl, in
+// the copy the reclaimer reads) while the venue holds its ACK. The session is reset, and the
+// descriptor's words stay taken until the engine is reset: with the venue holding its ACKs,
+// the reopened session then takes 512-byte messages only until the buffer less those words
+// is full.
 task automatic parity_desc(int s);
   oe_msg m;
-  int address, lost, taken, fit;
-  string what;
+  int address, lost, taken, fit, copy_ram;
+  string what, copy;
   what = "parity, descriptor";
+  copy_ram = PAR_DESC;
+  if ($value$plusargs("desc_copy=%s", copy) && copy == "rcl") begin
+    copy_ram = PAR_DESC_RCL;
+    what = "parity, descriptor, reclaimer's copy";
+  end
 
   // The reopened session starts with an RTO far beyond the refill below, because a
   // retransmission would make the venue acknowledge at once and free words.
@@ -943,7 +949,7 @@ task automatic parity_desc(int s);
     return;
   end
   par_mark = tx_segs.size();
-  par_flip(PAR_DESC, address, 0);
+  par_flip(copy_ram, address, 0);
   sptr_oe_parity(PAR_DESC, s, msg_index(m), cyc);
   ev_expect(s, OE_EV_PARITY);
   parity_session_reset(s, what);
