@@ -161,7 +161,7 @@ model-%:
 # MUTANTS
 # The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/ and run
 # against its test; the units listed here have joined CI.
-MUTANT_UNITS ?= rx,tx,tbl,csr,date,accr,expo,chk,xrx,oot,scheduler,oe_txin,oe_sbuf,oe_txsched,oe_txfrm,oe_rx,oe_rbuf,oe_rxdel,oe_ctl,oe_csr
+MUTANT_UNITS ?= rx,tx,tbl,csr,date,accr,expo,chk,xrx,oot,scheduler,oe_txin,oe_sbuf,oe_txsched,oe_txfrm,oe_rx,oe_rbuf,oe_rxdel,oe_ctl,oe_csr,oe_rtx,oe_hostrx,oe_hosttx
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --sim-cmd '$(SIM_CMD)' --param-fmt='$(SIM_PARAM)' $(SUITES) \
