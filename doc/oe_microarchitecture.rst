@@ -4,18 +4,20 @@ Order-entry engine microarchitecture
 The engine is a set of one-clock pipelines sized for back-to-back minimum frames in both
 directions. ``sptr_oe`` is the top. It holds the two-stage reset synchronizer
 (``sptr_rst_sync``), the merge of the parity reports with the session resets they cause and
-the count of the host FIFOs' events, and wires the units below. The send buffer and the receive buffer are modules of their own, placed
-between their writer and their reader. The descriptor fate RAM sits inside the framer. Every
-RAM is behind the project's wrappers (``sptr_ram_sp``, ``sptr_ram_2p``), whose read data is
-registered.
+the count of the host FIFOs' events, and wires the units below. The send buffer and the
+receive buffer are modules of their own, placed between their writer and their reader. The
+descriptor fate RAM sits inside the framer. Every RAM is behind the project's wrappers
+(``sptr_ram_sp``, ``sptr_ram_2p``), whose read data is registered.
 
 ::
 
-   s_app ─► txin ─► sbuf ───────────────────────────► txfrm ─► m_mac
-   s_vrd ─►  │ launch queue, verdict FIFO ─► txsched ─┘  │ └─► m_sts
-             │          ▲ free                ▲ requests  │ commits, fate RAM reads
-   s_mac ─► rx ─► rbuf ─► rxdel ─► m_rx       │           ▼
-             └─ segment events ─► ctl (session state, reclaimer) ◄── commands ── csr ◄─► s_axil
+   s_app ─► txin ─► sbuf ─────────────────────────────► txfrm ─► m_mac
+   s_vrd ─►  │ launch queue, verdict FIFO ─► txsched ─┘ ▲ │ └─► m_sts
+             │       ▲ free        rtx, rcl ─┘ ▲ requests │ │ commits, fate RAM reads
+   s_host ─► hosttx ─┼──────────────────────────┼─────────┘ ▼
+   s_mac ─► rx ─► rbuf ─► rxdel ─► m_rx         │
+             ├─ host beats ─► hostrx ─► m_host  │
+             └─ segment events ─► ctl (session state, timers) ◄── commands ── csr ◄─► s_axil
                                    └─ delivery commands to rxdel, events, read-back ─► csr ─► irq
 
 ======================= ================= ===============================================
@@ -1254,177 +1256,5 @@ rxdel relies on ctl for one delivery command per kept frame, in ring order. The 
 RAM holds 2\ :sup:`RBUF_AW−2` commands and never overflows, because a kept frame takes at least
 four words of the ring.
 
-ctl and txfrm may pulse their events in the same cycle and in every cycle, and csr takes both.
-
-Second step: new and changed interfaces
----------------------------------------
-
-This section fixes the interfaces that retransmission, close, abort, RST handling, the
-timers, the host path and parity add. It is the contract between the units while they are
-built; each unit's section above is brought up to date as it lands.
-
-Placement changes. The reclaimer ``sptr_oe_ctl_rcl`` moves from ``sptr_oe_ctl`` to the top,
-beside the new retransmission walker ``sptr_oe_rtx``. The descriptor fate RAM is kept twice
-inside ``sptr_oe_txfrm_res``, written together, one read port for the reclaimer and one for
-the walker. The host FIFOs are two new units, ``sptr_oe_hostrx`` (receive side, to
-``m_host``) and ``sptr_oe_hosttx`` (transmit side, from ``s_host``), both in the top. ctl gets
-a timer scan, ``sptr_oe_ctl_tmr``.
-
-Descriptor fate word, 60 bits: ``{parity, sum[15:0], sent, length[9:0], seq[31:0]}`` with
-``seq`` in 31:0, ``length`` in 41:32, ``sent`` in 42, the payload sum in 58:43 and even
-parity over bits 58:0 in bit 59. Readers get ``fate_rd_data`` (59) and ``fate_rd_perr`` (1)
-the cycle after the read.
-
-ctl
-~~~
-
-====================== ============ ============= =================================================
-signal                 width        from → to     meaning
-====================== ============ ============= =================================================
-``csr_prescale``       16           csr → ctl     timer tick every PRESCALE + 1 cycles
-``csr_rto_min``        16           csr → ctl
-``csr_rto_max``        16           csr → ctl
-``csr_retry_max``      4            csr → ctl
-``csr_time_wait``      16           csr → ctl
-``txin_busy``          NS           txin → ctl    the launch queue holds a message of the session
-                                                  (FIN waits for it to clear)
-``sess_rst``           NS           top → ctl     one-cycle pulses: a parity error resets the
-                                                  session; ctl keeps a pending flag per session
-``ctl_epoch``          NS           ctl → txin,   toggles at every accepted open
-                                    txsched
-``ctl_rtx_valid``      1            ctl → rtx     start a retransmission walk
-``ctl_rtx_sess``       4            ctl → rtx
-``ctl_rtx_limit``      32           ctl → rtx     ``frm_snd_nxt`` sampled at the expiry: only
-                                                  segments starting below it are resent
-``ctl_rtx_one``        1            ctl → rtx     fast retransmit: the oldest unacknowledged
-                                                  segment only
-``ctl_req_fin``        NS           ctl → txsched FIN owed (first or again)
-``ctl_req_rst``        NS           ctl → txsched RST owed
-``ctl_req_probe``      NS           ctl → txsched window probe owed
-``frm_sent_end``       32           txfrm → ctl   with ``frm_sent``: the sequence number after the
-                                                  frame (``seq + length`` of a message, ``seq + 1``
-                                                  of a first FIN or a SYN, else ``snd_nxt``)
-``frm_rtx_done``       1            txfrm → ctl   at ``T`` of every retransmission, with
-                                                  ``frm_rtx_done_sess`` (4): Karn's rule
-``rtx_take``           1            txsched → ctl the RTX go, with the walker's ``rtx_sess`` (4)
-====================== ============ ============= =================================================
-
-``ctl_rtx_req`` is removed. The control requests keep their rule: up until ctl has
-processed the ``frm_sent`` of the frame that serves them, and down for at least one cycle
-before they are raised again. ``frm_sent`` pulses for message, control (ACK, SYN, FIN, RST,
-probe) frames, and never for retransmissions or host frames. ``ctl_data_ok`` falls when a
-close or abort is taken. ``ctl_ev_code`` now carries every ctl event: OPENED, OPEN_FAILED,
-PEER_FIN, CLOSED, PEER_RST, RETRY_RESET, ABORTED, and PARITY for a session reset by parity.
-
-Reclaimer and walker
-~~~~~~~~~~~~~~~~~~~~
-
-====================== ====================== ============= ==========================================
-signal                 width                  from → to     meaning
-====================== ====================== ============= ==========================================
-``rcl_fate_rd``        1                      rcl → txfrm   unchanged
-``rcl_fate_addr``      SESS_AW + DESC_AW      rcl → txfrm
-``fate_rd_data``       59                     txfrm → rcl   fate word without parity
-``fate_rd_perr``       1                      txfrm → rcl   its parity failed
-``rtx_fate_rd``        1                      rtx → txfrm   read of the walker's copy
-``rtx_fate_addr``      SESS_AW + DESC_AW      rtx → txfrm
-``rtx_fate_data``      59                     txfrm → rtx   the cycle after the read
-``rtx_fate_perr``      1                      txfrm → rtx
-``rcl_head``           NS × (DESC_AW + 1)     rcl → rtx     each session's oldest unfreed descriptor
-``rcl_whead``          NS × SBUF_AW           rcl → rtx     its first send buffer word
-``rtx_hold``           NS                     rtx → rcl     the reclaimer frees nothing of the
-                                                            session: a walk is on it or one of its
-                                                            retransmissions is between go and ``T``
-``ctl_state``          NS × 4                 ctl → rcl     in CLOSED every resolved descriptor is
-                                                            freed
-``rtx_valid``          1                      rtx → txsched a retransmission is ready
-``rtx_sess``           4                      rtx → txsched
-``rtx_len``            10                     rtx → txsched
-``rtx_desc``           DESC_AW                rtx → txsched
-``rtx_start``          SBUF_AW                rtx → txsched first word
-``rtx_seq``            32                     rtx → txsched
-``rtx_sum``            16                     rtx → txsched payload sum
-``rtx_take``           1                      txsched → rtx the go of class RTX; ``rtx_valid``
-                                                            falls in the next cycle at least
-``rcl_perr_valid``,    1, 1                   rcl, rtx →    a fate word failed parity; with
-``rtx_perr_valid``                            top           ``*_perr_sess`` (4) and ``*_perr_addr``
-                                                            (SESS_AW + DESC_AW)
-====================== ====================== ============= ==========================================
-
-The walker takes one request per session (a newer request of a session replaces a waiting
-one, and restarts a walk in progress from the head), serves sessions in turn, and walks the
-ring from ``rcl_head`` towards ``frm_res_count``: a descriptor that is dead, or whose end is
-at or below ``ctl_snd_una``, is passed over with its words; one that is sent and starts below
-the limit is offered; the walk ends at the first descriptor at or beyond the limit, at the
-resolution count, or after one offer when ``ctl_rtx_one`` was set.
-
-txsched, txin
-~~~~~~~~~~~~~
-
-``sched_seq`` (32, to txfrm) carries ``rtx_seq`` with a go of class RTX, and ``sched_sum`` and
-``sched_len`` carry its sum and length. txsched's inputs ``host_valid`` and ``host_bytes``
-come from hosttx, which sees ``sched_go`` with class HOST itself, drops ``host_valid`` for
-the next cycle and then offers the next whole frame, if any. A launch queue entry carries the session's
-``ctl_epoch`` bit at its first beat (``lq_epoch``, txin → txsched), and a head whose bit
-differs from ``ctl_epoch`` now resolves with CLOSED.
-
-txfrm
-~~~~~
-
-====================== ============ ================= =============================================
-signal                 width        from → to         meaning
-====================== ============ ================= =============================================
-``sched_seq``          32           txsched → txfrm   RTX sequence number
-``htx_valid``          1            hosttx → txfrm    a beat of the launched host frame; once the
-                                                      first beat is valid, one is valid every cycle
-                                                      to the last
-``htx_data``           64           hosttx → txfrm
-``htx_keep``           8            hosttx → txfrm
-``htx_last``           1            hosttx → txfrm
-``htx_perr``           1            hosttx → txfrm    the beat's word failed parity; the frame ends
-                                                      with ``m_mac_tuser``
-``htx_ready``          1            txfrm → hosttx    the beat is taken
-``frm_cnt_rtx``        1            txfrm → csr       at ``T`` of a retransmission not aborted
-``frm_cnt_rtx_sess``   4            txfrm → csr
-``frm_cnt_host``       1            txfrm → csr       the MAC takes a host frame's last beat
-``frm_rtx_perr``       1            txfrm → top       a retransmission read a word that failed
-                                                      parity, with ``frm_rtx_perr_sess`` (4); the
-                                                      word is reported on ``frm_perr_*`` too
-``frm_rtx_done``       1            txfrm → rtx       at ``T`` of every retransmission, with
-                                                      ``frm_rtx_done_sess`` (4)
-====================== ============ ================= =============================================
-
-A FIN of a session whose FIN has not been sent since its SYN carries ``frm_snd_nxt`` and
-advances it by one at ``T``; a later FIN carries ``frm_snd_nxt − 1``. An RST carries
-``frm_snd_nxt``, a probe ``ctl_snd_una − 1`` taken at the go. A host frame takes a slot,
-does not advance the IP identification, and streams ``htx_*`` beats unchanged.
-
-Host FIFOs
-~~~~~~~~~~
-
-hostrx takes rx's ``rx_host_*`` beats, writes every frame as it arrives into its RAM
-(2\ :sup:`HOST_AW` words of 128 bits with a parity bit per byte) and keeps it only when
-``rx_host_end`` comes with ``rx_host_commit`` and the frame fitted; it then offers it on
-``m_host``. It pulses ``hrx_cnt_full`` for a frame dropped for room and ``hrx_cnt_frame``
-when ``m_host`` takes a last beat. hosttx takes ``s_host`` into its RAM of the same shape,
-offers a whole frame with ``host_valid`` and ``host_bytes``, and streams it on ``htx_*``. It
-pulses ``htx_cnt_drop`` for a frame longer than 1,514 bytes. Both report parity on
-``hrx_perr_*`` and ``htx_perr_*`` with the word address.
-
-Parity merge and session resets in the top
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``perr_*`` takes the lowest RAM code among the reports of a cycle: 1 send buffer
-(``frm_perr_*``), 2 receive buffer (``rxdel_par_*``), 3 descriptors (``rcl_perr_*``, then
-``rtx_perr_*``), 4 host FIFOs (``hrx_perr_*``, then ``htx_perr_*`` with address bit 23 set).
-``sess_rst`` is the OR of one-hot session pulses from ``frm_rtx_perr``, ``rxdel_par_valid``
-(with ``rxdel_par_sess``), ``rcl_perr_valid`` and ``rtx_perr_valid``. The PARITY events of
-the host FIFOs reach csr on a third event input, ``top_ev_*``, with session 0.
-
-csr
-~~~
-
-csr drives the timer outputs, takes ``frm_cnt_rtx``, ``frm_cnt_host``, ``hrx_cnt_frame``
-(as ``rx_cnt_host``), ``hrx_cnt_full`` (as drop cause HOST_FULL) and ``htx_cnt_drop``
-(CNT_HOST_TX_DROP), and a third event source, ``top_ev_valid``, ``top_ev_sess``,
-``top_ev_code``.
+ctl, txfrm and the host FIFOs may pulse their events in the same cycle and in every cycle, and
+csr takes all three.
