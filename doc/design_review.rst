@@ -283,7 +283,9 @@ the protocol models are added below the review's own.
        count, so only silence counts toward ``RETRY_MAX``.
      - Test ``e5_probe`` of the session-control unit testbench: a zero window held for about
        ten ``RTO_MAX`` periods with every probe answered, through which the session must stay
-       up, then a silent peer, which must reset it after ``RETRY_MAX`` expiries.
+       up, then a silent peer, which must reset it after ``RETRY_MAX`` expiries; at the
+       top, ``e5_zero_window`` (seeds 304 at 4 sessions and 314 at 16) with the venue
+       answering probes for ten ``RTO_MAX`` periods, then silent.
    * - M1
      - Found by the pipeline model: the verdict FIFO is empty and a speculative message
        resolves in the very cycle its verdict is accepted. The verdict is both owed and
