@@ -258,10 +258,7 @@ module sptr_oe #(
   wire [                3:0] frm_cnt_outcome;
   wire [                3:0] frm_cnt_sess;
   wire                       frm_cnt_pairing;
-  // Framer outputs whose consumers land with retransmission, close and the host path.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [               31:0] frm_sent_end;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                       frm_cnt_rtx;
   wire [                3:0] frm_cnt_rtx_sess;
   wire                       frm_cnt_host;
