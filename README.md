@@ -365,5 +365,6 @@ one failing run of the engine, listed first in its section.
   leaves out.
 - Mutant m74 of the engine is waived: its stuck value lands only in a half word of the
   receive-side host FIFO that is never offered (reason in `dv/mutants/README.rst`).
-- The AXI4-Lite assertions of the engine's register checker repeat those of the gate's, and
-  the engine's testbench top repeats the gate's port scaffolding; they were left as two copies.
+- The AXI4-Lite assertions of the engine's register checker repeat those of the gate's, the
+  engine's testbench top repeats the gate's port scaffolding, and the two host FIFOs repeat
+  each other's read queue and their checkers' frame bookkeeping; they were left as two copies.
