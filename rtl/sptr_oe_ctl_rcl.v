@@ -38,9 +38,6 @@ module sptr_oe_ctl_rcl #(
   localparam NS = 1 << SESS_AW;
   localparam CNT_W = DESC_AW + 1;  // ring position with a lap bit
   localparam WORDS_W = SBUF_AW + OE_MSG_WORDS_W;  // word sums at any SBUF_AW
-  localparam FATE_SEQ_LSB = 0;
-  localparam FATE_LEN_LSB = 32;
-  localparam FATE_SENT_BIT = 42;
   localparam [SESS_AW-1:0] SESS_LAST = NS - 1;
   localparam [SESS_AW-1:0] SESS_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
@@ -123,9 +120,9 @@ module sptr_oe_ctl_rcl #(
   wire [ 9:0] fate_len;
   wire        fate_sent;
 
-  assign fate_seq  = fate_rd_data[FATE_SEQ_LSB+:32];
-  assign fate_len  = fate_rd_data[FATE_LEN_LSB+:OE_LEN_W];
-  assign fate_sent = fate_rd_data[FATE_SENT_BIT];
+  assign fate_seq  = fate_rd_data[OE_FATE_SEQ_LSB+:32];
+  assign fate_len  = fate_rd_data[OE_FATE_LEN_LSB+:OE_LEN_W];
+  assign fate_sent = fate_rd_data[OE_FATE_SENT_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

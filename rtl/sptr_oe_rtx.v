@@ -50,10 +50,6 @@ module sptr_oe_rtx #(
   localparam NS = 1 << SESS_AW;
   localparam CNT_W = DESC_AW + 1;  // ring position with a lap bit
   localparam WORDS_W = SBUF_AW + OE_MSG_WORDS_W;  // word sums at any SBUF_AW
-  localparam FATE_SEQ_LSB = 0;
-  localparam FATE_LEN_LSB = 32;
-  localparam FATE_SENT_BIT = 42;
-  localparam FATE_SUM_LSB = 43;
   localparam [SESS_AW-1:0] SESS_LAST = NS - 1;
   localparam [SESS_AW-1:0] SESS_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
@@ -166,10 +162,10 @@ module sptr_oe_rtx #(
   wire        fate_sent;
   wire [15:0] fate_sum;
 
-  assign fate_seq = rtx_fate_data[FATE_SEQ_LSB+:32];
-  assign fate_len = rtx_fate_data[FATE_LEN_LSB+:OE_LEN_W];
-  assign fate_sent = rtx_fate_data[FATE_SENT_BIT];
-  assign fate_sum = rtx_fate_data[FATE_SUM_LSB+:OE_SUM_W];
+  assign fate_seq = rtx_fate_data[OE_FATE_SEQ_LSB+:32];
+  assign fate_len = rtx_fate_data[OE_FATE_LEN_LSB+:OE_LEN_W];
+  assign fate_sent = rtx_fate_data[OE_FATE_SENT_BIT];
+  assign fate_sum = rtx_fate_data[OE_FATE_SUM_LSB+:OE_SUM_W];
   assign d_gap = fate_seq - walk_limit_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -88,7 +88,6 @@ module sptr_oe_txfrm_res #(
   localparam CNT_W = DESC_AW + 1;
   localparam STS_AW = 2;
   localparam STS_DEPTH = 1 << STS_AW;
-  localparam FATE_W = OE_SUM_W + 1 + OE_LEN_W + OE_SEQ_W;  // without the parity bit
   localparam [STS_AW:0] STS_FULL = STS_DEPTH;
   localparam [CNT_W-1:0] CNT_ONE = 1;
 
@@ -201,10 +200,10 @@ module sptr_oe_txfrm_res #(
   // DESCRIPTOR FATES
   // Two copies written together, one read port each for the reclaimer and the walker.
   wire [SESS_AW+DESC_AW-1:0] fate_wr_addr;
-  wire [         FATE_W-1:0] fate_wr_fields;
-  wire [           FATE_W:0] fate_wr_data;
-  wire [           FATE_W:0] fate_rcl_word;
-  wire [           FATE_W:0] fate_rtx_word;
+  wire [      OE_FATE_W-1:0] fate_wr_fields;
+  wire [        OE_FATE_W:0] fate_wr_data;
+  wire [        OE_FATE_W:0] fate_rcl_word;
+  wire [        OE_FATE_W:0] fate_rtx_word;
 
   assign fate_wr_addr   = {rec_sess, rec_desc};
   assign fate_wr_fields = {rec_sum, rec_sent, rec_len, rec_seq};
@@ -212,7 +211,7 @@ module sptr_oe_txfrm_res #(
 
   sptr_ram_2p #(
       .DEPTH(1 << (SESS_AW + DESC_AW)),
-      .WIDTH(FATE_W + 1)
+      .WIDTH(OE_FATE_W + 1)
   ) u_fate_rcl (
       .clk    (clk),
       .wr_en  (rec_has_desc),
@@ -225,7 +224,7 @@ module sptr_oe_txfrm_res #(
 
   sptr_ram_2p #(
       .DEPTH(1 << (SESS_AW + DESC_AW)),
-      .WIDTH(FATE_W + 1)
+      .WIDTH(OE_FATE_W + 1)
   ) u_fate_rtx (
       .clk    (clk),
       .wr_en  (rec_has_desc),
@@ -236,9 +235,9 @@ module sptr_oe_txfrm_res #(
       .rd_data(fate_rtx_word)
   );
 
-  assign fate_rd_data  = fate_rcl_word[FATE_W-1:0];
+  assign fate_rd_data  = fate_rcl_word[OE_FATE_W-1:0];
   assign fate_rd_perr  = ^fate_rcl_word;
-  assign rtx_fate_data = fate_rtx_word[FATE_W-1:0];
+  assign rtx_fate_data = fate_rtx_word[OE_FATE_W-1:0];
   assign rtx_fate_perr = ^fate_rtx_word;
 
   genvar sess_index;

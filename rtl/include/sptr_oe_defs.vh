@@ -103,6 +103,13 @@ localparam OE_TCP_RST = 2;
 localparam OE_TCP_PSH = 3;
 localparam OE_TCP_ACK = 4;
 
+// DESCRIPTOR FATE WORD, read without its parity bit
+localparam OE_FATE_SEQ_LSB = 0;  // 32 bits
+localparam OE_FATE_LEN_LSB = 32;  // 10 bits
+localparam OE_FATE_SENT_BIT = 42;
+localparam OE_FATE_SUM_LSB = 43;  // 16 bits
+localparam OE_FATE_W = 59;
+
 // FRAME CLASSES, LAUNCH ORDER
 localparam OE_CLS_W = 2;
 localparam [1:0] OE_CLS_MSG = 2'd0;
