@@ -235,7 +235,7 @@ Transmit
 Launch order
 ~~~~~~~~~~~~
 
-Frames leave one at a time. Between frames the engine picks the next one in this order:
+Frames leave one at a time, and the engine picks the next one in this order:
 
 #. the message at the head of the launch queue, in message order across all sessions;
 #. control frames of the sessions (ACK, SYN, FIN, RST, window probe), lowest session first;
@@ -246,17 +246,25 @@ A lower class waiting while 8 frames of higher classes have left in a row goes b
 further frame of a higher class; of several such classes the lowest goes first, so a waiting
 frame sees at most 8 frames of higher classes leave ahead of it. While
 ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
-queued, and those that resolve without a frame still resolve.
+queued, and those that resolve without a frame still resolve. A message resolved without a
+frame is not counted as a frame, and it holds the choice of the next frame for 2 cycles, so a
+run of such messages at the head holds back every frame until it ends.
 
 A plain message can launch from its complete cycle, ``E + 4`` where ``E`` is the cycle its last
 beat was accepted. A speculative message can launch from the later of its complete cycle and
 its launch cycle ``F + SPEC_DELAY``, where ``F`` is the cycle its first beat was accepted.
-Before that the head is not free to leave, and another frame starts only if it would end on
-the wire by the later of the launch cycle and ``now + r + 4``, where ``r`` is the number of
-beats of the head still to arrive. A frame's wire time is
-``ceil((max(B, 60) + 24) × MAC_RATE / 65536)`` cycles for a frame of ``B`` bytes, which is
-13 cycles for a pure ACK at the default rate. A head still short of its payload therefore
-never holds back the other classes.
+Before that the head is not free to leave, and another frame is handed to the framer only if
+it would end on the wire by the later of the launch cycle and ``now + r + 4``, where ``r`` is
+the number of beats of the head still to arrive. This is the wire-time guard. A frame's wire
+time is ``ceil((max(B, 60) + 24) × MAC_RATE / 65536)`` cycles for a frame of ``B`` bytes,
+which is 13 cycles for a pure ACK at the default rate.
+
+The engine times the wire by MAC_RATE alone, never by ``m_mac_tready``, and adds each frame's
+wire time when the frame is handed to the framer. The MAC must take the first beat of a frame
+no earlier than the wire time of the frame before, counted from the cycle it took that frame's
+first beat, as a MAC running at MAC_RATE does. MAC_RATE must therefore not be set above the
+MAC's time per byte. A MAC that takes frames sooner lets the count run ahead of the wire, and
+the wire can then stay idle while frames are free to leave.
 
 At launch a message is checked again, and the first failure resolves it without a frame:
 
@@ -271,14 +279,26 @@ is known at its ``T``, so a message of the same session as the message frame bef
 first beat offered no earlier than that frame's ``T + 3``; the MAC's own end-of-frame time
 (FCS, gap and preamble, 3.7 cycles at 25 Gb/s) covers it.
 
-Targets, with the MAC idle and ready and nothing ahead in the launch queue:
+The launch order, the launch checks and the wire-time guard apply when a frame is handed to
+the framer. That is 3 cycles before its first beat, or earlier while the frame before is on
+the wire. A message is handed over early only when it is plain or its send verdict is known,
+and a control, retransmission or host frame only if it ends on the wire within
+``SPEC_DELAY + 1`` cycles of the hand-over. A message that arrives after the hand-over, or
+becomes free to leave more than 3 cycles after it, waits behind the frame. A head that may not
+leave yet (before its launch cycle, short of its payload, or before its session's ``T + 3``)
+holds back no other class, except through the wire-time guard and, when it enters an empty
+launch queue, in the cycle its first beat is accepted.
+
+Targets, with the MAC idle and ready (the wire time of the frame before has passed) and
+nothing ahead in the launch queue:
 
 * a plain message's first frame beat is offered at exactly ``E + 4``;
 * a speculative message's first frame beat is offered at exactly ``F + SPEC_DELAY`` when
   that is at or after ``E + 4``, whatever ACKs, retransmissions or host frames were queued
   around it;
-* frames that are free to leave leave back to back: when the MAC takes the last beat of a
-  frame and another frame is free to leave, its first beat is offered in the next cycle.
+* frames that are free to leave leave back to back: when the MAC can take the first beat of
+  the next frame and that frame is free to leave, the beat is offered in that cycle, unless
+  messages resolved without a frame held the choice.
 
 ``m_mac_tvalid`` never falls inside a frame, except in reset.
 

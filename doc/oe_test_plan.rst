@@ -685,8 +685,11 @@ receive throughput               at least 10,000 frames back to back at one     
 ================================ ============================================== =================
 
 The back-to-back check knows only message frames, and takes a message of the same session as
-the message frame before it as free from that frame's ``T + 3``. A control frame's due cycle
-cannot be seen from the ports, so a gap before a control frame is not caught.
+the message frame before it as free from that frame's ``T + 3``. It is stricter than the
+specification's target, which wants the first beat only once the MAC can take it. The engine
+meets it because a message free to leave is handed to the framer while the frame before is on
+the wire. A control frame's due cycle cannot be seen from the ports, so a gap before a control
+frame is not caught.
 
 Cover points
 ------------
