@@ -137,8 +137,9 @@ resolved without being sent, or when every byte of its segment has been acknowle
 returns in message order within a session: a message's space is free at the latest
 2\ :sup:`SESS_AW` + 8 cycles after it became freeable and the space of the session's message
 before it was free, and never earlier than the cycle after it became freeable. A segment that
-is acknowledged while it is being retransmitted becomes freeable only once the retransmitted
-frame's last beat has been offered, because its words are still being read.
+is acknowledged while it is being retransmitted, or just before (see Retransmission), becomes
+freeable only once the retransmitted frame's last beat has been offered, because its words are
+still being read.
 
 Verdict port
 ------------
@@ -473,13 +474,18 @@ or the FIN commits while it is not running, restarts with ``RTO`` when an accept
 advances ``snd_una`` while data or the FIN remain in flight, and stops when everything sent
 is acknowledged.
 
+A retransmission is being sent from its hand-over to the framer (see Launch order), up to one
+frame before its first beat, to its last beat. A segment acknowledged in that time is still
+resent. At the hand-over an ACK counts only from 9 cycles after its last beat, so a segment
+acknowledged just before it may be resent too.
+
 Round-trip time is measured on one segment at a time, in ticks: the first message frame
 that commits while none is being timed is timed until an acceptable ACK covers its last
 byte. A measurement is dropped when the session retransmits anything (Karn's rule): when a
 retransmitted segment's last beat is offered on ``m_mac``, or a FIN or SYN is sent again. An
 expiry alone does not drop it, because its walk may find everything acknowledged before it
-sends. An ACK that takes effect while a retransmission of the session is
-being sent (between its launch and its last beat) gives no sample either. A
+sends. An ACK that takes effect while a retransmission of the session is being sent gives no
+sample either. A
 sample ``R`` updates ``SRTT`` and ``RTTVAR`` as RFC 6298 section 2 says (the first sample sets
 ``SRTT = R``, ``RTTVAR = R/2``; later ones use alpha 1/8 and beta 1/4), and ``RTO`` becomes
 ``SRTT + max(1, 4 × RTTVAR)`` held between ``RTO_MIN`` and ``RTO_MAX``.
@@ -494,8 +500,9 @@ the FIN when it was sent and is unacknowledged. The segments resent are those be
 check clears the count.
 
 With data in flight, the third ACK in a row equal to ``snd_una`` without payload resends the
-oldest unacknowledged segment once, without touching the timer or ``RTO``; the count of
-duplicates then starts again. An ACK that advances ``snd_una`` clears it. A duplicate is an
+oldest segment unacknowledged at the retransmission's hand-over once, without touching the
+timer or ``RTO``; the count of duplicates then starts again. An ACK that advances
+``snd_una`` clears it. A duplicate is an
 acceptable segment without payload (a bare FIN included) whose ACK is ``snd_una`` while data
 other than the FIN is in flight, in any state that takes ACKs; a segment with payload and a
 dropped segment leave the count alone. When an expiry's walk starts before a fast
