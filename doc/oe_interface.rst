@@ -677,7 +677,8 @@ register port takes an access offered in the first cycle after reset no later th
 third cycle after reset (edge 5). A read of an unmapped address
 returns zero with OKAY, and a write to it or to a read-only register is ignored with OKAY. A
 write changes only the bytes whose ``s_axil_wstrb`` bit is set. A read of COMMAND returns zero,
-and a write to it takes effect only when the value written, with its strobes, is 1, 2 or 3.
+and a write to it takes effect only when the value written is 1, 2 or 3. Bytes whose strobe is
+clear count as zero.
 
 A counted event is in its counter from at most 8 cycles after it: a received frame's last
 beat on ``s_mac``, a message's resolution (its status record may still wait for ``m_sts``), a

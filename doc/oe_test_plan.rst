@@ -790,8 +790,8 @@ Not covered
   it. rst_rfc5961 prints the delay it measures.
 * Frames that a test builds itself with ``inject_rx`` and that are not for the host are
   unknown to the model.
-* Byte strobes on register writes are not exercised: every write has all four strobes set,
-  because the specification does not say what a partial write does.
+* Byte strobes on register writes are not exercised: every write has all four strobes set, and
+  no test writes part of a register or of COMMAND.
 * The host guard check of host_load counts frames of higher classes from 8 cycles after the
   ``s_host`` frame's last beat was taken, because the ports do not show when the frame is
   whole in the FIFO.
