@@ -444,14 +444,20 @@ every other unacceptable segment, is dropped by session control and counted as
 owed: it rides on any frame of the session whose first beat is offered within ``ACK_DELAY``
 cycles, and otherwise a pure ACK is launched when ``ACK_DELAY`` cycles have passed. A segment
 that starts beyond ``rcv_nxt`` is dropped and answered at once with a duplicate ACK. A segment
-that ends at or below ``rcv_nxt`` is dropped and ACKed.
+that ends at or below ``rcv_nxt`` is dropped and ACKed at once.
 
 An ACK is acceptable when ``snd_una < ACK ≤ snd_nxt``. It advances ``snd_una``, takes the
 peer's window, takes an RTT sample (RFC 6298 with Karn's rule, between ``RTO_MIN`` and
 ``RTO_MAX`` ticks) and restarts the retransmission timer, or stops it when nothing is in
 flight. An ACK equal to ``snd_una`` updates the window; with data in flight and no payload,
 the third in a row resends the oldest unacknowledged segment. An ACK beyond ``snd_nxt`` is
-dropped and answered with an ACK.
+dropped and answered at once with an ACK.
+
+An ACK owed at once has its first beat offered at most 12 cycles after the last beat of the
+segment that owes it, when the MAC is idle and ready, the launch queue is empty and no other
+frame waits. This holds for the duplicate ACK, the answer to an ACK beyond ``snd_nxt``, the
+ACK of an old segment or of a SYN-ACK, and the challenge ACK and the ACK of a FIN (see Close
+and reset).
 
 An ACK below ``snd_una`` is an old duplicate: its ACK number and window are ignored, and the
 segment's payload is judged by the rules above. The window is taken from any acceptable

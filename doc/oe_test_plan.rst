@@ -785,9 +785,12 @@ Not covered
   last beat. The tests read those states only while the ACK of the FIN is lost.
 * The RST that an abort or a parity reset sends is required within 2,000 or 4,000 cycles, a
   bound of the tests' own, since the specification gives none.
-* A challenge ACK, like every ACK the rules send "at once", is taken as one offered within
-  64 cycles of the segment's last beat, because the specification gives no cycle bound for
-  it. rst_rfc5961 prints the delay it measures.
+* An ACK owed at once is accepted by rst_rfc5961 (the challenge ACK) and close_ours (the ACK
+  of the venue's FIN) within 64 cycles of the segment's last beat, not within the
+  specification's 12. rst_rfc5961 keeps traffic on the other sessions, where the bound does
+  not apply, and close_ours has not been tightened. rst_rfc5961 prints the delay it measures.
+  close_peer_first only counts the ACK of a FIN sent again, 200 cycles after that FIN, and no
+  test times the duplicate ACK or the answer to an ACK beyond ``snd_nxt``.
 * Frames that a test builds itself with ``inject_rx`` and that are not for the host are
   unknown to the model.
 * Byte strobes on register writes are not exercised: every write has all four strobes set, and
