@@ -369,7 +369,7 @@ its fate:
 ==== ================ ==================================================================== =========
 1    MAC              ``s_mac_tuser`` set on the last beat                                 drop
 2    EtherType        not 0x0800                                                           host
-3    address          destination MAC neither ``LOCAL_MAC`` nor broadcast                 drop
+3    address          destination MAC neither ``LOCAL_MAC`` nor broadcast                  drop
 4    IP header        version 4 with IHL 5, total length within the frame, not a fragment  drop
                       (MF clear and offset zero), destination ``LOCAL_IP``
 5    IP checksum      wrong                                                                drop
