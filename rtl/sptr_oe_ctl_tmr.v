@@ -216,6 +216,9 @@ module sptr_oe_ctl_tmr #(
   // see each other's result.
   wire [     TW-1:0] rto_read;
   wire [     TW-1:0] rto_sampled;
+  wire               rto_above_max;
+  wire               rto_below_min;
+  wire               rto_crossed;
   wire [       TW:0] rto_twice;
   wire [     TW-1:0] rto_doubled;
   reg  [     TW-1:0] rto_new;
@@ -227,8 +230,12 @@ module sptr_oe_ctl_tmr #(
   reg  [     TW-1:0] s5_rto;
 
   assign rto_read = rto_arr[s4_sess];
-  assign rto_sampled = (s4_rto_raw > {3'd0, csr_rto_max}) ? csr_rto_max :
-      (s4_rto_raw < {3'd0, csr_rto_min}) ? csr_rto_min : s4_rto_raw[TW-1:0];
+  // A sample below RTO_MIN takes RTO_MAX when the limits cross, as if raised and then lowered.
+  assign rto_above_max = s4_rto_raw > {3'd0, csr_rto_max};
+  assign rto_below_min = s4_rto_raw < {3'd0, csr_rto_min};
+  assign rto_crossed = csr_rto_min > csr_rto_max;
+  assign rto_sampled = (rto_above_max || (rto_below_min && rto_crossed)) ? csr_rto_max :
+      rto_below_min ? csr_rto_min : s4_rto_raw[TW-1:0];
   assign rto_twice = {rto_read, 1'b0};
   assign rto_doubled = (rto_twice > {1'b0, csr_rto_max}) ? csr_rto_max : rto_twice[TW-1:0];
 

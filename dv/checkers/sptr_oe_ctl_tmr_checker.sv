@@ -71,6 +71,9 @@ module sptr_oe_ctl_tmr_checker #(
   a_rto_sampled_range :
   assert property (rto_hit && rto_sample && !(rto_op inside {CR_TOP_INIT, CR_TOP_BACKOFF}) &&
                    csr_rto_min <= csr_rto_max |-> rto_new >= csr_rto_min && rto_new <= csr_rto_max);
+  a_rto_sampled_crossed :
+  assert property (rto_hit && rto_sample && !(rto_op inside {CR_TOP_INIT, CR_TOP_BACKOFF}) &&
+                   csr_rto_min > csr_rto_max |-> rto_new == csr_rto_max);
   a_rto_doubled :
   assert property (rto_hit && rto_op == CR_TOP_BACKOFF |->
                    rto_new == (({1'b0, rto_read} << 1) > {1'b0, csr_rto_max} ? csr_rto_max :

@@ -834,6 +834,26 @@ task automatic test_rtt_karn();
   settle(s);
 endtask
 
+// CROSSED RTO LIMITS
+// With RTO_MIN above RTO_MAX a sample is raised to RTO_MIN and then lowered, so RTO_MAX
+// times the expiry after the sample and every expiry after it.
+task automatic test_rto_crossed();
+  int s;
+  set_timers(3, 40, 300, 100, 8, 1000);
+  s = 0;
+  open_session(s, 16'd30000);
+
+  commit(s, 60);
+  wait_cycles(12);
+  commit(s, 60);
+  while (cyc < time_at[s] + 24) step();
+  peer_ack(s, time_end[s], 16'd30000);
+  wait_expiry(s);
+  wait_expiry(s);
+  peer_ack(s, snd_nxt[s], 16'd30000);
+  settle(s);
+endtask
+
 // FAST RETRANSMIT
 task automatic test_fast_rtx();
   int s;
@@ -1065,6 +1085,7 @@ function automatic bit required(cover_e point);
                          C_FIN_EXPIRY};
     "rtt_karn":
     return point inside {C_RTT_SAMPLE, C_KARN_DROP, C_RTO_EXPIRY, C_RTX_SENT, C_SAMPLE_AFTER_EXPIRY};
+    "rto_crossed": return point inside {C_RTT_SAMPLE, C_RTO_EXPIRY, C_RTO_BACKOFF_MAX};
     "fin_race": return point inside {C_FIN_RACE, C_FW2, C_LAST_ACK_CLOSED};
     "fast_rtx": return point inside {C_FAST_RTX};
     "syn_retry": return point inside {C_SYN_EXPIRY, C_OPEN_FAILED};
@@ -1126,6 +1147,7 @@ initial begin
     "rst5961": test_rst5961();
     "rto": test_rto();
     "rtt_karn": test_rtt_karn();
+    "rto_crossed": test_rto_crossed();
     "fast_rtx": test_fast_rtx();
     "syn_retry": test_syn_retry();
     "e5_probe": test_e5_probe();
