@@ -51,7 +51,9 @@ bind sptr_oe_ctl sptr_oe_ctl_checker #(
     .wr_sess          (wr_sess)
 );
 
-bind sptr_oe_ctl_arb sptr_oe_ctl_arb_checker u_ctl_arb_checker (
+bind sptr_oe_ctl_arb sptr_oe_ctl_arb_checker #(
+    .SESS_AW(SESS_AW)
+) u_ctl_arb_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .frm_sent    (frm_sent),
@@ -66,6 +68,8 @@ bind sptr_oe_ctl_arb sptr_oe_ctl_arb_checker u_ctl_arb_checker (
     .blocked_tmr (blocked_tmr),
     .blocked_prst(blocked_prst),
     .tmr_valid   (tmr_valid),
+    .tmr_sess    (tmr_sess),
+    .tmr_gen     (tmr_gen),
     .tmr_ready   (tmr_ready)
 );
 
