@@ -563,7 +563,8 @@ A session that a parity error resets (see Parity) moves to CLOSED, sends RST unl
 SYN_SENT, and raises the PARITY event.
 
 Once CLOSED, every resolved message of the session gives back its buffer space whether or not
-it was acknowledged.
+it was acknowledged. A message accepted before an open gives back its space once it is
+resolved, whenever that is, and is never resent on the new connection.
 
 Timers
 ~~~~~~

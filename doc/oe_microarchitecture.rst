@@ -720,10 +720,16 @@ on the wire does the pin delay the free, by at most that frame's time, which can
 specification's reclaim bound of 2\ :sup:`SESS_AW` + 8 cycles.
 
 A session drains while ``ctl_state`` shows it CLOSED: every resolved descriptor is freed,
-acknowledged or not. We also keep the resolution count of the session's last cycle in CLOSED
-and go on draining up to it after the session opens again, so that a quick reopen does not
-judge the old descriptors against the new ``snd_una``. Old messages still queued at the open
-resolve with CLOSED and are dead anyway.
+acknowledged or not. Every descriptor taken before the session left CLOSED belongs to the
+earlier incarnation, so the drain goes on after the open up to the drain end
+(``rcl_drain_end``), whenever those descriptors resolve. A frame still on the wire at the open
+resolves SENT with a sequence number of the old connection and is freed all the same, without
+a look at the new ``snd_una``. The drain end follows ``txin_desc_tail`` while the session is
+CLOSED and after the open until the tail first steps forward, which is the first message of
+the new connection. We keep following it after the open because a message whose first beat
+came before the abort can be refused at its last beat after the open, which moves the tail
+back. ``rcl_drain`` is the registered drain flag, high from the first cycle in CLOSED until
+the head reaches the drain end.
 
 Beside each head (``rcl_head``) the reclaimer keeps the first word of that descriptor
 (``rcl_whead``), advanced by the words of every descriptor freed. A fate word that fails
@@ -751,18 +757,21 @@ rather than after every other session's whole walk.
 A new walk loads its read pointer from ``rcl_head`` and its word pointer from ``rcl_whead`` in
 the cycle after it starts. The two change together, so the pair is consistent in any cycle. A
 walk that resumes takes its kept pointers, unless the reclaimer's head has passed them
-meanwhile. Everything the reclaimer freed was acknowledged or dead, so the walk then loads from
-the head instead, before the ring can wrap onto the slot where it stopped. The walk reads one
-descriptor per cycle while the pointer is short of ``frm_res_count``. The fate word comes back
+meanwhile. Everything the reclaimer freed was acknowledged, dead or of an earlier incarnation,
+so the walk then loads from the head instead, before the ring can wrap onto the slot where it
+stopped. The walk reads one descriptor per cycle while the pointer is short of
+``frm_res_count``. The fate word comes back
 in the next cycle, where the segment's end and the comparison of its sequence number with the
 limit are formed, and is decided in the cycle after that against ``snd_una`` (registered from
-the session view):
+the session view). A descriptor is of an earlier incarnation while ``rcl_drain`` is high and it
+lies below ``rcl_drain_end`` by 1 to 2\ :sup:`DESC_AW`, which is formed with the fate word:
 
 =================================================== ==============================================
 fate                                                action
 =================================================== ==============================================
 parity failed                                       ``rtx_perr_*`` pulses, the walk is abandoned
-dead, or its end at or below ``snd_una``            passed over, word pointer advanced
+dead, of an earlier incarnation, or its end at or   passed over, word pointer advanced
+below ``snd_una``
 sent and starting below the limit                   offered, word pointer advanced
 sent and starting at or beyond the limit            the walk ends
 =================================================== ==============================================
@@ -930,8 +939,9 @@ signal                 width    meaning
 ====================== ======== ==============================================================
 
 txin also drives ``txin_busy`` (NS, to ctl), high while the launch queue holds an entry of the
-session from its first beat to its pop, whatever its outcome, and ``txin_ring_empty`` (NS) and
-``txin_word_tail`` (NS × SBUF_AW) for the reclaimer's word heads.
+session from its first beat to its pop, whatever its outcome, and ``txin_ring_empty`` (NS),
+``txin_word_tail`` (NS × SBUF_AW) and ``txin_desc_tail`` (NS × (DESC_AW + 1), the next
+descriptor to be taken, with a lap bit) for the reclaimer.
 
 Verdicts
 ~~~~~~~~
@@ -1027,6 +1037,10 @@ signal                width                  from → to      meaning
 ``ctl_snd_una``       NS × 32                ctl → both
 ``rcl_head``          NS × (DESC_AW + 1)     rcl → rtx      oldest unfreed descriptor, with a lap bit
 ``rcl_whead``         NS × SBUF_AW           rcl → rtx      its first send buffer word
+``rcl_drain``         NS                     rcl → rtx      descriptors of an earlier incarnation may
+                                                            be held
+``rcl_drain_end``     NS × (DESC_AW + 1)     rcl → rtx      the descriptor after the last of them
+``txin_desc_tail``    NS × (DESC_AW + 1)     txin → rcl     the next descriptor to be taken
 ``rtx_hold``          NS                     rtx → ctl      request waiting, walk on or parked, or a
                                                             retransmission between go and ``T``
 ``rtx_pin_valid``     3                      rtx → rcl      the descriptors the reclaimer must keep

@@ -158,6 +158,8 @@ module sptr_oe #(
   wire                       fate_rd_perr;
   wire [ (DESC_AW+1)*NS-1:0] rcl_head;
   wire [     SBUF_AW*NS-1:0] rcl_whead;
+  wire [             NS-1:0] rcl_drain;
+  wire [ (DESC_AW+1)*NS-1:0] rcl_drain_end;
   wire [             NS-1:0] rtx_hold;
   wire [                2:0] rtx_pin_valid;
   wire [      RTX_PIN_W-1:0] rtx_pin_addr;
@@ -199,6 +201,7 @@ module sptr_oe #(
   wire [                7:0] lq_countdown;
   wire                       lq_epoch;
   wire [     SBUF_AW*NS-1:0] txin_word_tail;
+  wire [ (DESC_AW+1)*NS-1:0] txin_desc_tail;
   wire [             NS-1:0] txin_ring_empty;
   wire [             NS-1:0] txin_busy;
   wire                       lq_pop;
@@ -563,6 +566,7 @@ module sptr_oe #(
       .txin_first     (txin_first),
       .txin_busy      (txin_busy),
       .txin_word_tail (txin_word_tail),
+      .txin_desc_tail (txin_desc_tail),
       .txin_ring_empty(txin_ring_empty),
       .vrd_valid      (vrd_valid),
       .vrd_send       (vrd_send),
@@ -947,6 +951,7 @@ module sptr_oe #(
       .rtx_pin_valid  (rtx_pin_valid),
       .rtx_pin_addr   (rtx_pin_addr),
       .txin_word_tail (txin_word_tail),
+      .txin_desc_tail (txin_desc_tail),
       .txin_ring_empty(txin_ring_empty),
       .rcl_fate_rd    (rcl_fate_rd),
       .rcl_fate_addr  (rcl_fate_addr),
@@ -954,6 +959,8 @@ module sptr_oe #(
       .fate_rd_perr   (fate_rd_perr),
       .rcl_head       (rcl_head),
       .rcl_whead      (rcl_whead),
+      .rcl_drain      (rcl_drain),
+      .rcl_drain_end  (rcl_drain_end),
       .rcl_free       (rcl_free),
       .rcl_free_sess  (rcl_free_sess),
       .rcl_free_words (rcl_free_words),
@@ -978,6 +985,8 @@ module sptr_oe #(
       .frm_res_count    (frm_res_count),
       .rcl_head         (rcl_head),
       .rcl_whead        (rcl_whead),
+      .rcl_drain        (rcl_drain),
+      .rcl_drain_end    (rcl_drain_end),
       .rtx_fate_rd      (rtx_fate_rd),
       .rtx_fate_addr    (rtx_fate_addr),
       .rtx_fate_data    (rtx_fate_data),

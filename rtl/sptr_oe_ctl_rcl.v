@@ -13,6 +13,7 @@ module sptr_oe_ctl_rcl #(
     input wire [                       2:0] rtx_pin_valid,
     input wire [   3*(SESS_AW+DESC_AW)-1:0] rtx_pin_addr,
     input wire [    (SBUF_AW<<SESS_AW)-1:0] txin_word_tail,
+    input wire [((DESC_AW+1)<<SESS_AW)-1:0] txin_desc_tail,
     input wire [          (1<<SESS_AW)-1:0] txin_ring_empty,
 
     output wire                       rcl_fate_rd,
@@ -22,6 +23,8 @@ module sptr_oe_ctl_rcl #(
 
     output wire [((DESC_AW+1)<<SESS_AW)-1:0] rcl_head,
     output wire [    (SBUF_AW<<SESS_AW)-1:0] rcl_whead,
+    output wire [          (1<<SESS_AW)-1:0] rcl_drain,
+    output wire [((DESC_AW+1)<<SESS_AW)-1:0] rcl_drain_end,
 
     output reg       rcl_free,
     output reg [3:0] rcl_free_sess,
@@ -160,22 +163,28 @@ module sptr_oe_ctl_rcl #(
   assign cmp_free = cmp_act && (cmp_perr_q || cmp_dead_q || cmp_drain_q || !cmp_gap[31]);
 
   // FREE
-  // Once CLOSED, every resolved descriptor goes back, acknowledged or not. The descriptors
-  // resolved by the time the session leaves CLOSED are drained with the same rule, so that a
-  // quick reopen does not judge them against the new snd_una.
+  // Once CLOSED, every resolved descriptor goes back, acknowledged or not, and so does every
+  // descriptor taken before the open, whenever it resolves. The drain end keeps following
+  // txin's tail after the open until the first reservation, because a message begun before the
+  // abort can still be refused at its last beat and move the tail back.
   reg  [CNT_W*NS-1:0] drain_end_q;
   reg  [      NS-1:0] drain_q;
+  reg  [      NS-1:0] follow_q;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ WORDS_W-1:0] cmp_words_wide;  // widened so that any SBUF_AW takes its low bits
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cmp_words_wide = {{SBUF_AW{1'b0}}, cmp_words_q};
+  assign rcl_drain = drain_q;
+  assign rcl_drain_end = drain_end_q;
 
   genvar sess_index;
   generate
     for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_head
       localparam [SESS_AW-1:0] SESS_ID = sess_index;
       wire [CNT_W-1:0] drain_end;
+      wire [CNT_W-1:0] desc_tail;
+      wire             tail_reserved;
 
       assign head_step[sess_index] = cmp_free && cmp_sess_q == SESS_ID;
       assign head_arr[sess_index] = head_q[CNT_W*sess_index+:CNT_W];
@@ -183,6 +192,8 @@ module sptr_oe_ctl_rcl #(
       assign una_arr[sess_index] = ctl_snd_una[32*sess_index+:32];
       assign closed[sess_index] = ctl_state[4*sess_index+:4] == OE_ST_CLOSED;
       assign drain_end = drain_end_q[CNT_W*sess_index+:CNT_W];
+      assign desc_tail = txin_desc_tail[CNT_W*sess_index+:CNT_W];
+      assign tail_reserved = desc_tail == drain_end + CNT_ONE;
       assign drain[sess_index]     = closed[sess_index] ||
           (drain_q[sess_index] && head_arr[sess_index] != drain_end);
 
@@ -192,11 +203,21 @@ module sptr_oe_ctl_rcl #(
           whead_q[SBUF_AW*sess_index+:SBUF_AW] <= {SBUF_AW{1'b0}};
           drain_end_q[CNT_W*sess_index+:CNT_W] <= {CNT_W{1'b0}};
           drain_q[sess_index]                  <= 1'b0;
+          follow_q[sess_index]                 <= 1'b0;
         end else begin
           drain_q[sess_index] <= drain[sess_index];
+
+          // End of the earlier incarnation
           if (closed[sess_index]) begin
-            drain_end_q[CNT_W*sess_index+:CNT_W] <= res_arr[sess_index];
+            follow_q[sess_index] <= 1'b1;
+          end else if (tail_reserved) begin
+            follow_q[sess_index] <= 1'b0;
           end
+          if (closed[sess_index] || (follow_q[sess_index] && !tail_reserved)) begin
+            drain_end_q[CNT_W*sess_index+:CNT_W] <= desc_tail;
+          end
+
+          // Heads
           if (head_step[sess_index]) begin
             head_q[CNT_W*sess_index+:CNT_W] <= head_arr[sess_index] + CNT_ONE;
             if (!cmp_bad) begin

@@ -17,6 +17,8 @@ module sptr_oe_rtx #(
     input wire [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
     input wire [((DESC_AW+1)<<SESS_AW)-1:0] rcl_head,
     input wire [    (SBUF_AW<<SESS_AW)-1:0] rcl_whead,
+    input wire [          (1<<SESS_AW)-1:0] rcl_drain,
+    input wire [((DESC_AW+1)<<SESS_AW)-1:0] rcl_drain_end,
 
     output wire                       rtx_fate_rd,
     output wire [SESS_AW+DESC_AW-1:0] rtx_fate_addr,
@@ -63,10 +65,11 @@ module sptr_oe_rtx #(
   endfunction
 
   // SESSION VIEWS
-  wire [  CNT_W-1:0] res_arr  [0:NS-1];
-  wire [  CNT_W-1:0] head_arr [0:NS-1];
-  wire [SBUF_AW-1:0] whead_arr[0:NS-1];
-  wire [       31:0] una_arr  [0:NS-1];
+  wire [  CNT_W-1:0] res_arr      [0:NS-1];
+  wire [  CNT_W-1:0] head_arr     [0:NS-1];
+  wire [SBUF_AW-1:0] whead_arr    [0:NS-1];
+  wire [  CNT_W-1:0] drain_end_arr[0:NS-1];
+  wire [       31:0] una_arr      [0:NS-1];
   wire [     NS-1:0] closed;
 
   genvar sess_index;
@@ -75,6 +78,7 @@ module sptr_oe_rtx #(
       assign res_arr[sess_index] = frm_res_count[CNT_W*sess_index+:CNT_W];
       assign head_arr[sess_index] = rcl_head[CNT_W*sess_index+:CNT_W];
       assign whead_arr[sess_index] = rcl_whead[SBUF_AW*sess_index+:SBUF_AW];
+      assign drain_end_arr[sess_index] = rcl_drain_end[CNT_W*sess_index+:CNT_W];
       assign una_arr[sess_index] = ctl_snd_una[32*sess_index+:32];
       assign closed[sess_index] = ctl_state[4*sess_index+:4] == OE_ST_CLOSED;
     end
@@ -111,6 +115,7 @@ module sptr_oe_rtx #(
   reg  [CNT_W-1:0] c_ptr_q;
   reg              c_perr_q;
   reg              c_dead_q;
+  reg              c_old_q;  // of an earlier incarnation
   reg              c_before_q;  // starts below the limit
   reg  [     31:0] c_end_q;
   reg  [     31:0] c_seq_q;
@@ -142,9 +147,9 @@ module sptr_oe_rtx #(
   assign c_gap = una_q - c_end_q;
   assign c_acked = !c_gap[31];
   assign c_bad = c_q && c_perr_q;
-  assign c_pass = c_q && !c_perr_q && (c_dead_q || c_acked);
-  assign c_offer = c_q && !c_perr_q && !c_dead_q && !c_acked && c_before_q;
-  assign c_last = c_q && !c_perr_q && !c_dead_q && !c_acked && !c_before_q;
+  assign c_pass = c_q && !c_perr_q && (c_dead_q || c_old_q || c_acked);
+  assign c_offer = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked && c_before_q;
+  assign c_last = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked && !c_before_q;
   assign c_stop = c_bad || c_offer || c_last;
 
   assign issue = walk_q && !load_q && !offer_q && !c_stop && !flush &&
@@ -168,6 +173,16 @@ module sptr_oe_rtx #(
   assign fate_sum = rtx_fate_data[OE_FATE_SUM_LSB+:OE_SUM_W];
   assign d_gap = fate_seq - walk_limit_q;
 
+  // A descriptor taken before the last open is passed over whatever its fate says, because its
+  // sequence numbers are not those of the connection. While the session drains, these are the
+  // ones from its head up to the drain end, at most a ring ahead.
+  wire [CNT_W-1:0] d_old_gap;
+  wire             d_old;
+
+  assign d_old_gap = drain_end_arr[walk_sess_q] - d_ptr_q;
+  assign d_old = rcl_drain[walk_sess_q] && d_old_gap != {CNT_W{1'b0}} &&
+      (!d_old_gap[CNT_W-1] || d_old_gap[CNT_W-2:0] == {(CNT_W - 1) {1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_q <= 1'b0;
@@ -183,6 +198,7 @@ module sptr_oe_rtx #(
     c_ptr_q    <= d_ptr_q;
     c_perr_q   <= rtx_fate_perr;
     c_dead_q   <= !fate_sent;
+    c_old_q    <= d_old;
     c_before_q <= d_gap[31];
     c_end_q    <= fate_seq + {22'd0, fate_len};
     c_seq_q    <= fate_seq;
@@ -247,8 +263,8 @@ module sptr_oe_rtx #(
   assign park = rtx_take && offer_q && !walk_one_q && !flush;
 
   // The reclaimer may pass a parked walk once its retransmissions have reached T. Everything it
-  // freed was acknowledged or dead, so such a walk goes on from the reclaimer's head instead,
-  // before the ring can wrap onto the slot it stopped at.
+  // freed was acknowledged, dead or of an earlier incarnation, so such a walk goes on from the
+  // reclaimer's head instead, before the ring can wrap onto the slot it stopped at.
   wire [CNT_W-1:0] resume_gap;
   wire             resume_behind;
 

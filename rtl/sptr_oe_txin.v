@@ -46,9 +46,10 @@ module sptr_oe_txin #(
     input  wire               lq_pop,
     output wire               txin_first,
 
-    output wire [      (1<<SESS_AW)-1:0] txin_busy,
-    output wire [(SBUF_AW<<SESS_AW)-1:0] txin_word_tail,
-    output wire [      (1<<SESS_AW)-1:0] txin_ring_empty,
+    output wire [          (1<<SESS_AW)-1:0] txin_busy,
+    output wire [    (SBUF_AW<<SESS_AW)-1:0] txin_word_tail,
+    output wire [((DESC_AW+1)<<SESS_AW)-1:0] txin_desc_tail,
+    output wire [          (1<<SESS_AW)-1:0] txin_ring_empty,
 
     output wire        vrd_valid,
     output wire        vrd_send,
@@ -75,6 +76,7 @@ module sptr_oe_txin #(
   localparam DESC_COUNT = 1 << DESC_AW;
   localparam FREE_W = SBUF_AW + 1;
   localparam DFREE_W = DESC_AW + 1;
+  localparam DPOS_W = DESC_AW + 1;  // ring position with a lap bit
   localparam ADDR_W = SESS_AW + SBUF_AW;
   localparam PEND_AW = (LQ_AW < 2) ? 2 : LQ_AW;
   localparam PEND_DEPTH = 1 << PEND_AW;
@@ -165,7 +167,7 @@ module sptr_oe_txin #(
   reg  [  FREE_W-1:0] free_words    [0:NS-1];
   reg  [ DFREE_W-1:0] free_descs    [0:NS-1];
   reg  [ SBUF_AW-1:0] word_tail     [0:NS-1];
-  reg  [ DESC_AW-1:0] desc_tail     [0:NS-1];
+  reg  [  DPOS_W-1:0] desc_tail     [0:NS-1];
 
   // FIRST-BEAT CHECKS
   // The rounding sums keep only their quotient bits.
@@ -229,7 +231,7 @@ module sptr_oe_txin #(
   reg                 cur_ok_q;
   reg  [         6:0] cur_need_q;
   reg  [ SBUF_AW-1:0] cur_start_q;
-  reg  [ DESC_AW-1:0] cur_desc_q;
+  reg  [  DPOS_W-1:0] cur_desc_q;
   reg  [   LQ_AW-1:0] cur_index_q;
   reg  [OE_SUM_W-1:0] sum_q;
   reg                 half_q;
@@ -293,7 +295,7 @@ module sptr_oe_txin #(
       cur_ok_q     <= 1'b0;
       cur_need_q   <= 7'd0;
       cur_start_q  <= {SBUF_AW{1'b0}};
-      cur_desc_q   <= {DESC_AW{1'b0}};
+      cur_desc_q   <= {DPOS_W{1'b0}};
       cur_index_q  <= {LQ_AW{1'b0}};
       sum_q        <= {OE_SUM_W{1'b0}};
       half_q       <= 1'b0;
@@ -363,6 +365,7 @@ module sptr_oe_txin #(
           (reserve_hit ? need_wide : {WIDE_W{1'b0}});
 
       assign txin_word_tail[SBUF_AW*sess_index+:SBUF_AW] = word_tail[sess_index];
+      assign txin_desc_tail[DPOS_W*sess_index+:DPOS_W] = desc_tail[sess_index];
       assign txin_ring_empty[sess_index] = free_descs[sess_index] == DFREE_INIT;
 
       always @(posedge clk or negedge rst_n) begin
@@ -370,7 +373,7 @@ module sptr_oe_txin #(
           free_words[sess_index] <= FREE_INIT;
           free_descs[sess_index] <= DFREE_INIT;
           word_tail[sess_index]  <= {SBUF_AW{1'b0}};
-          desc_tail[sess_index]  <= {DESC_AW{1'b0}};
+          desc_tail[sess_index]  <= {DPOS_W{1'b0}};
         end else begin
           free_words[sess_index] <= words_next[FREE_W-1:0];
           free_descs[sess_index] <= free_descs[sess_index] +
@@ -378,7 +381,7 @@ module sptr_oe_txin #(
               {{(DFREE_W - 1) {1'b0}}, reserve_hit};
           if (reserve_hit) begin
             word_tail[sess_index] <= word_tail[sess_index] + need_wide[SBUF_AW-1:0];
-            desc_tail[sess_index] <= desc_tail[sess_index] + {{(DESC_AW - 1) {1'b0}}, 1'b1};
+            desc_tail[sess_index] <= desc_tail[sess_index] + {{(DPOS_W - 1) {1'b0}}, 1'b1};
           end else if (rollback_hit) begin
             word_tail[sess_index] <= cur_start_q;
             desc_tail[sess_index] <= cur_desc_q;
@@ -559,7 +562,7 @@ module sptr_oe_txin #(
       e_spec[lq_wr_ptr]  <= u_spec;
       e_tag[lq_wr_ptr]   <= u_tag;
       e_len[lq_wr_ptr]   <= u_len;
-      e_desc[lq_wr_ptr]  <= desc_tail[u_sess];
+      e_desc[lq_wr_ptr]  <= desc_tail[u_sess][DESC_AW-1:0];
       e_start[lq_wr_ptr] <= word_tail[u_sess];
       e_epoch[lq_wr_ptr] <= ctl_epoch[u_sess];
     end

@@ -120,5 +120,11 @@ bind sptr_oe_ctl_rcl sptr_oe_ctl_rcl_checker #(
     .rcl_perr_valid(rcl_perr_valid),
     .cmp_bad       (cmp_bad),
     .cmp_pinned    (cmp_pinned),
-    .cmp_act       (cmp_act)
+    .cmp_act       (cmp_act),
+    .closed        (closed),
+    .drain         (drain),
+    .follow_q      (follow_q),
+    .head_q        (head_q),
+    .drain_end_q   (drain_end_q),
+    .txin_desc_tail(txin_desc_tail)
 );

@@ -23,7 +23,14 @@ module sptr_oe_ctl_rcl_checker #(
     input logic               cmp_bad,
 
     input logic cmp_pinned,
-    input logic cmp_act
+    input logic cmp_act,
+
+    input logic [          (1<<SESS_AW)-1:0] closed,
+    input logic [          (1<<SESS_AW)-1:0] drain,
+    input logic [          (1<<SESS_AW)-1:0] follow_q,
+    input logic [((DESC_AW+1)<<SESS_AW)-1:0] head_q,
+    input logic [((DESC_AW+1)<<SESS_AW)-1:0] drain_end_q,
+    input logic [((DESC_AW+1)<<SESS_AW)-1:0] txin_desc_tail
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -56,6 +63,24 @@ module sptr_oe_ctl_rcl_checker #(
   assert property (rcl_perr_valid |-> rcl_free && rcl_free_words == 0);
   a_bad_is_freed :
   assert property (cmp_bad |-> cmp_free);
+
+  // EARLIER INCARNATION
+  // After the open the descriptors still drained lie between the head and the drain end, within
+  // one ring, and the drain end follows txin's tail by one step at most: back for a rollback of
+  // a message begun before the abort, forward for the first reservation.
+  for (genvar s = 0; s < (1 << SESS_AW); s++) begin : g_drain
+    wire [DESC_AW:0] head = head_q[(DESC_AW+1)*s+:DESC_AW+1];
+    wire [DESC_AW:0] drain_end = drain_end_q[(DESC_AW+1)*s+:DESC_AW+1];
+    wire [DESC_AW:0] tail = txin_desc_tail[(DESC_AW+1)*s+:DESC_AW+1];
+    wire [DESC_AW:0] drain_ahead = drain_end - head;
+    wire [DESC_AW:0] tail_step = tail - drain_end;
+
+    a_drain_within_ring :
+    assert property (drain[s] && !closed[s] |-> drain_ahead <= DESCS);
+    a_follow_one_step :
+    assert property (follow_q[s] && !closed[s] |->
+                     tail_step == 0 || tail_step == 1 || tail_step == {(DESC_AW + 1) {1'b1}});
+  end
 
   // PINS
   // A descriptor the walker has pinned is neither freed nor reported.
