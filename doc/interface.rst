@@ -6,7 +6,7 @@ Every message that enters on the order port leaves as exactly one passed order o
 or one 32-byte reject record on the reject port, in input order, at a fixed latency. This note
 specifies everything that can be seen at the ports and registers of the Gate build
 (``sptr_gate``). The Gate-X build adds the execution-report port and is specified in its own
-section; it is not built yet.
+section.
 
 All multi-byte fields are little-endian. On every 64-bit stream, byte ``i`` of a beat is
 ``tdata[8*i+7:8*i]``, and the first byte of a message is byte 0 of its first beat.
@@ -154,8 +154,8 @@ beat on gap-free input.
 
 A passed order is sent as 8 beats with ``tvalid`` held until the last beat is accepted. A
 record that cannot leave in its due cycle because of backpressure leaves as soon as the ports
-allow. Record k+1 is not offered on either port before record k has been completely accepted,
-so the two ports together keep input order. A long stall never releases a record before its
+allow. Record k+1 is offered on either port only from the cycle after record k's last beat is
+accepted, so the two ports together keep input order. A long stall never releases a record before its
 due cycle and never holds it back after the stall ends.
 
 Input flow control
@@ -485,7 +485,7 @@ passes is stamped with a 14-bit handle, and the gate keeps an open-order entry a
 reservation for that handle until a report from the venue closes it. Reports release reserved
 notional from the account's open side and from the issuer, and book filled notional to the
 account. Everything specified above for the Gate build also holds in Gate-X unless this section
-says otherwise. Gate-X is not built yet.
+says otherwise.
 
 Ports and parameters
 ~~~~~~~~~~~~~~~~~~~~
@@ -869,7 +869,7 @@ first beat is o − 7 and the report's a − 3.
        write handshake and before every report whose first beat is accepted after busy is seen
        clear. In Gate-X the access also applies after every order with o 2 or more cycles
        before the handshake and before every order whose first beat is accepted after busy is
-       seen clear. Once the sweep has ended, busy clears at most 42 cycles after the
+       seen clear. In between either order holds. Once the sweep has ended, busy clears at most 42 cycles after the
        handshake. In Gate-X these rules replace the ordering rule and the busy bound of the
        Exposure access section.
    * - two reports of one handle

@@ -31,8 +31,8 @@ Top-level tests
 
 The design review column names the rows of the design review table whose fix the test shows,
 as that table lists them. Row R9 is also checked by the scoreboard in every test, row R4 is
-shown by synthesis rather than by a test, and rows R1, R6, S1 and S4 concern Gate-X, which is
-not built yet.
+shown by synthesis rather than by a test, and rows R1, R6, S1 and S4 are shown by the Gate-X
+cases below.
 
 .. list-table::
    :header-rows: 1
