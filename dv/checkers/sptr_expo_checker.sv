@@ -583,9 +583,20 @@ module sptr_expo_report_checker #(
     end
   end
 
+  // A select's result enters the buffer one cycle after the select but is in the forward
+  // register from that cycle on, so a select in the push cycle must already see it. An order's
+  // write loads the register in its push cycle and is not visible to a select of that cycle.
+  logic        push_seen;
+  logic [63:0] newest_word;
+  logic        newest_bad;
+
+  assign push_seen   = post_write && buf_push_key == pick_key;
+  assign newest_word = push_seen ? buf_push_word[63:0] : shadow[pick_key];
+  assign newest_bad  = push_seen ? ^buf_push_word : shadow_bad[pick_key];
+
   a_rsv_newest :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pick_valid |-> word == shadow[pick_key] && pick_bad == shadow_bad[pick_key]);
+                   pick_valid |-> word == newest_word && pick_bad == newest_bad);
 
   // RELEASE
   // With a good word the release is R - B when that is not negative, B being 0 for a closing
