@@ -163,9 +163,18 @@ Input flow control
 
 ``s_ord_tready`` is low during reset and until the table sweep has ended. After that it falls
 only between messages, never after the first beat of a message has been accepted, and only
-when 8 free beats of the 64-beat hold ring or a free entry of the 64-entry descriptor queue are
-not available. With both output ports ready, it never falls under any mix of messages, orders
-at one every 8 cycles, single-beat messages in every cycle and table commits among them.
+when fewer than 8 beats of the 64-beat hold ring are free. With both output ports ready, it
+never falls under any mix of messages, orders at one every 8 cycles, single-beat messages in
+every cycle and table commits among them.
+
+A message takes 8 beats of the ring when its first beat is accepted and gives back the
+8 − min(beats, 8) that it does not store when its last beat is accepted. Its stored beats are
+free again when the last beat of its record is accepted at the output port.
+``s_ord_tready`` is registered, so between messages it is high in a cycle exactly when at
+least 8 beats were free at the end of the cycle before, and a record whose last beat is
+accepted in cycle t can raise it in cycle t + 1. The entry of the 64-entry descriptor queue
+is freed before the record is offered. Every message holds at least one ring beat until its record has left, and at most 57
+messages can hold ring beats at once, so the queue never holds ``s_ord_tready`` low.
 
 Pricing
 -------
@@ -476,6 +485,12 @@ every table and state RAM to a disabled, zero value with correct parity; it take
 2\ :sup:`max(INSTR_AW, ACCT_AW, ISSUER_AW)` cycles plus a few. Until it ends
 ``s_ord_tready`` stays low. The register port answers throughout; commands issued during the
 sweep wait for its end, and status bit 0 rises when it ends.
+
+A reset of the gate alone cuts the transfers on its stream ports. A reject record offered and
+not yet accepted is withdrawn. A pass that reset cuts is not completed, so the consumer of
+``m_pass`` is reset with the gate or drops the beats up to the next ``tlast``. An order cut at
+``s_ord`` arrives after the sweep as a short message and is rejected as FRAMING, with its
+record's fields taken from those beats.
 
 Gate-X
 ------
@@ -830,7 +845,8 @@ Reset
 Reset and the sweep do in Gate-X what they do in the Gate, and the sweep also closes every
 open-order entry, zeroes every reservation and filled net, and fills the free list with every
 handle in ascending order. It takes 2\ :sup:`max(INSTR_AW, ACCT_AW, ISSUER_AW, HANDLE_AW)`
-cycles plus a few. ``s_exe_tready`` stays low until it ends.
+cycles plus a few. ``s_exe_tready`` stays low until it ends, and a report cut at ``s_exe``
+arrives after it as a short report and is counted as FRAMING.
 
 After a reset the gate knows no open order, while the venue may still report on handles it
 issued before the reset. The global kill is engaged by reset, and software must release it
