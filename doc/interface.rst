@@ -399,7 +399,8 @@ operation, 0 for commit and 1 for read-back. A read returns bit 0 busy and bit 1
 error of the last read-back. When a commit is accepted, the index and every staging word of
 that table are copied, so software can stage the next entry at once. A further command to the
 same table is stalled (its write is not accepted) until the pending one has been written, which
-takes a few cycles in traffic and waits for the end of the sweep after reset. A read-back
+waits for the end of the sweep after reset. Once the sweep has ended, busy clears at most
+8 cycles after the command's write handshake, whatever the traffic. A read-back
 fills the table's read-back registers with the entry as stored and sets the parity bit when
 its word fails parity. An index at or above the table size is ignored and completes at once,
 leaving the read-back registers as they were. Staging registers are zero after reset.
@@ -472,7 +473,9 @@ Counters
 ~~~~~~~~
 
 A counter advances when a record of its reason, or a passed order for counter 0, has been
-completely accepted at its output port. Counters wrap and are cleared by reset only.
+completely accepted at its output port. Counters wrap and are cleared by reset only. A read
+includes every record whose last beat was accepted 1 or more cycles before the read's address
+handshake, and no later one.
 
 Reset and the sweep
 -------------------
@@ -776,6 +779,12 @@ address      name           type description
 0x2C0-0x2D4  OOT_RDBK       RO   open-order read-back words 0 to 5
 0x480-0x4A8  XCOUNT         RO   one 32-bit counter per report outcome, code 0 first
 ============ ============== ==== ===================================================
+
+A read of XSTATUS or XLOST includes every change made up to and including the cycle of its
+address handshake. A closing report with anchor a returns its handle to the free list in a
+cycle from a + 43 to a + 47, and a report that loses its handle to entry parity adds to XLOST
+at a + 6. An order with anchor o takes the head of the list, or discards a head that failed
+parity and adds to XLOST, at o + 35.
 
 Report outcomes, which are also the counter index:
 
