@@ -340,7 +340,7 @@ word   bits    field
 
 Issuer staging words: word 0 bit 0 enabled, words 1 and 2 the 64-bit notional limit.
 
-Bits not listed are ignored on commit and read back as zero.
+Staging and read-back registers hold only the listed bits, and the others read as zero.
 
 Registers
 ---------
@@ -355,7 +355,7 @@ other. Address bits 1:0 are ignored, so an unaligned address reaches the word th
 address      name           type description
 ============ ============== ==== ===================================================
 0x000        ID             RO   0x53505452
-0x004        BUILD          RO   bit 0 set in Gate-X
+0x004        BUILD          RO   zero in the Gate, see Gate-X
 0x008        CONTROL        RW   bit 0 global kill, set by reset
 0x00C        STATUS         RO   see below
 0x010        PARITY         RW1C first parity error since clear: bit 0 valid (write 1 to
@@ -382,6 +382,11 @@ address      name           type description
 0x400-0x44C  COUNT          RO   one 32-bit counter per reason code, code 0 for passes
 ============ ============== ==== ===================================================
 
+Reset sets every register of this map to zero except ID, BUILD and the kill bit of CONTROL.
+The staging, operand and read-back registers, XACC_RA and XACC_RB, and the parity bits of the
+command registers and of XACC_STATUS therefore read as zero until they are written or loaded
+by a command.
+
 A TICK_LO read returns the tick counter's value in the cycle of its address handshake and
 latches bits 47:32 of that same value for TICK_HI.
 
@@ -403,7 +408,7 @@ waits for the end of the sweep after reset. Once the sweep has ended, busy clear
 8 cycles after the command's write handshake, whatever the traffic. A read-back
 fills the table's read-back registers with the entry as stored and sets the parity bit when
 its word fails parity. An index at or above the table size is ignored and completes at once,
-leaving the read-back registers as they were. Staging registers are zero after reset.
+leaving the read-back registers as they were.
 
 A commit of table t takes effect for every order whose second beat is accepted after busy is
 seen clear. An order whose table lookup precedes the command's write handshake sees the old
@@ -418,6 +423,7 @@ exposure words are read for every order that issues a pricing job and whose inde
 When several reads fail parity in one cycle, PARITY records the lowest table ID. For the
 PARITY reason an issuer word counts only when the instrument field and the issuer index are
 both in range, and an account, exposure or bucket word only when its own index is in range.
+An index at or above its table size reads no entry and sets no PARITY.
 
 INJECT bit t makes the next write of a word of table t store inverted parity, and then
 clears. For tables 0 to 2 the bit is taken by the next commit command of that table, and for 3
@@ -763,8 +769,8 @@ limitation.
 Registers
 ~~~~~~~~~
 
-These addresses are mapped only in Gate-X. In the Gate build they are unmapped and answer
-DECERR. Address rules and command behaviour are those of the register map above.
+These addresses, except BUILD, are mapped only in Gate-X. In the Gate build they are unmapped
+and answer DECERR. Address rules and command behaviour are those of the register map above.
 
 ============ ============== ==== ===================================================
 address      name           type description
@@ -822,7 +828,8 @@ word   bits    field
 5      31:0    settlement date word
 ====== ======= =============================================================
 
-Bits not listed are ignored on commit and read back as zero, as in the table staging words.
+As for the tables, the staging and read-back registers hold only the listed bits, the others
+read as zero, and reset clears them and the parity bit of OOT_CMD.
 
 OOT_CMD works as a table command, with the handle as index. A commit writes the whole entry,
 and a read-back returns the newest entry and sets the command's parity bit when it fails
