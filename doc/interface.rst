@@ -287,8 +287,9 @@ T, the tick counter's value in the order's job cycle (anchor + 3):
 
 A burst lowered by a commit therefore caps the level at the account's next order.
 
-A bucket whose word fails parity rejects the order with PARITY and is written back as an empty
-bucket at T. After the sweep every bucket is (0, 0).
+A bucket whose word fails parity makes PARITY the order's reason unless the global kill comes
+first, and is written back as an empty bucket at T by every order that reads it, whatever its
+reason. After the sweep every bucket is (0, 0).
 
 Exposure
 ~~~~~~~~
@@ -473,7 +474,10 @@ handshake. The global kill and the business date are sampled in an order's job c
 the handshake and is replaced by any of them that passes its sequence check. A message anchored
 earlier than that is checked against the old value and is ordered before the write, so the
 written value stands. Bytes of a SEQ_LAST write whose strobe is clear keep the value SEQ_LAST
-had in the cycle of the write handshake.
+had in the cycle of the write handshake. That value includes the sequence number of every
+message anchored 2 or more cycles before the handshake that passed its check, and of none
+anchored later. The sequence number of a message anchored from one cycle before to one cycle
+after the handshake is therefore lost from the unstrobed bytes too.
 
 Counters
 ~~~~~~~~
