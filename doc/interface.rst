@@ -155,8 +155,8 @@ beat on gap-free input.
 A passed order is sent as 8 beats with ``tvalid`` held until the last beat is accepted. A
 record that cannot leave in its due cycle because of backpressure leaves as soon as the ports
 allow. Record k+1 is offered on either port only from the cycle after record k's last beat is
-accepted, so the two ports together keep input order. A long stall never releases a record before its
-due cycle and never holds it back after the stall ends.
+accepted, so the two ports together keep input order. A long stall never releases a record
+before its due cycle and never holds it back after the stall ends.
 
 Input flow control
 ~~~~~~~~~~~~~~~~~~
@@ -173,8 +173,9 @@ free again when the last beat of its record is accepted at the output port.
 ``s_ord_tready`` is registered, so between messages it is high in a cycle exactly when at
 least 8 beats were free at the end of the cycle before, and a record whose last beat is
 accepted in cycle t can raise it in cycle t + 1. The entry of the 64-entry descriptor queue
-is freed before the record is offered. Every message holds at least one ring beat until its record has left, and at most 57
-messages can hold ring beats at once, so the queue never holds ``s_ord_tready`` low.
+is freed before the record is offered. Every message holds at least one ring beat until its
+record has left, and at most 57 messages can hold ring beats at once, so the queue never holds
+``s_ord_tready`` low.
 
 Pricing
 -------
@@ -905,9 +906,9 @@ first beat is o − 7 and the report's a − 3.
        write handshake and before every report whose first beat is accepted after busy is seen
        clear. In Gate-X the access also applies after every order with o 2 or more cycles
        before the handshake and before every order whose first beat is accepted after busy is
-       seen clear. In between either order holds. Once the sweep has ended, busy clears at most 42 cycles after the
-       handshake. In Gate-X these rules replace the ordering rule and the busy bound of the
-       Exposure access section.
+       seen clear. In between either order holds. Once the sweep has ended, busy clears at
+       most 42 cycles after the handshake. In Gate-X these rules replace the ordering rule and
+       the busy bound of the Exposure access section.
    * - two reports of one handle
      - Reports are at least 4 cycles apart. The later one always sees the entry and the
        reservation left by the earlier one, with no window.
