@@ -506,6 +506,17 @@ other reason on its own.
        on. The closing
        fill releases what the reservation then holds.
      -
+   * - x_rsv_report_meet
+     - A reservation set on the handle of an open order, the write handshake swept from 10
+       cycles before to 16 cycles after the anchor of a partial fill on that handle, and once
+       with the fill's first beat after busy is seen clear. The set value lies between B and
+       the reservation, equals B or is one below B, and the fill is a tenth or nine tenths of
+       the order. From 13 cycles after the anchor the report applies first, and after busy is
+       seen clear the set does. In between either result is accepted and the model follows
+       it. Both sides must be seen. The reservation, the account side, the issuer, the filled
+       net and the entry are compared with the model, and the cancel releases what the
+       reservation then holds.
+     - X6
    * - x_reset_ports
      - Reset while orders and reports run at full rate and an exposure set waits with its
        response held. As reset ends an order, a report, a TICK_LO read and a SEQ_LAST write

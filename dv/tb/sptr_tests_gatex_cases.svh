@@ -1664,6 +1664,212 @@ task automatic t_x_rsv_access();
   check_gatex_end();
 endtask
 
+// RESERVATION SET NEXT TO A PARTIAL FILL ON THE SAME HANDLE
+
+// A reservation set on the handle of an open order, its write handshake d cycles after the
+// anchor of a partial fill on that handle. The report applies first when d is 13 or more, and
+// the set first when the report's first beat follows busy seen clear (d = XM_SET_FIRST).
+// Between, either is allowed, and the model is moved to the side the gate took.
+localparam int XM_SET_FIRST = -100;
+localparam int XM_REPORT_FIRST_MIN = 13;
+localparam int XM_D_MIN = -10;
+localparam int XM_D_MAX = 16;
+
+function automatic bit [63:0] xm_release(bit [63:0] value, bit [63:0] amount);
+  return (amount > value) ? 64'd0 : value - amount;
+endfunction
+
+// Exposure read whose results are taken as the gate gives them
+task automatic xm_read(int target, int idx, output bit [63:0] ra, output bit [63:0] rb);
+  sptr_action act;
+  longint h, s;
+  bit perr;
+  reg_write_strb(REG_XACC_CMD, xc_xacc_word(XOP_READ, target, idx), 4'hF, act, h);
+  wait_cmd_clear(REG_XACC_STATUS, 0, s);
+  xw_results(ra, rb, perr);
+  if (perr) begin
+    $error("exposure read of target %0d index %0d: parity error", target, idx);
+    n_err++;
+  end
+endtask
+
+// Set values: 0 between B and the reservation, 1 exactly B, 2 one below B. Fill sizes: 0 a
+// tenth of the order, 1 nine tenths.
+task automatic xm_round(int d, int set_kind, int fill_kind, ref int n_report_first,
+                        ref int n_set_first);
+  sptr_action act;
+  sptr_msg rpt;
+  sptr_rpt_rec r;
+  longint b0, h, want;
+  int hd, id, acct, instr, iss, perr, lat, round, gap;
+  longint unsigned qty, q, n, b, a, s, rsv0, fnet0;
+  bit [63:0] open0, iss0, ra, rb;
+  bit [63:0] rsv_rf, open_rf, iss_rf, rsv_sf, open_sf, iss_sf, rel_sf;
+  bit [63:0] m_rsv, m_open, seen_rsv, seen_open, seen_iss, keep_rsv, keep_open, keep_iss;
+  bit model_rf, model_sf, seen_rf, seen_sf, rf_ok, sf_ok;
+  string what;
+
+  // order on the handle at the head of the list
+  wait_quiet();
+  round = (d + 128) * 6 + set_kind * 2 + fill_kind;
+  acct = 1 + round % 5;
+  instr = round % 16;
+  iss = ins_issuer_of(instr);
+  qty = 40_000 + 10 * round;
+  q = fill_kind ? qty * 9 / 10 : qty / 10;
+  xc_open(acct, instr, 0, qty, hd);
+  n = xc_notional(instr, qty);
+  b = xc_notional(instr, qty - q);
+  a = xc_notional(instr, q);
+  case (set_kind)
+    0: s = b + (n - b) / 2;
+    1: s = b;
+    default: s = b - 1;
+  endcase
+  sptr_m_rsv(hd, rsv0, perr);
+  if (rsv0 != n || n - b < 4) begin
+    $error("testbench: reservation %0d in the model, notional %0d, B %0d", rsv0, n, b);
+    n_err++;
+  end
+  open0 = sptr_m_acct_open(acct, 0);
+  iss0 = sptr_m_issuer_open(iss);
+  sptr_m_fnet(acct, fnet0, perr);
+
+  // both orders from the report table
+  rsv_rf = s;
+  open_rf = xm_release(open0, n - b);
+  iss_rf = xm_release(iss0, n - b);
+  rsv_sf = (s >= b) ? b : s;
+  rel_sf = (s >= b) ? s - b : 0;
+  open_sf = xm_release(open0, rel_sf);
+  iss_sf = xm_release(iss0, rel_sf);
+
+  // the partial fill and the set
+  what = (d == XM_SET_FIRST) ? "set before a partial fill" :
+      $sformatf("set %0d cycles after a partial fill", d);
+  xc_operands(s, 0);
+  rpt = mk_report(RPT_TYPE_PARTIAL, hd, XC_PRICE, q);
+  id = rpt_sent;
+  if (d == XM_SET_FIRST) begin
+    xc_command_bound(REG_XACC_CMD, REG_XACC_STATUS, xc_xacc_word(XOP_SET, XTGT_RSV, hd),
+                     XC_XACC_BUSY_MAX, what, act, lat, h);
+    xc_xacc_results(act, what);
+    send_report(rpt);
+  end else begin
+    // a set due before the anchor needs idle cycles after the first beat
+    gap = (reg_wr_lead + 2 - d > 0) ? reg_wr_lead + 2 - d : 0;
+    rpt.gap[1] = gap;
+    send_report(rpt);
+    while (report_by_id(id) == null && rst_n) @(posedge clk);
+    b0 = report_by_id(id).b0;
+    want = b0 + 3 + gap + d;
+    if (cyc > want - reg_wr_lead) begin
+      $error("testbench: set for cycle %0d started too late (cycle %0d)", want, cyc);
+      n_err++;
+    end
+    while (cyc < want - reg_wr_lead) @(posedge clk);
+    xc_command_bound(REG_XACC_CMD, REG_XACC_STATUS, xc_xacc_word(XOP_SET, XTGT_RSV, hd),
+                     XC_XACC_BUSY_MAX, what, act, lat, h);
+    xc_xacc_results(act, what);
+  end
+  live[hd].remaining -= q;
+  xc_expect(id, XOUT_PARTIAL, what);
+  r = report_by_id(id);
+  if (r == null || !r.anchored) begin
+    $error("testbench: partial fill %0d not seen", id);
+    n_err++;
+  end else if (d != XM_SET_FIRST && h - r.anchor != d) begin
+    $error("testbench: set handshake %0d cycles after the report's anchor, wanted %0d",
+           h - r.anchor, d);
+    n_err++;
+  end else if (d == XM_SET_FIRST && r.b0 <= h + lat) begin
+    $error("testbench: partial fill's first beat at %0d, busy seen clear at %0d", r.b0, h + lat);
+    n_err++;
+  end
+
+  // the side the model took, which the specification fixes outside the window
+  rf_ok = d != XM_SET_FIRST;
+  sf_ok = d < XM_REPORT_FIRST_MIN;
+  sptr_m_rsv(hd, m_rsv, perr);
+  m_open = sptr_m_acct_open(acct, 0);
+  model_rf = m_rsv == rsv_rf && m_open == open_rf && sptr_m_issuer_open(iss) == iss_rf;
+  model_sf = m_rsv == rsv_sf && m_open == open_sf && sptr_m_issuer_open(iss) == iss_sf;
+  if (!(model_rf && rf_ok) && !(model_sf && sf_ok)) begin
+    $error("testbench: %s: model reservation %0d open buy %0d, report first %0d %0d, set first %0d %0d",
+           what, m_rsv, m_open, rsv_rf, open_rf, rsv_sf, open_sf);
+    n_err++;
+  end
+
+  // the side the gate took
+  xm_read(XTGT_RSV, hd, seen_rsv, rb);
+  xm_read(XTGT_ACCT, acct, seen_open, rb);
+  xm_read(XTGT_ISSUER, iss, seen_iss, rb);
+  seen_rf = seen_rsv == rsv_rf && seen_open == open_rf && seen_iss == iss_rf;
+  seen_sf = seen_rsv == rsv_sf && seen_open == open_sf && seen_iss == iss_sf;
+  if (seen_rf && rf_ok) begin
+    n_report_first++;
+    keep_rsv = rsv_rf;
+    keep_open = open_rf;
+    keep_iss = iss_rf;
+  end else if (seen_sf && sf_ok) begin
+    n_set_first++;
+    keep_rsv = rsv_sf;
+    keep_open = open_sf;
+    keep_iss = iss_sf;
+  end else begin
+    $error("%s: reservation %0d open buy %0d issuer %0d, allowed%s%s",
+           what, seen_rsv, seen_open, seen_iss,
+           rf_ok ? $sformatf(" report first %0d %0d %0d", rsv_rf, open_rf, iss_rf) : "",
+           sf_ok ? $sformatf(" set first %0d %0d %0d", rsv_sf, open_sf, iss_sf) : "");
+    n_err++;
+    keep_rsv = m_rsv;
+    keep_open = m_open;
+    keep_iss = sptr_m_issuer_open(iss);
+  end
+  $display("reservation set %0d (B %0d, R %0d), fill of %0d, %s: %s", s, b, n, q, what,
+           (seen_rf && rf_ok) ? "report first" : (seen_sf && sf_ok) ? "set first" : "neither");
+  if (m_rsv != keep_rsv || m_open != keep_open) begin
+    sptr_m_xacc(XOP_SET, XTGT_RSV, hd, keep_rsv, 0, 0, ra, rb, perr);
+    sptr_m_xacc(XOP_SET, XTGT_ACCT, acct, keep_open, sptr_m_acct_open(acct, 1), 0, ra, rb, perr);
+    sptr_m_xacc(XOP_SET, XTGT_ISSUER, iss, keep_iss, 0, 0, ra, rb, perr);
+  end
+
+  // every word against the model and the side taken
+  xc_expect_word(XTGT_RSV, hd, 0, keep_rsv, what);
+  xc_expect_word(XTGT_ACCT, acct, 0, keep_open, what);
+  xc_expect_word(XTGT_ISSUER, iss, 0, keep_iss, what);
+  xc_expect_word(XTGT_FNET, acct, 0, fnet0 + a, what);
+  check_readback(6, hd);
+
+  // the cancel releases what the reservation then holds
+  xc_report(RPT_TYPE_CANCEL, hd, 0, id);
+  xc_expect(id, XOUT_CANCEL, "cancel after the set");
+  xc_expect_word(XTGT_RSV, hd, 0, 0, "reservation after the cancel");
+  xc_expect_word(XTGT_ACCT, acct, 0, xm_release(keep_open, keep_rsv), "open buy after the cancel");
+endtask
+
+task automatic t_x_rsv_report_meet();
+  int n_report_first, n_set_first;
+  setup_gatex();
+  measure_reg_wr_lead();
+  n_report_first = 0;
+  n_set_first = 0;
+  for (int set_kind = 0; set_kind < 3; set_kind++) begin
+    for (int fill_kind = 0; fill_kind < 2; fill_kind++) begin
+      for (int d = XM_D_MAX; d >= XM_D_MIN; d--)
+        xm_round(d, set_kind, fill_kind, n_report_first, n_set_first);
+      xm_round(XM_SET_FIRST, set_kind, fill_kind, n_report_first, n_set_first);
+    end
+  end
+  $display("reservation set against a partial fill on its handle: %0d report first, %0d set first",
+           n_report_first, n_set_first);
+  if (n_report_first < 6 || n_set_first < 6) begin
+    $error("testbench: the sweep did not show both sides of the window");
+    n_err++;
+  end
+  check_gatex_end();
+endtask
+
 // RESET ON EVERY PORT
 
 // Orders and reports run at full rate and an exposure set waits with its response held when
@@ -2071,6 +2277,7 @@ task automatic run_gatex_cases(input string name, output bit found);
     "x_starve": t_x_starve();
     "x_oot_starve": t_x_oot_starve();
     "x_rsv_access": t_x_rsv_access();
+    "x_rsv_report_meet": t_x_rsv_report_meet();
     "x_reset_ports": t_x_reset_ports();
     "x_entry_parity": t_x_entry_parity();
     default: found = 0;
