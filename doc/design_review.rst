@@ -203,7 +203,8 @@ column names the test or run that shows the fix.
        after an access on the same handle needs it too.
      - low
      - The forward condition is stated generally and holds at gaps of 2 and 3 cycles.
-     - Gate-X test ``x_rsv_access``; the exposure checker's newest-value assertion.
+     - Gate-X test ``x_rsv_report_meet``, which sweeps a reservation set across a partial fill
+       on its handle; the exposure checker's newest-value assertion.
    * - X7
      - Gate-X: the 64-bit subtract of the reservation select was declared a second timing
        exception without a measurement.
