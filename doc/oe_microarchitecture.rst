@@ -413,6 +413,9 @@ FIN sent again may take ``frm_snd_nxt`` at its go because nothing of its session
 the first FIN has, and ctl raises the FIN request again only after the first FIN's
 ``frm_sent``.
 
+In the cycle the first beat is offered the framer also pulses ``frm_ack_take`` with the session,
+for every frame but a host frame, so that ctl knows which owed ACKs the frame can carry.
+
 Message and retransmission frames carry payload. Payload byte 0 is at frame byte 54 (beat 6,
 lane 6), and each payload beat joins six carried bytes to two new ones. Payload words are
 read from ``sched_go + 2`` on, in go order, only in read phases and only while the four-word
@@ -522,11 +525,19 @@ least 7 beats.
 
 Commits wait in a one-entry holding register with ``frm_sent_end``. A commit whose
 ``frm_sent`` comes one cycle before a segment of its session is processed after that segment,
-which changes nothing because the frame carried the older ``rcv_nxt``. Commands wait in csr,
-and ``cmd_ready`` is the arbiter's grant. A command taken in cycle ``c`` shows from ``c + 3``.
-A ``sess_rst`` pulse sets a pending flag of its session, and the lowest pending session issues
-as a command with the internal code 0. The ACK field of a segment is judged against
-``frm_snd_nxt`` as sampled in stage 1 at ``t + 4``.
+which changes nothing because the frame carried the older ``rcv_nxt`` and took it before the
+segment owed anything. Commands wait in csr, and ``cmd_ready`` is the arbiter's grant. A
+command taken in cycle ``c`` shows from ``c + 3``. A ``sess_rst`` pulse sets a pending flag of
+its session, and the lowest pending session issues as a command with the internal code 0. The
+ACK field of a segment is judged against ``frm_snd_nxt`` as sampled in stage 1 at ``t + 4``.
+
+The arbiter also follows the age of each frame's ACK number. Frames take their ACK numbers one
+at a time, so one flag is set at ``frm_ack_take`` for the frame on the wire and cleared by any
+write of its session that owes an ACK (a segment whose rules owe one at once or delayed),
+including a write landing in the cycle of the take itself. At ``frm_sent`` the flag moves to
+the holding register, which is cleared the same way until its commit issues, and a write
+landing in the issue cycle counts too, because stage 1 reads it. Stage 2 gets the flag as
+``p2_fresh``.
 
 The segment stage forms ``seq + len``, ``seq + 1``, ``seq + len + 1`` and registers the
 session's RCV_WND, and stage 1 forms ``seq − RCV_WND``. Stage 2 then compares side by side,
@@ -581,9 +592,12 @@ Commits.
   FIN sent and moves ESTABLISHED to FIN_WAIT_1 or CLOSE_WAIT to LAST_ACK, and every FIN clears
   the close and FIN-again flags and starts a stopped timer. A FIN sent again drops the
   measurement. An RST clears the RST request, a probe the probe request.
-* Every commit but the SYN clears an owed ACK when the frame carried the current ``rcv_nxt``.
-  When it carried an older one while the request was up, the request falls for at least one
-  cycle and rises again, so the scheduler's mask clears and the ACK is sent anew.
+* Every commit but the SYN clears an owed ACK when the frame carried the current ``rcv_nxt``
+  and took it after the last segment that owed an ACK was written (``p2_fresh``). A frame
+  already on the wire when an ACK became owed at once carries the same ``rcv_nxt`` but does not
+  answer the segment, so it leaves the ACK owed. When the frame carried an older ``rcv_nxt``,
+  or took it too early, while the request was up, the request falls for at least one cycle
+  and rises again, so the scheduler's mask clears and the ACK is sent anew.
 
 Commands.
 
@@ -1119,6 +1133,9 @@ signal                 width    meaning
 ``frm_sent_end``       32       the sequence number after the frame: ``seq + length`` of a
                                 message, ``seq + 1`` of a first FIN, ``ISS + 1`` of a SYN,
                                 otherwise the session's ``frm_snd_nxt``
+``frm_ack_take``       1        in the cycle the first beat of any frame but a host frame is
+                                offered, when the frame takes ``ctl_rcv_nxt``
+``frm_ack_sess``       4        its session
 ====================== ======== ==============================================================
 
 txfrm to the top: parity
@@ -1257,6 +1274,8 @@ ctl relies on txfrm and rx:
 * ``frm_sent`` comes for every committed message frame and every control frame, SYN
   included, and two pulses are at least 7 cycles apart, because ctl's holding register has
   one entry.
+* ``frm_ack_take`` of a frame comes after the ``frm_sent`` of the frame before it and before
+  its own, because frames take their ACK numbers in wire order.
 * Segment events are at least 7 cycles apart.
 
 txsched relies on ctl:

@@ -262,6 +262,8 @@ module sptr_oe #(
   wire [                3:0] frm_cnt_sess;
   wire                       frm_cnt_pairing;
   wire [               31:0] frm_sent_end;
+  wire                       frm_ack_take;
+  wire [                3:0] frm_ack_sess;
   wire                       frm_cnt_rtx;
   wire [                3:0] frm_cnt_rtx_sess;
   wire                       frm_cnt_host;
@@ -750,6 +752,8 @@ module sptr_oe #(
       .frm_sent_kind    (frm_sent_kind),
       .frm_sent_ack     (frm_sent_ack),
       .frm_sent_end     (frm_sent_end),
+      .frm_ack_take     (frm_ack_take),
+      .frm_ack_sess     (frm_ack_sess),
       .frm_res_count    (frm_res_count),
       .rcl_fate_rd      (rcl_fate_rd),
       .rcl_fate_addr    (rcl_fate_addr),
@@ -905,6 +909,8 @@ module sptr_oe #(
       .frm_sent_ack     (frm_sent_ack),
       .frm_sent_end     (frm_sent_end),
       .frm_snd_nxt      (frm_snd_nxt),
+      .frm_ack_take     (frm_ack_take),
+      .frm_ack_sess     (frm_ack_sess),
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
       .rtx_take         (rtx_take),

@@ -45,6 +45,8 @@ module sptr_oe_ctl #(
     input wire [             31:0] frm_sent_ack,
     input wire [             31:0] frm_sent_end,
     input wire [(32<<SESS_AW)-1:0] frm_snd_nxt,
+    input wire                     frm_ack_take,
+    input wire [              3:0] frm_ack_sess,
     input wire                     frm_rtx_done,
     input wire [              3:0] frm_rtx_done_sess,
     input wire                     rtx_take,
@@ -219,6 +221,8 @@ module sptr_oe_ctl #(
   wire [       31:0] arb_sent_end;
   wire [        3:0] arb_gen;
   wire [        1:0] arb_code;
+  wire               arb_fresh;
+  reg                wr_owe;
   reg                p2_valid;
   reg  [SESS_AW-1:0] p2_sess;
 
@@ -246,6 +250,10 @@ module sptr_oe_ctl #(
       .frm_sent_kind(frm_sent_kind),
       .frm_sent_ack (frm_sent_ack),
       .frm_sent_end (frm_sent_end),
+      .frm_ack_take (frm_ack_take),
+      .frm_ack_sess (frm_ack_sess),
+      .owe_valid    (wr_valid && wr_owe),
+      .owe_sess     (wr_sess),
       .cmd_valid    (cmd_valid),
       .cmd_sess     (cmd_sess),
       .cmd_code     (cmd_code),
@@ -282,7 +290,8 @@ module sptr_oe_ctl #(
       .arb_ctl_kind (arb_ctl_kind),
       .arb_sent_end (arb_sent_end),
       .arb_gen      (arb_gen),
-      .arb_code     (arb_code)
+      .arb_code     (arb_code),
+      .arb_fresh    (arb_fresh)
   );
 
   // SESSION FLOPS
@@ -328,6 +337,7 @@ module sptr_oe_ctl #(
   reg  [        1:0] p2_code;
   reg                p2_karn;
   reg                p2_rtx_busy;
+  reg                p2_fresh;
   wire               karn_now;
 
   assign fwd_hit  = wr_valid && wr_sess == arb_sess;
@@ -373,6 +383,7 @@ module sptr_oe_ctl #(
     p2_code     <= arb_code;
     p2_karn     <= karn_q[arb_sess] || karn_now;
     p2_rtx_busy <= rtx_busy[arb_sess] || (rtx_take && rtx_sess[SESS_AW-1:0] == arb_sess);
+    p2_fresh    <= arb_fresh;
   end
 
   // STAGE 2: RULES
@@ -380,6 +391,7 @@ module sptr_oe_ctl #(
   wire             new_due_clear;
   wire             seg_drop;
   wire             seg_take;
+  wire             ack_owed;
   wire             ev_valid;
   wire [      3:0] ev_code;
   wire             rtx_valid;
@@ -419,6 +431,7 @@ module sptr_oe_ctl #(
       .p2_code       (p2_code),
       .p2_karn       (p2_karn),
       .p2_rtx_busy   (p2_rtx_busy),
+      .p2_fresh      (p2_fresh),
       .soon_stamp    (soon_q),
       .later_stamp   (later_q),
       .tick          (tmr_tick),
@@ -427,6 +440,7 @@ module sptr_oe_ctl #(
       .new_due_clear (new_due_clear),
       .seg_drop      (seg_drop),
       .seg_take      (seg_take),
+      .ack_owed      (ack_owed),
       .ev_valid      (ev_valid),
       .ev_code       (ev_code),
       .rtx_valid     (rtx_valid),
@@ -471,6 +485,7 @@ module sptr_oe_ctl #(
     wr_drop       <= seg_drop;
     wr_dlv        <= p2_kind == OE_EK_SEGMENT && p2_kept;
     wr_take       <= seg_take;
+    wr_owe        <= ack_owed;
     wr_rtx        <= rtx_valid;
     wr_rtx_one    <= rtx_one;
     wr_rtx_limit  <= p2_snd_nxt;

@@ -27,6 +27,7 @@ module sptr_oe_ctl_rule #(
     input wire [      1:0] p2_code,
     input wire             p2_karn,      // a retransmission left since the measurement started
     input wire             p2_rtx_busy,  // a retransmission is between its go and T
+    input wire             p2_fresh,     // the frame took its ACK number after every ACK owed
 
     input wire [15:0] soon_stamp,
     input wire [15:0] later_stamp,
@@ -37,6 +38,7 @@ module sptr_oe_ctl_rule #(
     output reg              new_due_clear,
     output reg              seg_drop,
     output reg              seg_take,
+    output wire             ack_owed,
     output reg              ev_valid,
     output reg  [      3:0] ev_code,
     output reg              rtx_valid,
@@ -392,9 +394,10 @@ module sptr_oe_ctl_rule #(
           endcase
         end
 
-        // Every frame but the SYN carries rcv_nxt.
+        // Every frame but the SYN carries rcv_nxt. A frame whose ACK number was taken before
+        // the latest ACK became owed answers nothing, even with the same rcv_nxt.
         if (!(p2_cls == OE_CLS_CTL && p2_ctl_kind == OE_CTL_SYN)) begin
-          if (old_owed && carried_current) begin
+          if (old_owed && carried_current && p2_fresh) begin
             new_rec[CR_OWED_BIT] = 1'b0;
             new_due_clear        = 1'b1;
           end else if (old_owed && p2_due) begin
@@ -528,5 +531,7 @@ module sptr_oe_ctl_rule #(
       new_rec[CR_GEN_LSB+:CR_GEN_W] = old_gen + GEN_ONE;
     end
   end
+
+  assign ack_owed = ack_soon || ack_later;
 
 endmodule

@@ -82,6 +82,8 @@ module sptr_oe_txfrm #(
     output wire [ 2:0] frm_sent_kind,
     output wire [31:0] frm_sent_ack,
     output wire [31:0] frm_sent_end,
+    output wire        frm_ack_take,
+    output wire [ 3:0] frm_ack_sess,
 
     output wire [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
 
@@ -134,6 +136,14 @@ module sptr_oe_txfrm #(
   localparam [7:0] FLAGS_SYN = 8'd1 << OE_TCP_SYN;
   localparam [7:0] FLAGS_FIN = (8'd1 << OE_TCP_FIN) | (8'd1 << OE_TCP_ACK);
   localparam [7:0] FLAGS_RST = (8'd1 << OE_TCP_RST) | (8'd1 << OE_TCP_ACK);
+
+  function [3:0] sess_port;
+    input [SESS_AW-1:0] sess;
+    begin
+      sess_port = 4'd0;
+      sess_port[SESS_AW-1:0] = sess;
+    end
+  endfunction
 
   function [7:0] keep_of;
     input [2:0] bytes;
@@ -477,6 +487,9 @@ module sptr_oe_txfrm #(
 
   // A go is taken while at most one frame is on the wire and none waits.
   assign frm_ready = csr_tx_en && ((slot_valid_q == 2'b00) || (slot_valid_q != 2'b11 && started_q));
+
+  assign frm_ack_take = first_q && !head_host;
+  assign frm_ack_sess = sess_port(head_sess);
 
   // SEQUENCE AND ACK NUMBERS
   // Both are taken in the cycle the first beat is offered and summed into the TCP checksum

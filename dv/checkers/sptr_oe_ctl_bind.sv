@@ -48,7 +48,15 @@ bind sptr_oe_ctl sptr_oe_ctl_checker #(
     .p2_rec           (p2_rec),
     .p2_rec_now       (rec_arr[p2_sess]),
     .wr_valid         (wr_valid),
-    .wr_sess          (wr_sess)
+    .wr_sess          (wr_sess),
+    .wr_owe           (wr_owe),
+    .p2_kind          (p2_kind),
+    .p2_owed          (p2_rec[CR_OWED_BIT]),
+    .new_owed         (new_rec[CR_OWED_BIT]),
+    .frm_ack_take     (frm_ack_take),
+    .frm_ack_sess     (frm_ack_sess),
+    .frm_sent         (frm_sent),
+    .frm_sent_sess    (frm_sent_sess)
 );
 
 bind sptr_oe_ctl_arb sptr_oe_ctl_arb_checker #(

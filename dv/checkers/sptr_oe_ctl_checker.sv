@@ -56,7 +56,16 @@ module sptr_oe_ctl_checker #(
     input logic [  REC_W-1:0] p2_rec,
     input logic [  REC_W-1:0] p2_rec_now,
     input logic               wr_valid,
-    input logic [SESS_AW-1:0] wr_sess
+    input logic [SESS_AW-1:0] wr_sess,
+
+    input logic       wr_owe,
+    input logic [2:0] p2_kind,
+    input logic       p2_owed,
+    input logic       new_owed,
+    input logic       frm_ack_take,
+    input logic [3:0] frm_ack_sess,
+    input logic       frm_sent,
+    input logic [3:0] frm_sent_sess
 );
 
   `include "sptr_oe_defs.vh"
@@ -144,6 +153,32 @@ module sptr_oe_ctl_checker #(
                    (rtx_take && rtx_sess == frm_rtx_done_sess));
   a_rtx_open_bound :
   assert property (rtx_take |-> rtx_open[rtx_sess[SESS_AW-1:0]] < 3);
+
+  // OWED ACKS
+  // A commit clears an owed ACK only when its frame took its ACK number after the last write
+  // of the session that owed one. A take in cycle q reads what the writes up to q - 1 left.
+  longint cycle;
+  longint owe_cycle [NS];
+  longint take_cycle[NS];
+  longint sent_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      foreach (owe_cycle[i]) owe_cycle[i] <= -1;
+      foreach (take_cycle[i]) take_cycle[i] <= -1;
+      sent_take <= -1;
+    end else begin
+      cycle <= cycle + 1;
+      if (wr_valid && wr_owe) owe_cycle[wr_sess] <= cycle;
+      if (frm_ack_take) take_cycle[frm_ack_sess[SESS_AW-1:0]] <= cycle;
+      if (frm_sent) sent_take <= take_cycle[frm_sent_sess[SESS_AW-1:0]];
+    end
+  end
+
+  a_ack_cleared_by_carrier :
+  assert property (p2_valid && p2_kind == OE_EK_SENT && p2_owed && !new_owed |->
+                   sent_take > owe_cycle[p2_sess]);
 
   // SESSION VIEW
   genvar sess_index;

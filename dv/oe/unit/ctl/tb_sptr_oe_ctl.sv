@@ -15,6 +15,7 @@ module tb_sptr_oe_ctl #(
   localparam int SETTLE = QUIET + NS;  // a level input such as txin_busy is seen by then
   localparam int ACK_SLACK = 8;  // cycles allowed after an ACK deadline for the request
   localparam int SLACK = 10;  // pipeline cycles on either side of a timer window
+  localparam int OWE_SHOWN = 4;  // a segment driven now owes its ACK to frames taken from here
   localparam int STUCK = 12;  // a served request falls within this many cycles
   localparam int FLIGHT_MAX = 20000;
   localparam int PRINT_LIMIT = 30;
@@ -66,6 +67,8 @@ module tb_sptr_oe_ctl #(
   logic [       31:0] frm_sent_ack;
   logic [       31:0] frm_sent_end;
   logic [  32*NS-1:0] frm_snd_nxt;
+  logic               frm_ack_take;
+  logic [        3:0] frm_ack_sess;
   logic [     NS-1:0] txin_busy;
   logic [     NS-1:0] sess_rst;
   logic [     NS-1:0] rtx_hold;
@@ -143,6 +146,8 @@ module tb_sptr_oe_ctl #(
       .frm_sent_ack     (frm_sent_ack),
       .frm_sent_end     (frm_sent_end),
       .frm_snd_nxt      (frm_snd_nxt),
+      .frm_ack_take     (frm_ack_take),
+      .frm_ack_sess     (frm_ack_sess),
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
       .rtx_take         (rtx_take),
@@ -220,6 +225,8 @@ module tb_sptr_oe_ctl #(
     frm_sent_kind = 3'd0;
     frm_sent_ack = 32'd0;
     frm_sent_end = 32'd0;
+    frm_ack_take = 1'b0;
+    frm_ack_sess = 4'd0;
     sess_rst = '0;
     rtx_hold = '0;
     rtx_take = 1'b0;
@@ -325,6 +332,12 @@ module tb_sptr_oe_ctl #(
   task automatic drive_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, logic [31:0] ack);
     logic [31:0] end_seq;
     while (frame_held(s)) step();
+    // The frame takes its ACK number in the cycle before its commit, the latest it can.
+    frm_ack_take  = 1'b1;
+    frm_ack_sess  = 4'(s);
+    m_take_cyc[s] = cyc;
+    step();
+    frm_ack_take = 1'b0;
     // an expiry seen meanwhile may have closed the session or taken the window
     if (guard_expiry && cls == OE_CLS_MSG && (!open_data(
             m_state[s]

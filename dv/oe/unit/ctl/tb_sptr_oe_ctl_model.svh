@@ -9,6 +9,8 @@ logic [15:0] m_mss[NS];
 logic [31:0] m_iss[NS];
 bit m_owed[NS];
 longint m_ack_at[NS];
+longint m_owe_cyc[NS];  // the last segment that owed an ACK was driven in this cycle
+longint m_take_cyc[NS];  // the frame being committed took its ACK number in this cycle
 bit m_ack_free[NS];  // closed: an ACK request is not judged
 bit m_syn[NS];
 bit m_fin[NS];
@@ -209,11 +211,13 @@ endtask
 
 // OWED ACK
 task automatic owe_now(int s);
+  m_owe_cyc[s] = cyc;
   if (!m_owed[s] || m_ack_at[s] > cyc) m_ack_at[s] = cyc;
   m_owed[s] = 1'b1;
 endtask
 
 task automatic owe_later(int s);
+  m_owe_cyc[s] = cyc;
   if (!m_owed[s]) begin
     m_owed[s]   = 1'b1;
     m_ack_at[s] = cyc + csr_ack_delay;
@@ -620,7 +624,9 @@ task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, lo
     endcase
   end
   if (kind != OE_CTL_SYN || cls == OE_CLS_MSG) begin
-    if (m_owed[s] && ack == m_rcv[s]) begin
+    // A frame carries an owed ACK only when it took its ACK number after the segment that
+    // owed it was written.
+    if (m_owed[s] && ack == m_rcv[s] && m_take_cyc[s] >= m_owe_cyc[s] + OWE_SHOWN) begin
       m_owed[s] = 1'b0;
       if (cls == OE_CLS_MSG) hit(C_COMMIT_CLEARS);
       else if (kind == OE_CTL_ACK) hit(C_PURE_ACK);
