@@ -424,6 +424,16 @@ write phase before. A word that fails parity in a byte of the segment marks its 
 bytes past the segment's end are not checked. A retransmission is built like a message from
 ``sched_start``, ``sched_len`` and ``sched_sum``, with the flags ACK and PSH.
 
+A control frame is sent only in the incarnation it was chosen for: an RST while its session
+is CLOSED, every other kind while it is not. A slot remembers whether its session has crossed
+that line since the go, from ``ctl_closed_next`` (CLOSED as the session flops will hold it in
+the next cycle, so a write landing in the cycle of the first beat's load counts). A control
+frame found so before its first beat is loaded is dropped from its slot unsent, once the
+payload fetch has passed the slot. No other go can have been taken behind it, so it also gives
+back its IP identification. txsched's wire-time count still holds the dropped frame, which
+only delays the next frame that waits for the wire. Message and retransmission frames are
+never dropped this way.
+
 A host frame takes a slot but has no header and reads no payload. It streams the ``htx_*``
 beats into the output register unchanged. Its first beat waits for ``htx_valid``, and from
 then on hosttx has a beat in every cycle in which the output register is free, so
@@ -1002,7 +1012,8 @@ signal                width                   from → to     meaning
 ctl session view
 ~~~~~~~~~~~~~~~~
 
-Every output comes straight from the session flops and shows a segment from ``t + 7``.
+Every output but ``ctl_closed_next`` comes straight from the session flops and shows a
+segment from ``t + 7``.
 
 ====================== ============ ================ =============================================
 signal                 width        to               meaning
@@ -1012,6 +1023,8 @@ signal                 width        to               meaning
 ``ctl_send_ok``        NS           txsched          ESTABLISHED or CLOSE_WAIT
 ``ctl_not_closed``     NS           rx               not CLOSED (the session match takes only
                                                      these)
+``ctl_closed_next``    NS           txfrm            CLOSED once the write landing in this
+                                                     cycle is in, for the control frames
 ``ctl_state``          NS × 4       csr              state code
 ``ctl_snd_una``        NS × 32      txsched, txfrm,
                                     csr, reclaimer
@@ -1253,6 +1266,10 @@ txfrm relies on txsched and txin:
 
 txfrm relies on hosttx: after the first beat of a host frame is taken, ``htx_valid`` is high
 in every cycle until the last beat is taken.
+
+txfrm relies on ctl for ``ctl_closed_next``: a control request is up only in a state that its
+kind belongs to, an RST in CLOSED and every other kind outside it, so a control frame that
+finds its session on the other side was overtaken by a close or an open.
 
 txsched relies on the walker and hosttx: an offer keeps its fields while it is shown, and is
 withdrawn for at least the cycle after its go.

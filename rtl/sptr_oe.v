@@ -129,6 +129,7 @@ module sptr_oe #(
   wire [             NS-1:0] ctl_data_ok;
   wire [             NS-1:0] ctl_send_ok;
   wire [             NS-1:0] ctl_not_closed;
+  wire [             NS-1:0] ctl_closed_next;
   wire [          NS*32-1:0] ctl_snd_una;
   wire [          NS*16-1:0] ctl_snd_wnd;
   wire [          NS*16-1:0] ctl_peer_mss;
@@ -723,6 +724,7 @@ module sptr_oe #(
       .csr_rcv_wnd      (csr_rcv_wnd),
       .ctl_rcv_nxt      (ctl_rcv_nxt),
       .ctl_snd_una      (ctl_snd_una),
+      .ctl_closed_next  (ctl_closed_next),
       .sbuf_wr_phase    (sbuf_wr_phase),
       .frm_sbuf_re      (frm_sbuf_re),
       .frm_sbuf_addr    (frm_sbuf_addr),
@@ -919,6 +921,7 @@ module sptr_oe #(
       .ctl_data_ok      (ctl_data_ok),
       .ctl_send_ok      (ctl_send_ok),
       .ctl_not_closed   (ctl_not_closed),
+      .ctl_closed_next  (ctl_closed_next),
       .ctl_snd_una      (ctl_snd_una),
       .ctl_snd_wnd      (ctl_snd_wnd),
       .ctl_peer_mss     (ctl_peer_mss),

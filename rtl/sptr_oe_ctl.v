@@ -56,6 +56,7 @@ module sptr_oe_ctl #(
     output wire [ (1<<SESS_AW)-1:0] ctl_data_ok,
     output wire [ (1<<SESS_AW)-1:0] ctl_send_ok,
     output wire [ (1<<SESS_AW)-1:0] ctl_not_closed,
+    output wire [ (1<<SESS_AW)-1:0] ctl_closed_next,  // CLOSED once this cycle's write lands
     output wire [(32<<SESS_AW)-1:0] ctl_snd_una,
     output wire [(16<<SESS_AW)-1:0] ctl_snd_wnd,
     output wire [(16<<SESS_AW)-1:0] ctl_peer_mss,
@@ -615,6 +616,8 @@ module sptr_oe_ctl #(
       assign ctl_data_ok[sess_index] = open_for_data && csr_send_en[sess_index] &&
           !rec_q[CR_CLOSE_BIT];
       assign ctl_not_closed[sess_index] = state != OE_ST_CLOSED;
+      assign ctl_closed_next[sess_index] = wr_hit ? wr_rec[CR_ST_LSB+:OE_ST_W] == OE_ST_CLOSED :
+          state == OE_ST_CLOSED;
       assign ctl_snd_una[32*sess_index+:32] = rec_q[CR_UNA_LSB+:32];
       assign ctl_snd_wnd[16*sess_index+:16] = rec_q[CR_WND_LSB+:16];
       assign ctl_peer_mss[16*sess_index+:16] = rec_q[CR_MSS_LSB+:16];

@@ -48,6 +48,7 @@ module sptr_oe_txfrm #(
 
     input wire [(32<<SESS_AW)-1:0] ctl_rcv_nxt,
     input wire [(32<<SESS_AW)-1:0] ctl_snd_una,
+    input wire [ (1<<SESS_AW)-1:0] ctl_closed_next,
 
     input  wire                       sbuf_wr_phase,
     output wire                       frm_sbuf_re,
@@ -373,6 +374,7 @@ module sptr_oe_txfrm #(
   wire [2*WORDS_W-1:0] slot_words_flat;
   wire [          7:0] slot_tail_flat;
   wire [          1:0] slot_perr;
+  wire [          1:0] slot_pending;
   wire                 pay_valid;
   wire [        127:0] pay_word;
   wire                 pay_pop;
@@ -397,6 +399,7 @@ module sptr_oe_txfrm #(
       .slot_words    (slot_words_flat),
       .slot_tail     (slot_tail_flat),
       .slot_perr     (slot_perr),
+      .slot_pending  (slot_pending),
       .sbuf_wr_phase (sbuf_wr_phase),
       .frm_sbuf_re   (frm_sbuf_re),
       .frm_sbuf_addr (frm_sbuf_addr),
@@ -438,18 +441,52 @@ module sptr_oe_txfrm #(
   wire              load;
   wire              load_last;
 
+  // CONTROL FRAMES OVERTAKEN BY THEIR SESSION
+  // A control frame belongs to the incarnation it was chosen in: an RST to a CLOSED session,
+  // every other kind to one that is not. A frame whose session crosses that line between its go
+  // and its first beat is dropped from its slot unsent, once the payload fetch has passed the
+  // slot. The write landing in this cycle counts, because a first beat loaded now takes its ACK
+  // number in the next cycle.
+  reg  [       1:0] slot_lost_q;
+  wire [       1:0] slot_lost_now;
+  wire              go_lost;
+  wire              head_lost;
+  wire              head_drop;
+
+  assign go_lost = go_ctl && (ctl_closed_next[go_sess] != (sched_kind == OE_CTL_RST));
+
+  generate
+    for (slot_index = 0; slot_index < 2; slot_index = slot_index + 1) begin : g_lost
+      assign slot_lost_now[slot_index] = s_cls[slot_index] == OE_CLS_CTL &&
+          (ctl_closed_next[s_sess[slot_index]] != (s_kind[slot_index] == OE_CTL_RST));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_lost_q[slot_index] <= 1'b0;
+        end else if (slot_new[slot_index]) begin
+          slot_lost_q[slot_index] <= go_lost;
+        end else begin
+          slot_lost_q[slot_index] <= slot_lost_q[slot_index] || slot_lost_now[slot_index];
+        end
+      end
+    end
+  endgenerate
+
+  assign head_lost = head_valid && !started_q && (slot_lost_q[head_q] || slot_lost_now[head_q]);
+  assign head_drop = head_lost && !slot_pending[head_q];
+
   assign out_free = !m_mac_tvalid || m_mac_tready;
   assign chunk_beat = head_pay && beat_q >= PAY_BEAT && beat_q <= head_chunk_end;
 
   // With transmit disabled a frame that has not started waits in its slot.
   assign beat_ready = head_valid && (head_host ? htx_valid : (!chunk_beat || pay_valid)) &&
-      (csr_tx_en || started_q);
+      (csr_tx_en || started_q) && !head_lost;
 
   assign load = out_free && beat_ready;
   assign load_last = load && (head_host ? htx_last : beat_q == s_last_beat[head_q]);
   assign htx_ready = load && head_host;
   assign pay_pop = load && chunk_beat && (beat_q[0] || beat_q == head_chunk_end);
-  assign slot_free = load_last ? (2'b01 << head_q) : 2'b00;
+  assign slot_free = (load_last || head_drop) ? (2'b01 << head_q) : 2'b00;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,8 +508,10 @@ module sptr_oe_txfrm #(
       if (go_take) begin
         tail_q <= !tail_q;
       end
-      if (go_take && !go_host) begin
-        ip_id_q <= ip_id_q + 16'd1;
+      // A dropped frame was the last go, so its identification is given back.
+      ip_id_q <= ip_id_q + {15'd0, go_take && !go_host} - {15'd0, head_drop};
+      if (head_drop) begin
+        head_q <= !head_q;
       end
       if (load_last) begin
         head_q    <= !head_q;

@@ -11,9 +11,10 @@ module sptr_oe_txfrm_pay #(
     input  wire [          1:0] slot_pay,
     input  wire [2*SESS_AW-1:0] slot_sess,
     input  wire [2*SBUF_AW-1:0] slot_start,
-    input  wire [         11:0] slot_words,  // 6 bits a slot
+    input  wire [         11:0] slot_words,   // 6 bits a slot
     input  wire [          7:0] slot_tail,
     output reg  [          1:0] slot_perr,
+    output wire [          1:0] slot_pending, // not yet passed by the fetch
 
     input  wire                       sbuf_wr_phase,
     output wire                       frm_sbuf_re,
@@ -77,6 +78,7 @@ module sptr_oe_txfrm_pay #(
   assign issue = fetch_live && fetch_pay && issued_q != fetch_words && !sbuf_wr_phase && credit_ok;
 
   assign frm_sbuf_re = issue;
+  assign slot_pending = pending_q;
 
   // READ ADDRESS
   // The word offset is cut or widened to the ring's address width.

@@ -36,7 +36,11 @@ bind sptr_oe_txfrm sptr_oe_txfrm_checker u_txfrm_checker (
     .load        (load),
     .load_last   (load_last),
     .first_q     (first_q),
-    .beat_q      (beat_q)
+    .beat_q      (beat_q),
+    .head_ctl    (s_cls[head_q] == OE_CLS_CTL),
+    .head_rst    (s_kind[head_q] == OE_CTL_RST),
+    .head_closed (ctl_closed_next[head_sess]),
+    .head_lost   (head_lost)
 );
 
 bind sptr_oe_txfrm_pay sptr_oe_txfrm_pay_checker u_txfrm_pay_checker (

@@ -39,7 +39,12 @@ module sptr_oe_txfrm_checker (
     input logic        load,
     input logic        load_last,
     input logic        first_q,
-    input logic [ 6:0] beat_q
+    input logic [ 6:0] beat_q,
+
+    input logic head_ctl,
+    input logic head_rst,
+    input logic head_closed,
+    input logic head_lost
 );
 
   `include "sptr_oe_defs.vh"
@@ -70,6 +75,12 @@ module sptr_oe_txfrm_checker (
       ((m_mac_tkeep + 8'd1) & m_mac_tkeep) == 8'h00);
   a_mac_user_last :
   assert property (m_mac_tvalid && m_mac_tuser |-> m_mac_tlast);
+
+  // INCARNATIONS
+  // A control frame starts only while its session is where its kind belongs, an RST in CLOSED
+  // and every other kind outside it, as the session stands when the frame takes its ACK number.
+  a_ctl_incarnation :
+  assert property (load && beat_q == 7'd0 && head_ctl |-> head_closed == head_rst);
 
   // SLOTS
   a_go_when_ready :
@@ -176,11 +187,12 @@ module sptr_oe_txfrm_checker (
   // LATENCY AND BACK TO BACK
   a_idle_go_two_cycles :
   assert property (go_take && sched_cls != OE_CLS_HOST && slot_valid_q == 2'b00 &&
-      !m_mac_tvalid ##1 csr_tx_en |->
+      !m_mac_tvalid ##1 csr_tx_en && !head_lost |->
       ##1 first_q && m_mac_tvalid);
+  // A control frame that its session overtook is dropped instead, and is not free to leave.
   a_back_to_back :
   assert property (m_mac_tvalid && m_mac_tready && m_mac_tlast && slot_valid_q[head_q] &&
-      csr_tx_en && (!head_host || htx_valid) |=> m_mac_tvalid && first_q);
+      csr_tx_en && (!head_host || htx_valid) && !head_lost |=> m_mac_tvalid && first_q);
   a_no_start_disabled :
   assert property (load && beat_q == 7'd0 |-> csr_tx_en);
   a_first_is_beat_zero :

@@ -80,6 +80,7 @@ module tb_sptr_oe_ctl #(
   logic [     NS-1:0] ctl_data_ok;
   logic [     NS-1:0] ctl_send_ok;
   logic [     NS-1:0] ctl_not_closed;
+  logic [     NS-1:0] ctl_closed_next;
   logic [     NS-1:0] ctl_epoch;
   logic [  32*NS-1:0] ctl_snd_una;
   logic [  16*NS-1:0] ctl_snd_wnd;
@@ -156,6 +157,7 @@ module tb_sptr_oe_ctl #(
       .ctl_data_ok      (ctl_data_ok),
       .ctl_send_ok      (ctl_send_ok),
       .ctl_not_closed   (ctl_not_closed),
+      .ctl_closed_next  (ctl_closed_next),
       .ctl_snd_una      (ctl_snd_una),
       .ctl_snd_wnd      (ctl_snd_wnd),
       .ctl_peer_mss     (ctl_peer_mss),
