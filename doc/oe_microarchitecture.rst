@@ -278,7 +278,8 @@ hosttx reads lengths ahead of the words, one read in flight, so that the next fr
 while the one before it streams. A length goes into a queue of four frames for the word reader
 and into one of two offer registers: ``host_valid`` with ``host_bytes``, and the frame behind
 it. ``host_valid`` falls in the cycle after the HOST go and rises again in the next cycle with
-the frame behind it, which keeps the scheduler's starvation count for the class running. On an
+the frame behind it, and the scheduler keeps its starvation count for the class across that
+gap. On an
 empty FIFO a frame is offered four cycles after its last beat is taken. The word reader runs
 ahead into at most one frame that has not been launched, so the first words of a frame are
 queued by its go. ``htx_valid`` is high while a launched frame has a word in the queue, and
@@ -300,10 +301,25 @@ cycles. The choice, in order:
 
 Control requests are scanned lowest session first, and RST, SYN, FIN, ACK and probe within a
 session. The pick is registered for one cycle and checked again against the live request. A
-request is masked from its go until ctl drops it, so it is never served twice. The control
-count goes up by one for each message go while a control frame waits, the retransmission
-count for each message or control go, and the host count for every other go. A count clears
-when its class goes or has nothing waiting.
+request is masked from its go until ctl drops it, so it is never served twice.
+
+Each class has a starvation count, which counts the frames of higher classes given their go
+while the class waits. The control count goes up by one for each message go, the
+retransmission count for each message or control go, and the host count for every other go,
+saturating at 8. A class waits while it has a frame to send, offered or not:
+
+* control: a request was live in the previous cycle (``ctl_cand_q``);
+* retransmission: the walker shows an offer, or has a walk or a request (``rtx_more``);
+* host: hosttx shows an offer, or it is the cycle after a HOST go, before hosttx offers the
+  frame behind it.
+
+A go of the class leaves its count as it is, because every frame of the class still waiting
+has seen the same frames leave, and the count clears only in a cycle in which the class has
+nothing waiting. So the count belongs to the frame of the class that has waited longest, and
+no waiting frame sees more than 8 frames of higher classes given their go ahead of it, except
+for a speculative head free to leave (below). A class at 8 that waits without an offer ready (a
+walk between offers, the two cycles between host frames, a control pick being formed) holds
+back every other go until its offer shows or it stops waiting.
 
 Retransmissions come from the walker as one offer at a time (``rtx_valid`` and its fields),
 and host frames from hosttx (``host_valid``, ``host_bytes``). Their wire time is formed from a
@@ -1070,6 +1086,9 @@ signal                width                  from → to      meaning
 ``txin_desc_tail``    NS × (DESC_AW + 1)     txin → rcl     the next descriptor to be taken
 ``rtx_hold``          NS                     rtx → ctl      request waiting, walk on or parked, or a
                                                             retransmission between go and ``T``
+``rtx_more``          1                      rtx → txsched  registered: a walk on, or a request
+                                                            waiting or parked for a session that is
+                                                            not CLOSED
 ``rtx_pin_valid``     3                      rtx → rcl      the descriptors the reclaimer must keep
 ``rtx_pin_addr``      3 × (SESS_AW +         rtx → rcl      their ``{session, descriptor}`` addresses
                       DESC_AW)
@@ -1272,7 +1291,9 @@ kind belongs to, an RST in CLOSED and every other kind outside it, so a control 
 finds its session on the other side was overtaken by a close or an open.
 
 txsched relies on the walker and hosttx: an offer keeps its fields while it is shown, and is
-withdrawn for at least the cycle after its go.
+withdrawn for at least the cycle after its go. hosttx offers the frame behind a HOST go two
+cycles after the go, and the walker keeps ``rtx_more`` high from a request until its walk
+ends, so that a starvation count follows its class across the gaps.
 
 The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
 aborted frames included, in go order, and on the reclaimer to keep every pinned descriptor.

@@ -162,6 +162,7 @@ module sptr_oe #(
   wire [             NS-1:0] rcl_drain;
   wire [ (DESC_AW+1)*NS-1:0] rcl_drain_end;
   wire [             NS-1:0] rtx_hold;
+  wire                       rtx_more;
   wire [                2:0] rtx_pin_valid;
   wire [      RTX_PIN_W-1:0] rtx_pin_addr;
 
@@ -652,6 +653,7 @@ module sptr_oe #(
       .rtx_start        (rtx_start),
       .rtx_seq          (rtx_seq),
       .rtx_sum          (rtx_sum),
+      .rtx_more         (rtx_more),
       .rtx_take         (rtx_take),
       .host_valid       (host_valid),
       .host_bytes       (host_bytes),
@@ -1011,6 +1013,7 @@ module sptr_oe #(
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
       .rtx_hold         (rtx_hold),
+      .rtx_more         (rtx_more),
       .rtx_pin_valid    (rtx_pin_valid),
       .rtx_pin_addr     (rtx_pin_addr),
       .rtx_perr_valid   (rtx_perr_valid),

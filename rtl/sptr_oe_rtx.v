@@ -38,6 +38,7 @@ module sptr_oe_rtx #(
     input wire [3:0] frm_rtx_done_sess,
 
     output wire [       (1<<SESS_AW)-1:0] rtx_hold,
+    output reg                            rtx_more,       // a walk or a waiting request
     output wire [                    2:0] rtx_pin_valid,
     output wire [3*(SESS_AW+DESC_AW)-1:0] rtx_pin_addr,
 
@@ -428,6 +429,15 @@ module sptr_oe_rtx #(
 
   assign rtx_valid = offer_q && !closed[offer_sess_q];
   assign rtx_sess  = sess_port(offer_sess_q);
+
+  // The scheduler keeps its starvation count for the class across the gaps between offers.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_more <= 1'b0;
+    end else begin
+      rtx_more <= walk_q || (pend_q & ~closed) != {NS{1'b0}};
+    end
+  end
 
   // FRAMES BETWEEN GO AND T
   // The framer holds at most two frames, so two bits count a session's retransmissions.

@@ -54,6 +54,7 @@ module sptr_oe_txsched #(
     input  wire [SBUF_AW-1:0] rtx_start,
     input  wire [       31:0] rtx_seq,
     input  wire [       15:0] rtx_sum,
+    input  wire               rtx_more,   // the walker has a walk or a request waiting
     output wire               rtx_take,
 
     input wire        host_valid,
@@ -556,6 +557,7 @@ module sptr_oe_txsched #(
   reg  [3:0] ctl_starve_q;
   reg  [3:0] rtx_starve_q;
   reg  [3:0] host_starve_q;
+  reg        host_gap_q;  // the cycle after a HOST go, before the next frame is offered
   wire       ctl_ok;
   wire       rtx_ok;
   wire       host_ok;
@@ -570,20 +572,39 @@ module sptr_oe_txsched #(
   assign rtx_ok = others_ok && rtx_ready && rtx_fits && rtx_soon;
   assign host_ok = others_ok && host_ready && host_fits && host_soon;
 
+  // A class waits while it has a frame to send, offered or not: a control request seen last
+  // cycle, a retransmission offer or a walk behind it, a host frame offered or the one that
+  // hosttx offers two cycles after a HOST go.
+  wire ctl_wait;
+  wire rtx_wait;
+  wire host_wait;
+
+  assign ctl_wait  = ctl_cand_q;
+  assign rtx_wait  = rtx_valid || rtx_more;
+  assign host_wait = host_valid || host_gap_q;
+
   // A speculative head free to leave goes before any due class, because its launch cycle is
   // exact and a due class that fitted its guard has had its turn while it waited.
   // A starved class is due once it fits the head's guard. A due class holds back every other
   // go until it can start, because messages handed over back to back would otherwise keep the
   // wire busy for good and a long retransmission or host frame would never leave. Among due
   // classes the lowest goes first: its frame is not of a higher class for the others, so each
-  // still sees at most eight frames of higher classes.
+  // still sees at most eight frames of higher classes. A starved class that waits without a
+  // frame ready holds back every other go too, so that none slips in while its next offer is
+  // formed.
   wire ctl_due;
   wire rtx_due;
   wire host_due;
+  wire ctl_held;
+  wire rtx_held;
+  wire host_held;
 
-  assign ctl_due  = ctl_ready && ctl_starve_q == STARVE_LIMIT && ctl_fits;
-  assign rtx_due  = rtx_ready && rtx_starve_q == STARVE_LIMIT && rtx_fits;
-  assign host_due = host_ready && host_starve_q == STARVE_LIMIT && host_fits;
+  assign ctl_due   = ctl_ready && ctl_starve_q == STARVE_LIMIT && ctl_fits;
+  assign rtx_due   = rtx_ready && rtx_starve_q == STARVE_LIMIT && rtx_fits;
+  assign host_due  = host_ready && host_starve_q == STARVE_LIMIT && host_fits;
+  assign ctl_held  = ctl_wait && !ctl_ready && ctl_starve_q == STARVE_LIMIT;
+  assign rtx_held  = rtx_wait && !rtx_ready && rtx_starve_q == STARVE_LIMIT;
+  assign host_held = host_wait && !host_ready && host_starve_q == STARVE_LIMIT;
 
   // A frame already handed to the framer but not yet started when a class begins to wait
   // leaves after the wait began, so it counts as the first of the eight.
@@ -591,24 +612,31 @@ module sptr_oe_txsched #(
 
   assign starve_start = frm_ready ? 4'd0 : 4'd1;
 
+  // A count follows the frame of its class that has waited longest. A go of the class leaves
+  // it as it is, since any frame of the class still waiting has seen the same frames leave,
+  // and it clears only when the class has nothing waiting.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_starve_q  <= 4'd0;
       rtx_starve_q  <= 4'd0;
       host_starve_q <= 4'd0;
-    end else if (sched_go) begin
-      ctl_starve_q <= (!ctl_ready || sched_cls == OE_CLS_CTL) ? 4'd0 :
-          (sched_cls == OE_CLS_MSG && ctl_starve_q != STARVE_LIMIT) ? ctl_starve_q + 4'd1 :
-          ctl_starve_q;
-      rtx_starve_q <= (!rtx_ready || sched_cls == OE_CLS_RTX) ? 4'd0 :
-          (sched_cls != OE_CLS_HOST && rtx_starve_q != STARVE_LIMIT) ? rtx_starve_q + 4'd1 :
-          rtx_starve_q;
-      host_starve_q <= (!host_ready || sched_cls == OE_CLS_HOST) ? 4'd0 :
-          (host_starve_q != STARVE_LIMIT) ? host_starve_q + 4'd1 : host_starve_q;
+      host_gap_q    <= 1'b0;
     end else begin
-      ctl_starve_q  <= ctl_ready ? ctl_starve_q : starve_start;
-      rtx_starve_q  <= rtx_ready ? rtx_starve_q : starve_start;
-      host_starve_q <= host_ready ? host_starve_q : starve_start;
+      host_gap_q <= sched_go && sched_cls == OE_CLS_HOST;
+      if (sched_go) begin
+        ctl_starve_q <= (sched_cls == OE_CLS_CTL) ? ctl_starve_q : !ctl_wait ? 4'd0 :
+            (sched_cls == OE_CLS_MSG && ctl_starve_q != STARVE_LIMIT) ? ctl_starve_q + 4'd1 :
+            ctl_starve_q;
+        rtx_starve_q <= (sched_cls == OE_CLS_RTX) ? rtx_starve_q : !rtx_wait ? 4'd0 :
+            (sched_cls != OE_CLS_HOST && rtx_starve_q != STARVE_LIMIT) ? rtx_starve_q + 4'd1 :
+            rtx_starve_q;
+        host_starve_q <= (sched_cls == OE_CLS_HOST) ? host_starve_q : !host_wait ? 4'd0 :
+            (host_starve_q != STARVE_LIMIT) ? host_starve_q + 4'd1 : host_starve_q;
+      end else begin
+        ctl_starve_q  <= ctl_wait ? ctl_starve_q : starve_start;
+        rtx_starve_q  <= rtx_wait ? rtx_starve_q : starve_start;
+        host_starve_q <= host_wait ? host_starve_q : starve_start;
+      end
     end
   end
 
@@ -629,10 +657,16 @@ module sptr_oe_txsched #(
       pick = PICK_MSG;
     end else if (host_due) begin
       pick = host_ok ? PICK_HOST : PICK_NONE;
+    end else if (host_held) begin
+      pick = PICK_NONE;
     end else if (rtx_due) begin
       pick = rtx_ok ? PICK_RTX : PICK_NONE;
+    end else if (rtx_held) begin
+      pick = PICK_NONE;
     end else if (ctl_due) begin
       pick = ctl_ok ? PICK_CTL : PICK_NONE;
+    end else if (ctl_held) begin
+      pick = PICK_NONE;
     end else if (head_go) begin
       pick = PICK_MSG;
     end else if (ctl_ok) begin

@@ -211,6 +211,39 @@ module sptr_oe_txsched_checker #(
   a_ctl_due_first :
   assert property (sched_go && sched_cls == OE_CLS_MSG && !spec_go |-> !$past(ctl_due));
 
+  // A control request that is up and not yet given its go sees at most 8 message goes, not
+  // counting speculative heads, which leave at their launch cycle ahead of any due class.
+  localparam int GUARD = 8;
+  int waited[5][NS];
+  bit waiting_q[5][NS];
+  bit over_guard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int sess = 0; sess < NS; sess++) begin
+        if (!rst_n) begin
+          waited[kind][sess]    <= 0;
+          waiting_q[kind][sess] <= 1'b0;
+        end else begin
+          waiting_q[kind][sess] <= req_now[kind][sess] && !served_q[kind][sess] &&
+              !(sched_ctl_sent && sched_kind == kind && sched_sess == 4'(sess));
+          if (!waiting_q[kind][sess]) waited[kind][sess] <= 0;
+          else if (sched_go && sched_cls == OE_CLS_MSG && !sched_spec)
+            waited[kind][sess] <= waited[kind][sess] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    over_guard = 1'b0;
+    for (int kind = 0; kind < 5; kind++)
+    for (int sess = 0; sess < NS; sess++) if (waited[kind][sess] > GUARD) over_guard = 1'b1;
+  end
+
+  a_ctl_guard :
+  assert property (!over_guard);
+
   // INCARNATIONS
   // A message frame never leaves for a session opened again since the message arrived.
   a_msg_go_epoch :
