@@ -1204,12 +1204,17 @@ static int free_bounds(const message_t *m, uint64_t *early, uint64_t *late)
     }
     if (m->stuck)
         return 0;
-    /* A closed session gives its sent messages' space back acknowledged or not */
+    /* A closed session gives its sent messages' space back acknowledged or not, and a message
+       of an earlier incarnation once it is resolved, even when that is after the open */
     if (m->has_frame && !m->aborted && m->acked_cycle == NEVER &&
         oe.session[m->session].closed_at != NEVER &&
         (oe.session[m->session].incarnation != m->incarnation ||
          oe.session[m->session].now.state == S_CLOSED)) {
+        uint64_t closed =
+            oe.session[m->session].closed_at + (uint64_t)oe.windows[SPTR_OE_WIN_COMMAND];
+
         *early = oe.session[m->session].closed_at + 1;
+        *late = (closed > m->deadline_beat ? closed : m->deadline_beat) + 1;
         return 0;
     }
     if (m->has_frame && m->aborted) {
@@ -1503,13 +1508,30 @@ static void commit(session_t *s, message_t *m)
     timer_on_commit(s, m->deadline_beat, s->snd_nxt, 1);
 }
 
+/* A message taken before the session's latest open whose frame may still be on the wire */
+static int earlier_waiting(int index, const uint8_t *payload, int length)
+{
+    int i;
+
+    for (i = oe.record_next; i < oe.message_count; i++) {
+        const message_t *c = &oe.messages[i];
+
+        if (c->resolved || c->has_frame || c->skipped || !c->complete || !(c->intake & ACCEPT))
+            continue;
+        if (c->session == index && c->incarnation != oe.session[index].incarnation &&
+            c->actual == length && !memcmp(c->data, payload, (size_t)length))
+            return 1;
+    }
+    return 0;
+}
+
 static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
                          int bad_fcs, uint64_t launch, uint64_t offered_last, uint64_t cycle)
 {
     session_t *s = &oe.session[index];
     message_t *m = NULL;
     const verdict_t *v;
-    int i, first, last, k, fits = 0, commits;
+    int i, first, last, k, fits = 0, commits, earlier;
 
     for (i = oe.record_next; i < oe.message_count; i++) {
         message_t *c = &oe.messages[i];
@@ -1532,6 +1554,10 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         if (!c->resolved && !c->has_frame && (c->intake & ACCEPT))
             c->skipped = 1;
     }
+    /* A frame that started before the open belongs to the incarnation before it: it is
+       judged by that incarnation's sequence numbers and state and is not committed to the new
+       stream */
+    earlier = m->incarnation != s->incarnation;
     m->has_frame = 1;
     m->intake = ACCEPT;
     m->launch = launch;
@@ -1559,14 +1585,16 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     if (s->last_message_end && launch < s->last_message_end + 3)
         oe_error("message %d: frame offered at %llu, before T + 3 of the session's frame before",
                  (int)(m - oe.messages), (unsigned long long)launch);
-    s->last_message_end = offered_last;
+    if (!earlier)
+        s->last_message_end = offered_last;
     in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &first, &last);
-    /* A close requested after intake does not stop the launch, only the state does */
+    /* A close requested after intake does not stop the launch, only the state does. The
+       window of an earlier incarnation is not kept, so only its state is judged. */
     for (k = first; k <= last; k++) {
         const snapshot_t *snap = &s->history[k];
 
         if ((snap->state == S_ESTABLISHED || snap->state == S_CLOSE_WAIT) &&
-            !window_fails(s, snap, length))
+            (earlier || !window_fails(s, snap, length)))
             fits = 1;
     }
     if (!fits && !pending_for(index))
@@ -1599,17 +1627,20 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
                  (int)(m - oe.messages), bad_fcs ? "aborted" : "committed",
                  commits ? "commit" : "abort", !v ? "none" : v->send ? "send" : "drop",
                  v ? (long long)v->cycle : -1LL, (unsigned long long)offered_last);
-    if (hdr->seq != s->snd_nxt)
+    if (hdr->seq != (earlier ? s->rst_old_seq : s->snd_nxt))
         oe_error("message %d: sequence number %u, snd_nxt %u", (int)(m - oe.messages), hdr->seq,
-                 s->snd_nxt);
-    if (s->fin_sent)
+                 earlier ? s->rst_old_seq : s->snd_nxt);
+    if (s->fin_sent && !earlier)
         oe_error("message %d: frame after the session's FIN", (int)(m - oe.messages));
-    if (m->incarnation != s->incarnation)
-        oe_error("message %d: frame sent on the session opened again after it was taken",
-                 (int)(m - oe.messages));
+    if (earlier && launch > s->open_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_COMMAND])
+        oe_error("message %d: frame offered at %llu on the session opened again at %llu after "
+                 "it was taken", (int)(m - oe.messages), (unsigned long long)launch,
+                 (unsigned long long)s->open_cycle);
     if (hdr->flags != (SPTR_OE_ACK | SPTR_OE_PSH))
         oe_error("message %d: flags 0x%02x", (int)(m - oe.messages), hdr->flags);
-    if (!bad_fcs)
+    if (earlier)
+        m->seq = hdr->seq;
+    else if (!bad_fcs)
         commit(s, m);
     return SPTR_OE_TX_MESSAGE;
 }
@@ -1815,7 +1846,7 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     check_header(index, hdr, flags == SPTR_OE_SYN, launch);
 
     if (length > 0) {
-        if (hdr->seq == s->snd_nxt)
+        if (hdr->seq == s->snd_nxt || earlier_waiting(index, payload, length))
             return message_frame(index, hdr, payload, length, bad_fcs, launch, offered_last, cycle);
         if (bad_fcs) {
             int i, known = 0;
