@@ -222,6 +222,8 @@ int          sess_inflight[16];
 int          spec_delay;
 int          ack_delay;
 oe_msg       sent_list[16][$];
+int          venue_renew_session;  // the venue of this session listens afresh at its next SYN
+int unsigned venue_renew_iss;
 
 // receive data seen on s_mac, by session and sequence number
 bit [7:0]    rx_seen[longint];
@@ -588,8 +590,13 @@ task automatic check_record(oe_msg m, bit [63:0] r);
   if (!m.spec && (out == OE_OUT_DROPPED || out == OE_OUT_LATE || out == OE_OUT_PAIRING))
     tb_fail($sformatf("plain message %0d: %s", m.id, outcome_name(out)));
 
-  // sequence numbers of a session follow each other
-  if (out == OE_OUT_SENT) begin
+  // sequence numbers of a session follow each other; a message of an earlier incarnation
+  // only has to match its own frame
+  if (out == OE_OUT_SENT && m.f_acc < sess_epoch[m.session]) begin
+    if (m.framed && r[63:32] !== m.frame_seq)
+      tb_fail($sformatf("message %0d of an earlier incarnation SENT at %h, its frame at %h", m.id,
+                        r[63:32], m.frame_seq));
+  end else if (out == OE_OUT_SENT) begin
     if (r[63:32] !== sent_seq_next[m.session])
       tb_fail($sformatf("message %0d SENT at sequence %h, expected %h", m.id, r[63:32],
                         sent_seq_next[m.session]));
@@ -623,12 +630,16 @@ task automatic check_space(oe_msg m);
     k = msgs[i];
     if (k.session != m.session || !k.has_rec) continue;
 
-    // a closed session gives back the space of every resolved message, so an older
-    // incarnation holds none
-    if (k.f_acc < sess_epoch[m.session]) continue;
     if (k.outcome == OE_OUT_STATE || k.outcome == OE_OUT_LENGTH || k.outcome == OE_OUT_SPACE)
       continue;
-    if (k.outcome == OE_OUT_SENT) begin
+
+    // A message of an earlier incarnation is freeable once it is resolved and the session
+    // was closed, which the open of the present one follows.
+    if (k.f_acc < sess_epoch[m.session]) begin
+      freeable_low  = k.f_acc;
+      freeable_high = k.framed ? k.frame_t : k.rec_cyc;
+      if (freeable_high < sess_epoch[m.session] + 8) freeable_high = sess_epoch[m.session] + 8;
+    end else if (k.outcome == OE_OUT_SENT) begin
       freeable_low  = (k.acked_cyc >= 0) ? k.acked_cyc + 1 : longint'(1) << 60;
       freeable_high = (k.acked_cyc >= 0) ? k.acked_cyc + 8 : longint'(1) << 60;
     end else if (k.framed) begin
@@ -960,6 +971,7 @@ task automatic mon_mac_tx();
     end
   end
   for (int i = 0; i < 8; i++) if (m_mac_tkeep[i]) mtx_bytes.push_back(m_mac_tdata[8*i+:8]);
+  if (m_mac_tlast) venue_renew();
   cls = sptr_oe_mac_tx_beat(m_mac_tdata, m_mac_tkeep, m_mac_tlast, m_mac_tlast && m_mac_tuser,
                             mtx_offer_cur, cyc);
   if (mtx_beat == 4) predict_deadline();
@@ -986,6 +998,18 @@ task automatic mon_mac_tx();
                           cls));
     end else frame_done(cls, m_mac_tuser);
   end
+endtask
+
+// A session opened again while its old frames may still be on the wire: the venue of the old
+// connection stays silent until the new SYN, and listens afresh from that SYN on.
+task automatic venue_renew();
+  int s;
+  if (venue_renew_session < 0 || mtx_bytes.size() < 48) return;
+  s = session_of_ports({mtx_bytes[34], mtx_bytes[35]}, {mtx_bytes[36], mtx_bytes[37]});
+  if (s != venue_renew_session || mtx_bytes[47] != (1 << OE_TCP_SYN)) return;
+  sptr_oe_v_config(s, sess_rmac[s], sess_rip[s], sess_rport[s], venue_renew_iss, venue_mss[s],
+                   venue_window[s]);
+  venue_renew_session = -1;
 endtask
 
 // Is a plain message at the head of the launch order free to leave at cycle c?
@@ -1529,6 +1553,7 @@ task automatic flush_tb_state();
   shost_acc.delete();
   shost_exp.delete();
   tx_enabled = 0;
+  venue_renew_session = -1;
   ev_exp_session.delete();
   ev_exp_code.delete();
   tx_segs.delete();
