@@ -65,7 +65,9 @@ adds:
   no earlier than the cycle after it became freeable (its frame's ``T`` when aborted, the
   venue segment whose ACK covers it when SENT, its first beat otherwise) and no later than
   2\ :sup:`SESS_AW` + 8 cycles after that and after the message before it, with its status
-  record bounding a resolution without a frame. A message refused with SPACE while every
+  record bounding a resolution without a frame. A message of an earlier incarnation is
+  freeable once it is resolved and the session has been closed, even when its frame ends
+  after the open. A message refused with SPACE while every
   earlier one could be free, or accepted while they could not, fails. Tests with receive
   drops (backpressure, rx_overflow, rx_mac_error, enables) skip this check, because a dropped
   segment's ACK is not taken.
@@ -464,6 +466,19 @@ builds.
      - ``m_sts`` held off until launches stop, two messages of session 0 (one speculative)
        queued, the session aborted and opened again. Released, the two resolve CLOSED and
        never reach the new connection; messages taken after the open are SENT on it.
+     -
+   * - reopen_on_wire
+     - The session is aborted while a 512-byte message frame of it is on the wire, or a few
+       cycles before a speculative one starts (``SPEC_DELAY`` 100, a send verdict 8 cycles
+       before ``T``), and opened again at an ``ISS`` 2\ :sup:`30` behind the old segment,
+       with the open written from 40 cycles before the old frame's ``T`` to 30 after it. The
+       old venue is silent, so neither that frame nor the RST reaches it. The new connection
+       then sends two send buffers' worth of 512-byte messages and two more, each written
+       2\ :sup:`SESS_AW` + 24 cycles after the venue's ACK of the one before, and every one
+       must be SENT, with no data frame outside the new connection's sequence numbers.
+       Fails unless plain frames resolved both before and after the open took effect and a
+       speculative frame that started after the abort resolved after the open. The sweep
+       stops at the first failing case. Run at 4 and at 16 sessions.
      -
    * - reopen_after_close
      - Each orderly close ends in CLOSED and the session opens again: one session after

@@ -1458,6 +1458,187 @@ task automatic t_event_overflow();
   sess_finish("event_overflow");
 endtask
 
+// REGISTER WRITES AT A CHOSEN CYCLE
+
+// A register write started so that its handshake falls near cycle at; hcyc is the cycle of the
+// handshake, which the model and the checks below go by.
+task automatic write_at(bit [11:0] addr, int unsigned data, longint at, output longint hcyc);
+  bit [1:0] resp;
+  while (rst_n && cyc < at - 1) @(posedge clk);
+  axil_write(addr, data, resp, hcyc);
+  if ($test$plusargs("trace")) $display("trace: write %h to %03h taken at %0d", data, addr, hcyc);
+  if (rst_n && resp !== 2'b00) tb_fail($sformatf("write of %h to %03h: response %b", data, addr, resp));
+endtask
+
+// T of the frame whose first beat the MAC has just taken, from its length and the MAC's pacing
+function automatic longint frame_t_pred(int payload);
+  int beats;
+  beats = (54 + payload + 7) / 8;
+  return mtx_first_take + beat_pace(beats - 2) + 1;
+endfunction
+
+// Is a frame of session s on the wire, its first beat taken after cycle after?
+function automatic bit frame_of_session_on(int s, longint after);
+  if (!mtx_in_frame || mtx_first_take <= after || mtx_bytes.size() < 38) return 0;
+  return session_of_ports({mtx_bytes[34], mtx_bytes[35]}, {mtx_bytes[36], mtx_bytes[37]}) == s;
+endfunction
+
+// The testbench's record of a session starts afresh with the incarnation opened at ISS iss
+task automatic incarnation_start(int s, int unsigned iss);
+  int i;
+  sent_list[s].delete();
+  sent_seq_next[s] = iss + 1;
+  frame_seq_next[s] = iss + 1;
+  i = 0;
+  while (i < unacked.size()) begin
+    if (unacked[i].session == s) unacked.delete(i);
+    else i++;
+  end
+  sess_known[s] = 1;
+endtask
+
+// ABORT AND OPEN WHILE A MESSAGE FRAME IS ON THE WIRE
+
+// Cases of each variant whose old frame resolved before the open took effect, and after it
+int reopen_seen[2][2];
+int reopen_spec_framed;
+
+// The session is aborted while a 512-byte message frame of it is on the wire (plain), or just
+// before a speculative one starts, and opened again with its write swept across that frame's T.
+// The old venue is silent from before the abort, so neither the frame nor the RST reaches it.
+// The new connection then sends two send buffers' worth of 512-byte messages, each written
+// once the venue's ACK of the one before has freed its space, and every one must be SENT.
+task automatic reopen_case(int s, bit spec, int open_offset, int abort_lead, output bit ok);
+  oe_msg old, m;
+  oe_seg g;
+  longint t_pred, abort_h, open_h, launch, deadline;
+  int unsigned iss, sent;
+  int count, mark, errors;
+  string what;
+  what = $sformatf("%s frame, open at T %0d", spec ? "speculative" : "plain", open_offset);
+  errors = n_err;
+  ok = 0;
+
+  sptr_oe_v_set_silent(s, 1);
+  old = new_msg(s, spec, 512);
+  build_beats(old);
+  send(old);
+  if (spec) give_verdict(old, 1, VM_DEADLINE, -8);
+  while (rst_n && old.e_acc < 0) @(posedge clk);
+  deadline = old.e_acc + 1000;
+  if (!spec) begin
+    while (rst_n && !frame_of_session_on(s, old.e_acc) && cyc < deadline) @(posedge clk);
+    if (!frame_of_session_on(s, old.e_acc)) begin
+      tb_fail($sformatf("%s: the message to abort on the wire was not sent", what));
+      return;
+    end
+    t_pred = frame_t_pred(512);
+  end
+  ev_expect(s, OE_EV_ABORTED);
+  sess_known[s] = 0;
+  if (!spec) begin
+    write_at(sreg(s, OE_SR_COMMAND), OE_CMD_ABORT, mtx_first_take + abort_lead, abort_h);
+  end else begin
+    launch = old.f_acc + spec_delay;
+    write_at(sreg(s, OE_SR_COMMAND), OE_CMD_ABORT, launch - abort_lead, abort_h);
+    while (rst_n && cyc < launch + 8) @(posedge clk);
+    if (frame_of_session_on(s, abort_h)) begin
+      reopen_spec_framed++;
+      t_pred = frame_t_pred(512);
+    end else t_pred = launch + 90;
+  end
+  sess_reset_seen(s);
+
+  // next incarnation, far from the old sequence space so that nothing of it is acknowledged
+  // by chance
+  while (rst_n && cyc < abort_h + 9) @(posedge clk);
+  iss = frame_seq_next[s] + 512 - 32'h4000_0000 + ($urandom & 32'hFFF);
+  sess_iss[s] = iss;
+  reg_wr(sreg(s, OE_SR_ISS), iss);
+  sess_epoch[s] = cyc;
+  rx_base_known[s] = 0;
+  rx_delivered[s] = 0;
+  venue_renew_session = s;
+  venue_renew_iss = $urandom;
+  ev_expect(s, OE_EV_OPENED);
+  write_at(sreg(s, OE_SR_COMMAND), OE_CMD_OPEN, t_pred + open_offset, open_h);
+  wait_record(old);
+  ev_wait(s, OE_EV_OPENED, 20000, {what, ", open"});
+  state_check(s, OE_ST_ESTABLISHED, {what, ", after OPENED"});
+  incarnation_start(s, iss);
+  mark = tx_segs.size();
+
+  if (!spec && !(old.framed && old.frame_start < abort_h))
+    tb_fail($sformatf("%s: the old frame (%0d to %0d) was not on the wire at the abort (%0d)",
+                      what, old.frame_start, old.frame_t, abort_h));
+  if (old.framed && old.frame_t <= open_h) reopen_seen[spec][0]++;
+  if (old.framed && old.frame_t > open_h + 8) reopen_seen[spec][1]++;
+  $display("%s: abort at %0d, old frame %0d to T %0d (%s), open at %0d", what, abort_h,
+           old.frame_start, old.frame_t, outcome_name(old.outcome), open_h);
+
+  // two send buffers' worth on the new connection, one at a time
+  count = 2 * ((1 << SBUF_AW) / 32) + 2;
+  sent = 0;
+  for (int i = 0; i < count; i++) begin
+    send_one(s, 512, m);
+    if (m.outcome != OE_OUT_SENT) begin
+      tb_fail($sformatf("%s: message %0d of %0d on the new connection is %s, expected SENT", what,
+                        i + 1, count, outcome_name(m.outcome)));
+      break;
+    end
+    sent += 512;
+    deadline = cyc + 4000;
+    while (rst_n && m.acked_cyc < 0 && cyc < deadline) @(posedge clk);
+    if (m.acked_cyc < 0) begin
+      tb_fail($sformatf("%s: message %0d never acknowledged by the venue", what, i + 1));
+      break;
+    end
+    while (rst_n && cyc < m.acked_cyc + 16 + (1 << SESS_AW) + 8) @(posedge clk);
+  end
+
+  // nothing of the old segment on the new connection
+  for (int i = mark; i < tx_segs.size(); i++) begin
+    int unsigned offset;
+    g = tx_segs[i];
+    offset = g.seq - (iss + 1);
+    if (g.session == s && g.length > 0 && offset >= sent)
+      tb_fail($sformatf("%s: data frame at %h offered at %0d, the new connection sent %h to %h",
+                        what, g.seq, g.offered, iss + 1, iss + 1 + sent));
+  end
+  wait_quiet();
+  ok = n_err == errors;
+endtask
+
+task automatic t_reopen_on_wire();
+  int offsets[7] = '{-40, -12, -6, 0, 4, 10, 30};
+  bit ok;
+
+  // a failing case may leave space held for good or the model out of step, so the sweep
+  // stops there
+  sess_setup(2);
+  sptr_oe_v_set_ack_delay(0, 0);
+  foreach (reopen_seen[i, j]) reopen_seen[i][j] = 0;
+  reopen_spec_framed = 0;
+  ok = 1;
+  foreach (offsets[i]) if (ok) reopen_case(0, 0, offsets[i], 4, ok);
+  reg_wr(OE_REG_SPEC_DELAY, 100);
+  foreach (offsets[i]) if (ok) reopen_case(0, 1, offsets[i], 2 + i % 4, ok);
+  if (!ok) begin
+    sess_finish("reopen_on_wire");
+    return;
+  end
+  $display("reopen_on_wire: plain frames resolved %0d times before the open took effect and %0d after; speculative frames started after the abort %0d times, resolved %0d before and %0d after",
+           reopen_seen[0][0], reopen_seen[0][1], reopen_spec_framed, reopen_seen[1][0],
+           reopen_seen[1][1]);
+  if (reopen_seen[0][0] == 0 || reopen_seen[0][1] == 0)
+    tb_fail("the sweep did not put a plain frame's T on both sides of the open");
+  if (reopen_spec_framed == 0)
+    tb_fail("no speculative frame started after the abort");
+  else if (reopen_seen[1][1] == 0)
+    tb_fail("no speculative frame that started after the abort resolved after the open");
+  sess_finish("reopen_on_wire");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1480,6 +1661,7 @@ task automatic run_session(input string name, output bit found);
     "ignored_commands": t_ignored_commands();
     "open_refused": t_open_refused();
     "event_overflow": t_event_overflow();
+    "reopen_on_wire": t_reopen_on_wire();
     default: found = 0;
   endcase
 endtask
