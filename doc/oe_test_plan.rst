@@ -368,6 +368,16 @@ builds.
        commit or expiry to the resend's first beat must lie between a tick before the
        timeout and 2 ticks + 2\ :sup:`SESS_AW` + 160 cycles after it.
      -
+   * - rto_limits
+     - Ticks of 10 cycles. One RTT sample sets RTO, then a segment lost three times must be
+       resent after RTO and then after the doubled RTO each time, capped at ``RTO_MAX``,
+       with the tolerance of rto_backoff. With ``RTO_MIN`` 300 above ``RTO_MAX`` 100 and a
+       sample of 2 or 3 ticks, every resend comes after 100 ticks. With ``RTO_MAX`` 1,000
+       the same short sample is raised to ``RTO_MIN`` 60, and a sample of about 30 ticks
+       (the venue acknowledging 300 cycles late) gives an RTO that the model places strictly
+       between ``RTO_MIN`` 20 and ``RTO_MAX``. That sample under ``RTO_MAX`` 50 is lowered
+       to 50. Each session takes one case.
+     -
    * - rtx_acked
      - Ticks of 10 cycles, ``RTO_INIT`` 40 ticks. Each expiry must resend only what is
        unacknowledged, starting with the lost segment and never a frame below it: a segment

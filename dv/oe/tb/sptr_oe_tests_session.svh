@@ -1639,6 +1639,72 @@ task automatic t_reopen_on_wire();
   sess_finish("reopen_on_wire");
 endtask
 
+// RTO_MIN AND RTO_MAX
+
+// One RTT sample with the venue acknowledging sample_delay cycles late sets RTO, then a
+// segment is lost three times. The first resend must come RTO after the commit and each
+// later one the doubled RTO after the one before, capped at RTO_MAX. limit is the RTO that
+// the specification gives whatever the sample, or -1 when the sample puts it between the
+// limits, and then the model's range must lie strictly between them.
+task automatic rto_limit_case(int s, int rto_min, int rto_max, int sample_delay, int limit,
+                              string what);
+  oe_msg m;
+  oe_seg g;
+  int least, most, mark;
+  longint start;
+  timers_set(100, rto_min, rto_max, 8, 50);
+  sptr_oe_v_set_ack_delay(s, sample_delay);
+  send_one(s, 100, m);
+  expect_outcome(m, OE_OUT_SENT, {what, ", sample"});
+  wait_quiet();
+  sptr_oe_v_set_ack_delay(s, 0);
+  model_rto(s, least, most);
+  $display("%s: RTO_MIN %0d, RTO_MAX %0d, model RTO %0d to %0d ticks", what, rto_min, rto_max,
+           least, most);
+  if (limit >= 0 && (least != limit || most != limit))
+    tb_fail($sformatf("%s: model RTO %0d to %0d ticks, the specification gives %0d", what, least,
+                      most, limit));
+  if (limit < 0 && !(least > rto_min && most < rto_max))
+    tb_fail($sformatf("%s: model RTO %0d to %0d ticks is not between the limits", what, least,
+                      most));
+  if (limit >= 0) begin
+    least = limit;
+    most  = limit;
+  end
+
+  sptr_oe_v_drop_next(s, 0, 3);
+  send_one(s, 80, m);
+  expect_outcome(m, OE_OUT_SENT, {what, ", lost message"});
+  mark = after_frame(m);
+  start = m.frame_t;
+  for (int i = 0; i < 3; i++) begin
+    tx_wait(s, F_DATA, mark, 4 * most * SESS_TICK + 2000, $sformatf("%s, resend %0d", what, i + 1),
+            g, mark);
+    if (g == null) break;
+    if (g.seq != m.frame_seq || g.length != 80)
+      tb_fail($sformatf("%s: resend %0d at %h of %0d bytes, the segment was at %h of 80", what,
+                        i + 1, g.seq, g.length, m.frame_seq));
+    check_timeout($sformatf("%s: resend %0d after the %s", what, i + 1,
+                            i == 0 ? "commit" : "resend before"), g.offered - start, least, most);
+    start = g.offered;
+    least = min_int(2 * least, rto_max);
+    most  = min_int(2 * most, rto_max);
+  end
+  wait_quiet();
+endtask
+
+// Ticks of 10 cycles. Session 0: RTO_MIN 300 above RTO_MAX 100, so RTO_MAX wins. Session 1: a
+// short sample raised to RTO_MIN. Session 2: a sample of about 30 ticks between the limits.
+// Session 3: the same sample lowered to RTO_MAX.
+task automatic t_rto_limits();
+  sess_setup(4, 100, 1000, 8);
+  rto_limit_case(0, 300, 100, 0, 100, "limits crossed");
+  rto_limit_case(1, 60, 1000, 0, 60, "below RTO_MIN");
+  rto_limit_case(2, 20, 1000, 300, -1, "between the limits");
+  rto_limit_case(3, 20, 50, 300, 50, "above RTO_MAX");
+  sess_finish("rto_limits");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1662,6 +1728,7 @@ task automatic run_session(input string name, output bit found);
     "open_refused": t_open_refused();
     "event_overflow": t_event_overflow();
     "reopen_on_wire": t_reopen_on_wire();
+    "rto_limits": t_rto_limits();
     default: found = 0;
   endcase
 endtask
