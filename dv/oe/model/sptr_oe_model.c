@@ -1880,9 +1880,14 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         } else {
             expiry(index, s, launch, "SYN again", 0);
         }
-    } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK) && launch <= s->rst_old_until &&
+    } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK) && s->rst_old_until &&
                hdr->seq == s->rst_old_seq) {
-        /* The RST owed before the open, launched before the open took effect */
+        /* The RST owed before the open may start only until the open has taken effect, and
+           never touches the new incarnation */
+        if (launch > s->rst_old_until)
+            oe_error("session %d: RST of the incarnation before the open offered at %llu, the "
+                     "open took effect by %llu", index, (unsigned long long)launch,
+                     (unsigned long long)s->rst_old_until);
         s->rst_old_until = 0;
     } else if (flags == (SPTR_OE_RST | SPTR_OE_ACK)) {
         if (hdr->seq != s->snd_nxt)
