@@ -517,6 +517,16 @@ builds.
        opened again before transmit returns: no RST is ever sent, one SYN is, the session
        opens and carries traffic.
      -
+   * - rst_across_open
+     - A session with data both ways, so that its ``rcv_nxt`` is not zero, is aborted while
+       500-byte message frames of two other sessions hold the wire back to back, so its RST
+       waits behind them. It is opened again with the write swept from 60 cycles before the
+       last of those frames' ``T`` to 30 cycles after it. No RST of the session may be offered
+       more than 8 cycles after the open's write, and one offered earlier must carry the
+       earlier incarnation's ``snd_nxt`` and ``rcv_nxt``. Fails unless the open was written
+       both while the RST waited and after it had left. The sweep stops at the first failing
+       case.
+     -
    * - seq_wrap
      - Every session opened with both initial sequence numbers within 2,100 of 2\ :sup:`32`,
        traffic both ways with a lost frame to the venue and one to the engine on every

@@ -1705,6 +1705,113 @@ task automatic t_rto_limits();
   sess_finish("rto_limits");
 endtask
 
+// AN RST OWED ACROSS AN OPEN
+
+// Open writes before the RST could leave, around its send and after it
+int rst_open_seen[3];
+
+// Session a carries data both ways, then 500-byte message frames of sessions b and c hold the
+// wire back to back, a is aborted during the first, so its RST waits behind both, and a is opened again
+// with the write swept across the RST's send. No RST of the earlier incarnation may be offered
+// after the open took effect, and one offered before carries that incarnation's snd_nxt and
+// rcv_nxt.
+task automatic rst_open_case(int a, int b, int c, int open_offset, output bit ok);
+  oe_msg m, first, second;
+  oe_seg g;
+  longint abort_h, open_h, t_pred;
+  int unsigned iss, snd_old, rcv_old;
+  int mark, rsts, errors;
+  string what;
+  what = $sformatf("open at T %0d of the last frame ahead of the RST", open_offset);
+  errors = n_err;
+
+  sptr_oe_v_send(a, 100 + $urandom % 400, cyc);
+  send_one(a, 40 + $urandom % 200, m);
+  wait_quiet();
+  snd_old = frame_seq_next[a];
+  rcv_old = rx_next[a];
+  if (!rx_base_known[a] || rcv_old != sptr_oe_m_rcv_nxt(a) || snd_old != sptr_oe_m_snd_nxt(a))
+    tb_fail($sformatf("%s: snd_nxt %h and rcv_nxt %h from the ports, the model has %h and %h", what,
+                      snd_old, rcv_old, sptr_oe_m_snd_nxt(a), sptr_oe_m_rcv_nxt(a)));
+
+  sptr_oe_v_set_silent(a, 1);
+  mark = tx_segs.size();
+  first = new_msg(b, 0, 500);
+  build_beats(first);
+  send(first);
+  second = new_msg(c, 0, 500);
+  build_beats(second);
+  send(second);
+  while (rst_n && !(first.e_acc >= 0 && frame_of_session_on(b, first.e_acc))) @(posedge clk);
+  ev_expect(a, OE_EV_ABORTED);
+  sess_known[a] = 0;
+  write_at(sreg(a, OE_SR_COMMAND), OE_CMD_ABORT, cyc + 2, abort_h);
+  sess_reset_seen(a);
+  while (rst_n && cyc < abort_h + 9) @(posedge clk);
+  iss = snd_old + 32'h2000_0000 + ($urandom & 32'hFFFF);
+  sess_iss[a] = iss;
+  reg_wr(sreg(a, OE_SR_ISS), iss);
+
+  // the RST can leave once the frame of c has ended
+  while (rst_n && !(first.framed && frame_of_session_on(c, first.frame_t))) @(posedge clk);
+  t_pred = frame_t_pred(500);
+  sess_epoch[a] = cyc;
+  rx_base_known[a] = 0;
+  rx_delivered[a] = 0;
+  venue_renew_session = a;
+  venue_renew_iss = $urandom;
+  ev_expect(a, OE_EV_OPENED);
+  write_at(sreg(a, OE_SR_COMMAND), OE_CMD_OPEN, t_pred + open_offset, open_h);
+  ev_wait(a, OE_EV_OPENED, 20000, {what, ", open"});
+  state_check(a, OE_ST_ESTABLISHED, {what, ", after OPENED"});
+  wait_record(second);
+
+  rsts = 0;
+  for (int i = mark; i < tx_segs.size(); i++) begin
+    g = tx_segs[i];
+    if (g.session != a || g.flags != F_RST) continue;
+    rsts++;
+    $display("%s: abort at %0d, RST %0d to %0d, open at %0d, T of the frame ahead %0d", what,
+             abort_h, g.offered, g.last, open_h, second.frame_t);
+    if (g.offered > open_h + 8)
+      tb_fail($sformatf("%s: RST of the earlier incarnation offered at %0d, the open written at %0d took effect by %0d",
+                        what, g.offered, open_h, open_h + 8));
+    else if (g.seq != snd_old || g.ack != rcv_old)
+      tb_fail($sformatf("%s: RST offered at %0d with sequence %h and ACK %h, the earlier incarnation's snd_nxt is %h and rcv_nxt %h",
+                        what, g.offered, g.seq, g.ack, snd_old, rcv_old));
+    if (g.last < open_h) rst_open_seen[2]++;
+    else if (g.offered <= open_h) rst_open_seen[1]++;
+  end
+  if (rsts > 1) tb_fail($sformatf("%s: %0d RSTs for one abort", what, rsts));
+  if (rsts == 0) begin
+    $display("%s: abort at %0d, no RST, open at %0d, T of the frame ahead %0d", what, abort_h,
+             open_h, second.frame_t);
+    if (open_h < second.frame_t) rst_open_seen[0]++;
+  end
+  incarnation_start(a, iss);
+  ok = n_err == errors;
+endtask
+
+task automatic t_rst_across_open();
+  int offsets[13] = '{-60, -24, -10, -6, -3, -1, 0, 1, 3, 6, 10, 16, 30};
+  bit ok;
+
+  // after a failing case the model no longer follows the session, so the sweep stops there
+  sess_setup(3);
+  foreach (rst_open_seen[i]) rst_open_seen[i] = 0;
+  ok = 1;
+  foreach (offsets[i]) if (ok) rst_open_case(0, 1, 2, offsets[i], ok);
+  if (!ok) begin
+    sess_finish("rst_across_open");
+    return;
+  end
+  $display("rst_across_open: open written while the RST waited %0d times, during its frame %0d, after it %0d",
+           rst_open_seen[0], rst_open_seen[1], rst_open_seen[2]);
+  if (rst_open_seen[0] == 0 || rst_open_seen[2] == 0)
+    tb_fail("the sweep did not write the open both before the RST could leave and after it left");
+  sess_finish("rst_across_open");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1729,6 +1836,7 @@ task automatic run_session(input string name, output bit found);
     "event_overflow": t_event_overflow();
     "reopen_on_wire": t_reopen_on_wire();
     "rto_limits": t_rto_limits();
+    "rst_across_open": t_rst_across_open();
     default: found = 0;
   endcase
 endtask
