@@ -1638,10 +1638,14 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
                  (unsigned long long)s->open_cycle);
     if (hdr->flags != (SPTR_OE_ACK | SPTR_OE_PSH))
         oe_error("message %d: flags 0x%02x", (int)(m - oe.messages), hdr->flags);
-    if (earlier)
+    if (earlier) {
+        /* It still moves that incarnation's snd_nxt, which its owed RST carries */
         m->seq = hdr->seq;
-    else if (!bad_fcs)
+        if (!bad_fcs)
+            s->rst_old_seq = hdr->seq + (uint32_t)m->actual;
+    } else if (!bad_fcs) {
         commit(s, m);
+    }
     return SPTR_OE_TX_MESSAGE;
 }
 
