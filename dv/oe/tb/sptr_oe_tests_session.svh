@@ -1477,9 +1477,11 @@ function automatic longint frame_t_pred(int payload);
   return mtx_first_take + beat_pace(beats - 2) + 1;
 endfunction
 
-// Is a frame of session s on the wire, its first beat taken after cycle after?
-function automatic bit frame_of_session_on(int s, longint after);
+// Is a data frame of session s with this payload length on the wire, its first beat taken
+// after cycle after?
+function automatic bit frame_of_session_on(int s, longint after, int payload);
   if (!mtx_in_frame || mtx_first_take <= after || mtx_bytes.size() < 38) return 0;
+  if ({mtx_bytes[16], mtx_bytes[17]} != 40 + payload) return 0;
   return session_of_ports({mtx_bytes[34], mtx_bytes[35]}, {mtx_bytes[36], mtx_bytes[37]}) == s;
 endfunction
 
@@ -1527,8 +1529,8 @@ task automatic reopen_case(int s, bit spec, int open_offset, int abort_lead, out
   while (rst_n && old.e_acc < 0) @(posedge clk);
   deadline = old.e_acc + 1000;
   if (!spec) begin
-    while (rst_n && !frame_of_session_on(s, old.e_acc) && cyc < deadline) @(posedge clk);
-    if (!frame_of_session_on(s, old.e_acc)) begin
+    while (rst_n && !frame_of_session_on(s, old.e_acc, 512) && cyc < deadline) @(posedge clk);
+    if (!frame_of_session_on(s, old.e_acc, 512)) begin
       tb_fail($sformatf("%s: the message to abort on the wire was not sent", what));
       return;
     end
@@ -1542,7 +1544,7 @@ task automatic reopen_case(int s, bit spec, int open_offset, int abort_lead, out
     launch = old.f_acc + spec_delay;
     write_at(sreg(s, OE_SR_COMMAND), OE_CMD_ABORT, launch - abort_lead, abort_h);
     while (rst_n && cyc < launch + 8) @(posedge clk);
-    if (frame_of_session_on(s, abort_h)) begin
+    if (frame_of_session_on(s, abort_h, 512)) begin
       reopen_spec_framed++;
       t_pred = frame_t_pred(512);
     end else t_pred = launch + 90;
@@ -1742,7 +1744,7 @@ task automatic rst_open_case(int a, int b, int c, int open_offset, output bit ok
   second = new_msg(c, 0, 500);
   build_beats(second);
   send(second);
-  while (rst_n && !(first.e_acc >= 0 && frame_of_session_on(b, first.e_acc))) @(posedge clk);
+  while (rst_n && !(first.e_acc >= 0 && frame_of_session_on(b, first.e_acc, 500))) @(posedge clk);
   ev_expect(a, OE_EV_ABORTED);
   sess_known[a] = 0;
   write_at(sreg(a, OE_SR_COMMAND), OE_CMD_ABORT, cyc + 2, abort_h);
@@ -1753,7 +1755,7 @@ task automatic rst_open_case(int a, int b, int c, int open_offset, output bit ok
   reg_wr(sreg(a, OE_SR_ISS), iss);
 
   // the RST can leave once the frame of c has ended
-  while (rst_n && !(first.framed && frame_of_session_on(c, first.frame_t))) @(posedge clk);
+  while (rst_n && !(first.framed && frame_of_session_on(c, first.frame_t, 500))) @(posedge clk);
   t_pred = frame_t_pred(500);
   sess_epoch[a] = cyc;
   rx_base_known[a] = 0;
