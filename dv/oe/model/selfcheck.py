@@ -112,6 +112,7 @@ def load(library):
         "sptr_oe_v_set_probe_answer": (None, [i32, i32]),
         "sptr_oe_v_send_rst": (None, [i32, i32, i32, u64]),
         "sptr_oe_v_send_syn": (None, [i32, u64]),
+        "sptr_oe_v_send_stray": (None, [i32, i32, i32, u64]),
         "sptr_oe_v_set_refuse": (None, [i32, i32]),
         "sptr_oe_v_host_frame": (None, [i32, i32, u64]),
         "sptr_oe_v_abort": (None, [i32, u64]),
@@ -681,6 +682,9 @@ def run_session(lib, seed, kind, fault=None, hook=None):
         engine.run(engine.cycle + 500)
         lib.sptr_oe_v_send_syn(1, engine.cycle)              # challenge ACK
         engine.run(engine.cycle + 500)
+        for stray, offset in ((0, 70000), (1, 200), (4, 0)):  # ACK beyond, data beyond, old data
+            lib.sptr_oe_v_send_stray(1, stray, offset, engine.cycle)
+            engine.run(engine.cycle + 500)
         lib.sptr_oe_v_send_rst(2, 0, 1, engine.cycle)        # at rcv_nxt: PEER_RST
     elif kind == "close_paths":
         engine.run(end // 2)

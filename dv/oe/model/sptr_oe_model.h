@@ -135,6 +135,18 @@ void sptr_oe_v_set_silent(int session, int on);             /* takes nothing, se
 void sptr_oe_v_set_probe_answer(int session, int on);       /* on by default */
 void sptr_oe_v_send_rst(int session, int offset, int with_ack, uint64_t cycle);
 void sptr_oe_v_send_syn(int session, uint64_t cycle);
+/* One segment that session control must drop and answer at once, sent ahead of the venue's own
+   frames and built from its state as it leaves; the venue's state is left as it was */
+void sptr_oe_v_send_stray(int session, int kind, int offset, uint64_t cycle);
+enum {
+    SPTR_OE_STRAY_ACK_AHEAD = 0,     /* pure ACK at rcv_nxt + offset, beyond what was received */
+    SPTR_OE_STRAY_DATA_AHEAD = 1,    /* payload starting offset bytes beyond snd_nxt */
+    SPTR_OE_STRAY_RST_IN_WINDOW = 2, /* RST ACK at snd_nxt + offset, challenged */
+    SPTR_OE_STRAY_FIN_AGAIN = 3,     /* the FIN already sent, once more */
+    SPTR_OE_STRAY_DATA_OLD = 4,      /* the last payload bytes sent, once more */
+    SPTR_OE_STRAY_KINDS = 5
+};
+#define SPTR_OE_STRAY_BYTES 16
 /* The next SYN refused with an RST: 1 RST ACK of the SYN, 2 with ACK one beyond, 3 without the
    ACK flag, 0 answered as usual */
 void sptr_oe_v_set_refuse(int session, int mode);

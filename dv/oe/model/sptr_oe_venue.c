@@ -71,6 +71,10 @@ typedef struct {
     int challenge_owed;     /* RSTs in window and SYNs sent, not yet answered */
     int reset_self;         /* closed by its own RST at rcv_nxt */
     int syn_now;
+    int stray_now;          /* a segment that session control drops and answers at once */
+    int stray_kind;
+    int stray_offset;
+    int tx_drawn;           /* stream bytes drawn ahead of tx_length for a stray segment */
     int refuse;             /* how the next SYN is refused, 0 when it is not */
     int impair[2][SPTR_OE_IMP_KINDS];
     int drop_next[2];
@@ -248,6 +252,28 @@ void sptr_oe_v_send_syn(int session, uint64_t cycle)
     v->challenge_owed++;
 }
 
+void sptr_oe_v_send_stray(int session, int kind, int offset, uint64_t cycle)
+{
+    venue_t *v = venue_at(session);
+
+    (void)cycle;
+    if (!v || !v->synchronized || v->state == V_CLOSED || kind < 0 ||
+        kind >= SPTR_OE_STRAY_KINDS) {
+        oe_error("venue %d: no stray segment of kind %d in state %d", session, kind,
+                 v ? v->state : -1);
+        return;
+    }
+    if (kind == SPTR_OE_STRAY_FIN_AGAIN && !v->fin_sent) {
+        oe_error("venue %d: no FIN to send again", session);
+        return;
+    }
+    v->stray_now = 1;
+    v->stray_kind = kind;
+    v->stray_offset = offset;
+    if (kind == SPTR_OE_STRAY_RST_IN_WINDOW)
+        v->challenge_owed++;
+}
+
 void sptr_oe_v_set_ack_delay(int session, int cycles)
 {
     if (venue_at(session))
@@ -310,7 +336,8 @@ void sptr_oe_v_send(int session, int bytes, uint64_t cycle)
         return;
     GROW(v->tx, v->tx_capacity, v->tx_length + bytes);
     for (i = 0; i < bytes; i++)
-        v->tx[v->tx_length + i] = (uint8_t)oe_random();
+        if (v->tx_length + i >= v->tx_drawn)
+            v->tx[v->tx_length + i] = (uint8_t)oe_random();
     v->tx_length += bytes;
 }
 
@@ -386,7 +413,7 @@ int venue_quiet(int session)
     venue_t *v = &venues[session];
 
     return v->snd_una == v->snd_nxt && !v->ack_owed && !v->ack_now && !v->rst_now &&
-           !v->synack_now;
+           !v->synack_now && !v->stray_now;
 }
 
 int venue_match(const sptr_oe_hdr_t *hdr)
@@ -745,29 +772,36 @@ static void timers(venue_t *v, uint64_t cycle)
     v->timer_due = cycle + (uint64_t)v->rto;
 }
 
-static int build(venue_t *v, uint8_t *frame, uint32_t seq, int flags, const uint8_t *payload,
-                 int length, int with_mss)
+static void header(venue_t *v, sptr_oe_hdr_t *hdr, uint32_t seq, int flags, int with_mss)
 {
-    sptr_oe_hdr_t hdr;
     oe_endpoint_t engine;
     int session = (int)(v - venues);
 
     oe_engine_endpoint(session, &engine);
-    memset(&hdr, 0, sizeof(hdr));
-    hdr.dst_mac = engine.mac;
-    hdr.src_mac = v->mac;
-    hdr.ethertype = 0x0800;
-    hdr.ip_id = venue_ip_id++;
-    hdr.ip_frag = 0x4000;
-    hdr.ttl = 64;
-    hdr.protocol = 6;
-    hdr.src_ip = v->ip;
-    hdr.dst_ip = engine.ip;
-    hdr.src_port = (uint16_t)v->port;
-    hdr.dst_port = (uint16_t)engine.port;
-    hdr.seq = seq;
-    hdr.flags = (uint8_t)flags;
-    hdr.mss = with_mss ? v->mss : -1;
+    memset(hdr, 0, sizeof(*hdr));
+    hdr->dst_mac = engine.mac;
+    hdr->src_mac = v->mac;
+    hdr->ethertype = 0x0800;
+    hdr->ip_id = venue_ip_id++;
+    hdr->ip_frag = 0x4000;
+    hdr->ttl = 64;
+    hdr->protocol = 6;
+    hdr->src_ip = v->ip;
+    hdr->dst_ip = engine.ip;
+    hdr->src_port = (uint16_t)v->port;
+    hdr->dst_port = (uint16_t)engine.port;
+    hdr->seq = seq;
+    hdr->flags = (uint8_t)flags;
+    hdr->mss = with_mss ? v->mss : -1;
+    v->counts[SPTR_OE_VC_SEGMENTS_OUT]++;
+}
+
+static int build(venue_t *v, uint8_t *frame, uint32_t seq, int flags, const uint8_t *payload,
+                 int length, int with_mss)
+{
+    sptr_oe_hdr_t hdr;
+
+    header(v, &hdr, seq, flags, with_mss);
     if (flags & SPTR_OE_ACK) {
         uint32_t window = advertised(v);
         uint32_t edge = v->rcv_nxt + window;
@@ -780,8 +814,56 @@ static int build(venue_t *v, uint8_t *frame, uint32_t seq, int flags, const uint
         v->ack_owed = 0;
         v->ack_now = 0;
     }
-    v->counts[SPTR_OE_VC_SEGMENTS_OUT]++;
     return sptr_oe_p_encode(&hdr, payload, length, frame);
+}
+
+/* The stray segment from the venue's state as it leaves. It leaves any ACK the venue owes still
+   owed, because the engine drops it. Payload comes from the venue's own stream, drawn ahead
+   where the venue has not queued it yet, so a later copy of those bytes is the same. */
+static int build_stray(venue_t *v, uint8_t *frame)
+{
+    sptr_oe_hdr_t hdr;
+    int32_t sent = (int32_t)(v->snd_nxt - v->iss - 1) - v->fin_sent;
+    int32_t from = 0;
+    int length = 0, flags = SPTR_OE_ACK, i;
+    uint32_t seq = v->snd_nxt, ack = v->rcv_nxt;
+
+    switch (v->stray_kind) {
+    case SPTR_OE_STRAY_ACK_AHEAD:
+        ack = v->rcv_nxt + (uint32_t)v->stray_offset;
+        break;
+    case SPTR_OE_STRAY_DATA_AHEAD:
+        from = sent + v->stray_offset;
+        length = SPTR_OE_STRAY_BYTES;
+        break;
+    case SPTR_OE_STRAY_RST_IN_WINDOW:
+        seq = v->snd_nxt + (uint32_t)v->stray_offset;
+        flags = SPTR_OE_RST | SPTR_OE_ACK;
+        break;
+    case SPTR_OE_STRAY_FIN_AGAIN:
+        seq = v->fin_seq;
+        flags = SPTR_OE_FIN | SPTR_OE_ACK;
+        break;
+    default:
+        length = sent < SPTR_OE_STRAY_BYTES ? sent : SPTR_OE_STRAY_BYTES;
+        from = sent - length;
+        if (!length)
+            oe_error("venue %d: no data sent to repeat", (int)(v - venues));
+        break;
+    }
+    if (length) {
+        GROW(v->tx, v->tx_capacity, from + length);
+        for (i = v->tx_drawn > v->tx_length ? v->tx_drawn : v->tx_length; i < from + length; i++)
+            v->tx[i] = (uint8_t)oe_random();
+        if (from + length > v->tx_drawn)
+            v->tx_drawn = from + length;
+        seq = v->iss + 1 + (uint32_t)from;
+        flags |= SPTR_OE_PSH;
+    }
+    header(v, &hdr, seq, flags, 0);
+    hdr.ack = ack;
+    hdr.window = (uint16_t)advertised(v);
+    return sptr_oe_p_encode(&hdr, length ? v->tx + from : NULL, length, frame);
 }
 
 static int segment_limit(const venue_t *v)
@@ -806,6 +888,10 @@ static int send_one(venue_t *v, uint64_t cycle, uint8_t *frame)
     int sending = v->state == V_ESTABLISHED || v->state == V_CLOSE_WAIT;
     int32_t sent = (int32_t)(v->snd_nxt - v->iss - 1);
 
+    if (v->stray_now) {
+        v->stray_now = 0;
+        return build_stray(v, frame);
+    }
     if (v->rst_now) {
         v->rst_now = 0;
         return build(v, frame, v->rst_seq, SPTR_OE_RST | (v->rst_has_ack ? SPTR_OE_ACK : 0),
