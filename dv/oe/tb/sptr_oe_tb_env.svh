@@ -1085,6 +1085,12 @@ function automatic bit rx_sums_ok(int total);
   return sum[15:0] == 16'hFFFF;
 endfunction
 
+function automatic bit ack_beyond_sent(int s, int unsigned ack);
+  int unsigned ahead;
+  ahead = ack - frame_seq_next[s] - 1;
+  return ahead != 0 && !ahead[31];
+endfunction
+
 task automatic rx_frame_done();
   int total, doff, plen, poff, s, lport, rport;
   int unsigned seq;
@@ -1122,7 +1128,11 @@ task automatic rx_frame_done();
     g.last    = rxd_last_cyc;
     rx_segs.push_back(g);
   end
-  if (flags[OE_TCP_ACK]) begin
+  // An ACK beyond everything committed (the FIN included) is dropped by the engine, so it
+  // neither settles the session nor frees a message's space. The SYN-ACK is taken as it is,
+  // because the record of what was committed starts only once the session is open.
+  if (flags[OE_TCP_ACK] && (flags[OE_TCP_SYN] ||
+      !ack_beyond_sent(s, {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]}))) begin
     venue_ack[s] = {rxd_bytes[42], rxd_bytes[43], rxd_bytes[44], rxd_bytes[45]};
     for (int i = 0; i < unacked.size(); i++) begin
       int unsigned beyond;
