@@ -34,8 +34,9 @@ MAC            takes a frame's first beat only when the previous frame's wire ti
 receive side   the venue's frames on ``s_mac`` back to back at one beat per cycle, or with gaps,
                with the MAC error flag on demand; the venue's impairments per session and
                direction (loss, duplication, reordering, corruption, MAC errors, a one-shot loss
-               of the next frames, silence, unanswered probes, an RST or SYN on demand); frames
-               for the host made by the model and driven ahead of the venues' frames
+               of the next frames, silence, unanswered probes, an RST or SYN on demand, one
+               stray segment that session control must drop and answer at once); frames for
+               the host made by the model and driven ahead of the venues' frames
 ``m_rx`` sink  ready, random or held off
 ``m_host``     ready, random or held off
 ``s_host``     frames of any length with idle cycles before them, every beat to the model
@@ -534,6 +535,53 @@ builds.
        each with its FIN after the wrap. Fails unless SENT data and received data both crossed
        2\ :sup:`32`. Run at 4 and at 16 sessions.
      -
+   * - ack_owed_on_wire
+     - Each round sends a 200-byte message and one stray venue segment whose last beat is
+       swept a cycle at a time from 10 cycles before the message frame's first beat to 10
+       cycles after its ``T``. Session 0 (in ESTABLISHED, after 300 bytes of venue data)
+       takes an ACK 65,536 beyond what the venue received, a segment starting 1,000 bytes
+       beyond ``rcv_nxt``, an RST 100 inside the window and the venue's last 16 bytes again.
+       Session 1 (in CLOSE_WAIT) takes the venue's FIN again. At every offset a frame of the
+       session with the ACK flag and ``rcv_nxt`` must be offered after the segment's last beat
+       and within 64 cycles of the later of that beat and the frame's ``T``. A message frame
+       that starts after the segment counts, because an owed ACK may ride on it. The venue
+       acknowledges 100 cycles late, so its ACKs stay clear of the sweep. Fails unless every
+       offset from 5 cycles before the first beat to 5 after ``T`` was reached.
+     -
+   * - starve_classes
+     - Default buffers at 4 sessions. Six rounds of 24 plain 300-byte messages alternating
+       between sessions 2 and 3, so message frames leave back to back and none waits for its
+       own session's commit. Sessions 0 and 1 each take a segment beyond ``rcv_nxt``, 1 to 16
+       cycles apart and 7 to 62 cycles after the second message frame ended. Each duplicate
+       ACK may see at most 8 message frames offered between 8 cycles after its segment's last
+       beat (the latest cycle at which the segment takes effect) and its own first beat, and
+       one more that may already have been handed to the framer when it became owed. Then
+       transmit is disabled while sessions 0 and 1 each hold a lost segment past the expiry of
+       ``RTO_INIT`` (40 ticks) and a segment beyond ``rcv_nxt``, two ``s_host`` frames are
+       taken whole and 24 messages queue. From the write that enables transmit, every control,
+       retransmission and host frame may see at most 8 frames of higher classes before it (and
+       one handed over before), and two of each class must leave. The log shows the classes
+       in the order they left.
+     -
+   * - expiry_meets_ack
+     - Ticks of 10 cycles, with ``RTO_INIT``, ``RTO_MIN`` and ``RTO_MAX`` all 30 ticks. Four
+       sessions run rounds at once. In each round a 100-byte message starts the timer, a
+       60-byte message behind it is lost, and the venue's ACK of the first (with 16 bytes of
+       venue data right behind it) lands at an offset from 50 cycles before to 40 after the
+       nominal due cycle, the first message's ``T`` + 300. Every session sweeps every offset
+       from its own start (4 times 91 rounds), and the offsets that no round reached from 40
+       before to 30 after are run again on session 0. Frames to the venue stay lost until the
+       restarted timer may fire. The commit is taken to start the timer from ``T + 1`` to
+       ``T + 8`` and the ACK to restart it from its last beat ``t + 1`` to ``t + 8``. Every
+       resend must fall in the window of the first timer or of the restarted one: from a tick
+       and 8 cycles before the timeout, to 35 cycles after the latest cycle at which the
+       expiry is taken (2\ :sup:`SESS_AW` + 8 cycles after the latest due tick), extended
+       by the frame on the wire, at most 9 frames of higher classes and other sessions'
+       retransmissions, each followed by 32 cycles. No resend of the first timer is allowed
+       when the ACK took effect before that timer could fall due, at least one is required
+       when its expiry was surely taken before the ACK arrived, and the restarted timer must
+       resend the lost message. The bound checkers' assertions run as in every test.
+     -
 
 Session control unit testbench
 ------------------------------
@@ -824,8 +872,21 @@ Not covered
   of the venue's FIN) within 64 cycles of the segment's last beat, not within the
   specification's 12. rst_rfc5961 keeps traffic on the other sessions, where the bound does
   not apply, and close_ours has not been tightened. rst_rfc5961 prints the delay it measures.
-  close_peer_first only counts the ACK of a FIN sent again, 200 cycles after that FIN, and no
-  test times the duplicate ACK or the answer to an ACK beyond ``snd_nxt``.
+  close_peer_first only counts the ACK of a FIN sent again, 200 cycles after that FIN.
+  ack_owed_on_wire takes each kind as answered within 64 cycles of the later of the segment's
+  last beat and the ``T`` of the session's frame on the wire, and does not require a pure ACK
+  when a message frame of the session starts after the segment. No test times an ACK owed at
+  once against the 12 cycles on an idle wire.
+* starve_classes counts the frames ahead of a duplicate ACK from 8 cycles after its segment's
+  last beat, so a message frame that starts in those 8 cycles, after the ACK was owed, is
+  not counted, and it allows a ninth frame, because the ports do not show whether the first
+  frame after the wait began was handed to the framer before it. The lower side of the rule
+  is not checked: a lower class that leaves before 8 frames of higher classes have left is
+  not reported.
+* expiry_meets_ack accepts either order when the ACK's last beat lands from 29 cycles before
+  to 19 after the nominal due cycle, where the ports cannot tell whether the expiry was taken
+  first. Its upper bound on a resend allows 32 cycles from each frame ahead to the next, a
+  figure of the test's own.
 * Frames that a test builds itself with ``inject_rx`` and that are not for the host are
   unknown to the model.
 * Byte strobes on register writes are not exercised: every write has all four strobes set, and
@@ -851,6 +912,7 @@ Not covered
   whose oldest message waits for its ACK is the case the ports can prove.
 * The protocol models' reading of an ACK that covers a frame still being committed (last beat
   from ``T − 3`` to ``T``) and of an old duplicate ACK that reopens a closed window has no
-  test. Both need a frame that a correct venue never sends (an ACK of bytes it has not
-  received, or a replayed older ACK), and the testbench drives ``s_mac`` only from the venue
-  model, whose network hook the tests cannot reach.
+  test. Both need a frame that a correct venue never sends (an ACK of a frame still on the
+  wire, or a replayed older ACK). The venue's stray segments include an ACK beyond
+  ``snd_nxt``, but ack_owed_on_wire places it 65,536 beyond, where the frame's commit does
+  not change the outcome.

@@ -166,6 +166,7 @@ module sptr_oe_tb #(
   `include "sptr_oe_tests_models.svh"
   `include "sptr_oe_tests_session.svh"
   `include "sptr_oe_tests_stress.svh"
+  `include "sptr_oe_tests_launch.svh"
 
   // TEST DISPATCH
 
@@ -189,6 +190,7 @@ module sptr_oe_tb #(
     if (!found) run_models(test_name, found);
     if (!found) run_session(test_name, found);
     if (!found) run_stress(test_name, found);
+    if (!found) run_launch(test_name, found);
     if (!found) begin
       $error("unknown test %s", test_name);
       n_err++;
