@@ -245,7 +245,10 @@ Frames leave one at a time, and the engine picks the next one in this order:
 
 A lower class waiting while 8 frames of higher classes have left in a row goes before any
 further frame of a higher class; of several such classes the lowest goes first, so a waiting
-frame sees at most 8 frames of higher classes leave ahead of it. While
+frame sees at most 8 frames of higher classes leave ahead of it. The one exception is a
+speculative message free to leave, which goes first even then because its launch cycle is
+exact: a waiting frame that cannot end on the wire before the next such launch cycle (see the
+wire-time guard below) sees it leave too. While
 ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
 queued, and those that resolve without a frame still resolve. A message resolved without a
 frame is not counted as a frame, and it holds the choice of the next frame for 2 cycles, so a
