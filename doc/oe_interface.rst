@@ -331,7 +331,8 @@ version, IHL      0x45
 DSCP, ECN         ``DSCP`` in bits 7:2, ECN zero
 total length      20 + TCP header + payload
 identification    a 16-bit counter, zero after reset, advanced by every frame the engine
-                  builds, aborted frames included
+                  builds, aborted frames included, but not by a control frame withdrawn
+                  before its first beat because its session entered or left CLOSED
 flags, offset     0x4000 (DF)
 TTL               ``TTL``
 protocol          6
