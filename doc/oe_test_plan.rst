@@ -421,9 +421,10 @@ builds.
      - Close after three messages: FIN at the end of the data, FIN_WAIT_1 while the venue's
        ACK of the FIN is lost, the FIN again at the same sequence number on expiry,
        FIN_WAIT_2 with ``SND_NXT`` and ``SND_UNA`` one past the data, a message refused with
-       STATE, FIN_WAIT_2 still after 1,000 cycles. The venue's FIN is ACKed within 64 cycles,
-       TIME_WAIT, and CLOSED with the CLOSED event after ``TIME_WAIT`` ticks. Then the session
-       opens again with new sequence numbers and carries traffic both ways.
+       STATE, FIN_WAIT_2 still after 1,000 cycles. The venue's FIN, on an idle wire, must be
+       ACKed 1 to 12 cycles after its last beat, then TIME_WAIT, and CLOSED with the CLOSED
+       event after ``TIME_WAIT`` ticks. Then the session opens again with new sequence numbers
+       and carries traffic both ways.
      -
    * - close_peer_first
      - The venue closes first and our ACK of its FIN is lost: CLOSE_WAIT with PEER_FIN,
@@ -868,15 +869,14 @@ Not covered
   last beat. The tests read those states only while the ACK of the FIN is lost.
 * The RST that an abort or a parity reset sends is required within 2,000 or 4,000 cycles, a
   bound of the tests' own, since the specification gives none.
-* An ACK owed at once is accepted by rst_rfc5961 (the challenge ACK) and close_ours (the ACK
-  of the venue's FIN) within 64 cycles of the segment's last beat, not within the
-  specification's 12. rst_rfc5961 keeps traffic on the other sessions, where the bound does
-  not apply, and close_ours has not been tightened. rst_rfc5961 prints the delay it measures.
-  close_peer_first only counts the ACK of a FIN sent again, 200 cycles after that FIN.
-  ack_owed_on_wire takes each kind as answered within 64 cycles of the later of the segment's
-  last beat and the ``T`` of the session's frame on the wire, and does not require a pure ACK
-  when a message frame of the session starts after the segment. No test times an ACK owed at
-  once against the 12 cycles on an idle wire.
+* An ACK owed at once is held to the specification's 12 cycles only by close_ours, for the
+  ACK of the venue's FIN on an idle wire. rst_rfc5961 accepts the challenge ACK within 64
+  cycles of the segment's last beat, and prints the delay it measures. close_peer_first only
+  counts the ACK of a FIN sent again, 200 cycles after that FIN. ack_owed_on_wire takes each
+  kind as answered within 64 cycles of the later of the segment's last beat and the ``T`` of
+  the session's frame on the wire, and does not require a pure ACK when a message frame of
+  the session starts after the segment. No test times the other kinds against the 12 cycles
+  on an idle wire.
 * starve_classes counts the frames ahead of a duplicate ACK from 8 cycles after its segment's
   last beat, so a message frame that starts in those 8 cycles, after the ACK was owed, is
   not counted, and it allows a ninth frame, because the ports do not show whether the first

@@ -47,6 +47,10 @@ localparam bit [7:0] F_RST = (1 << OE_TCP_RST) | (1 << OE_TCP_ACK);
 localparam bit [7:0] F_SYN = 1 << OE_TCP_SYN;
 localparam bit [7:0] F_DATA = (1 << OE_TCP_ACK) | (1 << OE_TCP_PSH);
 
+// cycles from the last beat of a segment to the first beat of the ACK it owes at once, with
+// the wire idle and nothing else owed
+localparam ACK_AT_ONCE = 12;
+
 // Next frame of session s on m_mac with exactly these flags, from index from of the log
 task automatic tx_wait(int s, bit [7:0] flags, int from, int limit, string what, output oe_seg g,
                        output int index, input bit quiet = 0);
@@ -588,8 +592,11 @@ task automatic t_close_ours();
     tx_wait(0, F_ACK, mark, 400, "ACK of the peer FIN", g, index);
     if (g != null && g.ack != fin_end)
       tb_fail($sformatf("ACK of the peer FIN carries %h, expected %h", g.ack, fin_end));
-    if (g != null && g.offered - peer_fin > 64)
-      tb_fail($sformatf("ACK of the peer FIN %0d cycles after it", g.offered - peer_fin));
+    if (g != null)
+      $display("ACK of the peer FIN offered %0d cycles after its last beat", g.offered - peer_fin);
+    if (g != null && (g.offered <= peer_fin || g.offered - peer_fin > ACK_AT_ONCE))
+      tb_fail($sformatf("ACK of the peer FIN %0d cycles after it, bound %0d", g.offered - peer_fin,
+                        ACK_AT_ONCE));
     state_check(0, OE_ST_TIME_WAIT, "peer FIN in FIN_WAIT_2");
     ev_wait(0, OE_EV_CLOSED, tm_time_wait * SESS_TICK + 2000, "TIME_WAIT");
     check_timeout("TIME_WAIT, from the peer FIN to the CLOSED event read", cyc - peer_fin,
