@@ -31,12 +31,13 @@ MAC            takes a frame's first beat only when the previous frame's wire ti
                frame's first beat, and beat ``i`` of a frame no earlier than
                ``floor(i × 8 × MAC_RATE / 65536)`` cycles after the first; passes every beat to
                the model, which discards aborted frames and hands the others to the venue
-receive side   the venue's frames on ``s_mac`` back to back at one beat per cycle, or with gaps,
-               with the MAC error flag on demand; the venue's impairments per session and
-               direction (loss, duplication, reordering, corruption, MAC errors, a one-shot loss
-               of the next frames, silence, unanswered probes, an RST or SYN on demand, one
-               stray segment that session control must drop and answer at once); frames for
-               the host made by the model and driven ahead of the venues' frames
+receive side   the venue's frames on ``s_mac`` back to back at one beat per cycle, with gaps, or
+               held back until a chosen cycle, with the MAC error flag on demand; the venue's
+               impairments per session and direction (loss, duplication, reordering,
+               corruption, MAC errors, a one-shot loss of the next frames, silence, unanswered
+               probes, an RST or SYN on demand, one stray segment that session control must
+               drop and answer at once); frames for the host made by the model and driven
+               ahead of the venues' frames
 ``m_rx`` sink  ready, random or held off
 ``m_host``     ready, random or held off
 ``s_host``     frames of any length with idle cycles before them, every beat to the model
@@ -583,6 +584,23 @@ builds.
        when its expiry was surely taken before the ACK arrived, and the restarted timer must
        resend the lost message. The bound checkers' assertions run as in every test.
      -
+   * - ack_at_once
+     - Every kind of ACK owed at once, each made owed in turn on an idle wire with the launch
+       queue empty and nothing else owed: the ACK of the SYN-ACK at the open, the answer to an
+       ACK 1,000 beyond ``snd_nxt``, the duplicate ACK of a segment 1,000 bytes beyond
+       ``rcv_nxt``, the ACK of the venue's last 16 bytes sent again, the challenge ACKs of an
+       RST 100 inside the window and of a SYN, and the ACK of the venue's FIN and of that FIN
+       sent again. Four sessions take the rounds (0, 5, 10 and 15 at 16 sessions), and each
+       incarnation of a session ends with an abort. The venue's frames are held back on
+       ``s_mac`` until a chosen cycle, so that the segment's last beat falls on every cycle
+       modulo the larger of 8 and the number of sessions. Every kind but the SYN-ACK and the
+       first FIN is owed once more with its last beat 0 to 7 cycles (15 at 16 sessions) after
+       the wire time of a 200-byte ``s_host`` frame has passed. The only session frame in the
+       64 cycles after the segment must be a pure ACK at ``snd_nxt`` with the expected ACK
+       number and ``RCV_WND``, first offered 1 to 12 cycles after the segment's last beat. The
+       log gives the delays measured for each kind. Fails unless every kind reached every
+       cycle of the sweep and every lead. Run at 4 and at 16 sessions.
+     -
 
 Session control unit testbench
 ------------------------------
@@ -869,14 +887,17 @@ Not covered
   last beat. The tests read those states only while the ACK of the FIN is lost.
 * The RST that an abort or a parity reset sends is required within 2,000 or 4,000 cycles, a
   bound of the tests' own, since the specification gives none.
-* An ACK owed at once is held to the specification's 12 cycles only by close_ours, for the
-  ACK of the venue's FIN on an idle wire. rst_rfc5961 accepts the challenge ACK within 64
-  cycles of the segment's last beat, and prints the delay it measures. close_peer_first only
-  counts the ACK of a FIN sent again, 200 cycles after that FIN. ack_owed_on_wire takes each
-  kind as answered within 64 cycles of the later of the segment's last beat and the ``T`` of
-  the session's frame on the wire, and does not require a pure ACK when a message frame of
-  the session starts after the segment. No test times the other kinds against the 12 cycles
-  on an idle wire.
+* An ACK owed at once is held to the specification's 12 cycles by ack_at_once, for every
+  kind, and by close_ours, for the ACK of the venue's FIN. ack_at_once places the segment's
+  last beat only once the wire time of the frame before has passed, because the rule gives
+  no bound while the MAC is not ready. The ACK of the SYN-ACK and of the first FIN are placed
+  only on a wire that has been idle for several cycles, and at 16 sessions only four of the
+  sessions take the rounds. rst_rfc5961 still accepts the challenge ACK within 64 cycles,
+  and prints the delay it measures. close_peer_first only counts the ACK of a FIN sent
+  again, 200 cycles after that FIN. ack_owed_on_wire takes each kind as answered within 64
+  cycles of the later of the segment's last beat and the ``T`` of the session's frame on the
+  wire, and does not require a pure ACK when a message frame of the session starts after the
+  segment.
 * starve_classes counts the frames ahead of a duplicate ACK from 8 cycles after its segment's
   last beat, so a message frame that starts in those 8 cycles, after the ACK was owed, is
   not counted, and it allows a ninth frame, because the ports do not show whether the first

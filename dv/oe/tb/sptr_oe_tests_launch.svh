@@ -598,12 +598,305 @@ task automatic t_expiry_meets_ack();
   sess_finish("expiry_meets_ack");
 endtask
 
+// ACKS OWED AT ONCE ON AN IDLE WIRE
+
+localparam ONCE_SYNACK = 0;
+localparam ONCE_ACK_AHEAD = 1;
+localparam ONCE_DATA_AHEAD = 2;
+localparam ONCE_DATA_OLD = 3;
+localparam ONCE_RST = 4;
+localparam ONCE_SYN = 5;
+localparam ONCE_FIN = 6;
+localparam ONCE_FIN_AGAIN = 7;
+localparam ONCE_KINDS = 8;
+
+localparam ONCE_SESSIONS = 4;        // sessions that take the rounds, spread over the range
+localparam ONCE_WATCH = 64;          // cycles after the segment in which every frame is judged
+localparam ONCE_VENUE_BYTES = 48;
+localparam ONCE_ACK_DELAY = 300;
+localparam ONCE_REPORTED = 4;        // rounds over the bound reported one by one, per kind
+localparam ONCE_HOST_BYTES = 200;    // host frame whose wire time ends just before a segment
+
+int     once_rounds[ONCE_KINDS];
+longint once_least[ONCE_KINDS];
+longint once_most[ONCE_KINDS];
+int     once_over[ONCE_KINDS];
+int     once_delays[ONCE_KINDS][int];   // rounds by measured delay
+bit     once_residue[ONCE_KINDS][int];  // last beats seen, by cycle modulo the sweep
+bit     once_lead[ONCE_KINDS][int];     // last beats seen, by cycles after the wire became free
+longint once_offset[ONCE_KINDS];        // cycles from the gate to the segment's last beat
+
+function automatic string once_name(int kind);
+  case (kind)
+    ONCE_SYNACK: return "ACK of the SYN-ACK";
+    ONCE_ACK_AHEAD: return "answer to an ACK beyond snd_nxt";
+    ONCE_DATA_AHEAD: return "duplicate ACK of a segment beyond rcv_nxt";
+    ONCE_DATA_OLD: return "ACK of an old segment";
+    ONCE_RST: return "challenge ACK of an RST in the window";
+    ONCE_SYN: return "challenge ACK of a SYN";
+    ONCE_FIN: return "ACK of the venue's FIN";
+    default: return "ACK of the venue's FIN sent again";
+  endcase
+endfunction
+
+function automatic bit [7:0] once_venue_flags(int kind);
+  case (kind)
+    ONCE_SYNACK: return F_SYN | F_ACK;
+    ONCE_ACK_AHEAD: return F_ACK;
+    ONCE_RST: return F_RST;
+    ONCE_SYN: return F_SYN;
+    ONCE_FIN, ONCE_FIN_AGAIN: return F_FIN;
+    default: return F_DATA;
+  endcase
+endfunction
+
+// The sweep places the segment's last beat at every cycle modulo this period, a multiple of
+// the number of sessions.
+function automatic int once_period();
+  return SESSIONS < 8 ? 8 : SESSIONS;
+endfunction
+
+// Idle MAC: no frame either way, and the wire time of the last frame to the MAC has passed
+task automatic once_idle();
+  while (rst_n && (mtx_in_frame || m_mac_tvalid || rxd_n != 0 || cyc < mtx_wire_free + 2))
+    @(posedge clk);
+  repeat (4) @(posedge clk);
+endtask
+
+// One owing segment of session s. The venue's frames are held back on s_mac until a gate
+// that places the segment's last beat at the given phase of the sweep, or, with a lead of 0 or
+// more, that many cycles after the wire time of a host frame sent just before has passed.
+// Nothing else is owed, the launch queue is empty and the wire is idle from that beat on, so
+// the only session frame to the MAC until 64 cycles after it must be the answer: a pure ACK at
+// snd_nxt with the expected ACK number and RCV_WND, offered 1 to 12 cycles after the beat.
+// ack_before is rcv_nxt before the segment.
+task automatic once_round(int s, int kind, int phase, int lead, int mark, int unsigned ack_before,
+                        int unsigned seq_expected);
+  oe_seg g, answer;
+  int rmark, period, host_before;
+  longint gate, delay, wire_free;
+  int unsigned ack_expected;
+  string what;
+  what = $sformatf("%s on session %0d", once_name(kind), s);
+  if (lead >= 0) what = $sformatf("%s, %0d cycles after the wire time of a host frame", what, lead);
+  period = once_period();
+
+  // the gate
+  once_idle();
+  rmark = rx_segs.size();
+  host_before = host_tx_frames;
+  if (lead < 0) gate = ((cyc + 8) / period + 1) * period + phase;
+  else begin
+    gate = cyc + 2000;
+    shost_send(host_tx_frame(ONCE_HOST_BYTES));
+    while (rst_n && !mtx_in_frame && cyc < gate) @(negedge clk);
+    if (!mtx_in_frame) tb_fail($sformatf("%s: the host frame did not start", what));
+    wire_free = mtx_first_take + wire_cycles(ONCE_HOST_BYTES);
+    gate = wire_free + lead - once_offset[kind];
+    if (gate <= cyc)
+      tb_fail($sformatf("%s: the host frame leaves no time for the gate at cycle %0d", what, gate));
+  end
+  while (rst_n && cyc < gate) @(negedge clk);
+  rxd_enable = 1;
+  while (rst_n && rxd_n == 0 && cyc < gate + 200) @(negedge clk);
+  rxd_enable = 0;
+  venue_next_frame(s, rmark, 400, what, g);
+  if (g == null) begin
+    rxd_enable = 1;
+    return;
+  end
+  if (g.flags != once_venue_flags(kind))
+    tb_fail($sformatf("%s: the venue's frame has flags %h", what, g.flags));
+  if (lead < 0) once_offset[kind] = g.last - gate;
+
+  // the ACK number the rules give
+  case (kind)
+    ONCE_SYNACK, ONCE_FIN: ack_expected = g.seq + g.length + 1;
+    default: ack_expected = ack_before;
+  endcase
+  if (kind == ONCE_FIN_AGAIN && ack_before != g.seq + 1)
+    tb_fail($sformatf("%s: rcv_nxt %h before a FIN at %h", what, ack_before, g.seq));
+
+  // every frame until the watch ends
+  while (rst_n && (cyc < g.last + ONCE_WATCH || mtx_in_frame)) @(posedge clk);
+  answer = null;
+  for (int i = mark; i < tx_segs.size(); i++) begin
+    oe_seg f;
+    f = tx_segs[i];
+    if (answer == null && f.session == s && f.offered > g.last) answer = f;
+    else
+      tb_fail($sformatf("%s: frame of session %0d with flags %h offered at cycle %0d, the segment's last beat at %0d, while only one ACK was owed",
+                        what, f.session, f.flags, f.offered, g.last));
+  end
+  rxd_enable = 1;
+  if (lead >= 0 && host_tx_frames != host_before + 1)
+    tb_fail($sformatf("%s: the host frame was not sent", what));
+  if (answer == null) begin
+    tb_fail($sformatf("%s: no frame within %0d cycles of the segment's last beat at cycle %0d",
+                      what, ONCE_WATCH, g.last));
+    return;
+  end
+  if (answer.flags != F_ACK || answer.length != 0 || answer.seq != seq_expected ||
+      answer.ack != ack_expected || answer.window != sess_rcv_wnd[s])
+    tb_fail($sformatf("%s: answer with flags %h, %0d bytes, sequence %h, ACK %h, window %0d; expected flags %h, no payload, %h, %h, %0d",
+                      what, answer.flags, answer.length, answer.seq, answer.ack, answer.window,
+                      F_ACK, seq_expected, ack_expected, sess_rcv_wnd[s]));
+
+  // the bound
+  delay = answer.offered - g.last;
+  once_rounds[kind]++;
+  if (once_rounds[kind] == 1 || delay < once_least[kind]) once_least[kind] = delay;
+  if (once_rounds[kind] == 1 || delay > once_most[kind]) once_most[kind] = delay;
+  if (once_delays[kind].exists(delay)) once_delays[kind][delay]++;
+  else once_delays[kind][delay] = 1;
+  if (lead < 0) once_residue[kind][g.last % period] = 1;
+  else once_lead[kind][g.last - wire_free] = 1;
+  if (delay > ACK_AT_ONCE) begin
+    once_over[kind]++;
+    if (once_over[kind] <= ONCE_REPORTED)
+      tb_fail($sformatf("%s: ACK offered at cycle %0d, %0d cycles after the segment's last beat at %0d, bound %0d",
+                        what, answer.offered, delay, g.last, ACK_AT_ONCE));
+  end
+endtask
+
+// A segment that the venue sends on demand, owed by session s at the phase or lead given
+task automatic once_stray(int s, int kind, int phase, int lead = -1);
+  int mark;
+  int unsigned rcv_before;
+  once_idle();
+  @(negedge clk);
+  rxd_enable = 0;
+  mark = tx_segs.size();
+  rcv_before = sptr_oe_m_rcv_nxt(s);
+  case (kind)
+    ONCE_ACK_AHEAD: sptr_oe_v_send_stray(s, STRAY_ACK_AHEAD, 1000, cyc);
+    ONCE_DATA_AHEAD: sptr_oe_v_send_stray(s, STRAY_DATA_AHEAD, 1000, cyc);
+    ONCE_DATA_OLD: sptr_oe_v_send_stray(s, STRAY_DATA_OLD, 0, cyc);
+    ONCE_RST: sptr_oe_v_send_stray(s, STRAY_RST_IN_WINDOW, 100, cyc);
+    ONCE_SYN: sptr_oe_v_send_syn(s, cyc);
+    ONCE_FIN: sptr_oe_v_close(s, cyc);
+    default: sptr_oe_v_send_stray(s, STRAY_FIN_AGAIN, 0, cyc);
+  endcase
+  once_round(s, kind, phase, lead, mark, rcv_before, frame_seq_next[s]);
+endtask
+
+// One incarnation of session s: the open with its SYN-ACK held back, venue data so that an
+// old segment exists, the dropped segments, the venue's FIN and the FIN sent again, each
+// placed at the same phase, then an abort. Every kind but the SYN-ACK and the first FIN
+// is owed a second time behind a host frame, with the phase as its lead.
+task automatic once_incarnation(int s, int phase);
+  oe_seg syn, rst;
+  int mark, index;
+  int unsigned iss, viss;
+  iss = $urandom;
+  viss = $urandom;
+
+  // open
+  config_session(s, iss, sess_rcv_wnd[s], sess_inflight[s]);
+  sptr_oe_v_config(s, sess_rmac[s], sess_rip[s], sess_rport[s], viss, venue_mss[s],
+                   venue_window[s]);
+  sent_list[s].delete();
+  rx_base_known[s] = 0;
+  rx_delivered[s] = 0;
+  once_idle();
+  @(negedge clk);
+  rxd_enable = 0;
+  mark = tx_segs.size();
+  ev_expect(s, OE_EV_OPENED);
+  sess_epoch[s] = cyc;
+  cmd_open(s);
+  tx_wait(s, F_SYN, mark, 2000, $sformatf("SYN of session %0d", s), syn, index);
+  if (syn == null) begin
+    rxd_enable = 1;
+    return;
+  end
+  once_round(s, ONCE_SYNACK, phase, -1, index, 0, iss + 1);
+  ev_wait(s, OE_EV_OPENED, 2000, $sformatf("open of session %0d", s));
+  state_check(s, OE_ST_ESTABLISHED, "after the SYN-ACK");
+  sent_seq_next[s] = iss + 1;
+  frame_seq_next[s] = iss + 1;
+  sess_known[s] = 1;
+
+  // venue data, acknowledged after ACK_DELAY
+  sptr_oe_v_send(s, ONCE_VENUE_BYTES, cyc);
+  wait_quiet();
+
+  // dropped segments
+  for (int kind = ONCE_ACK_AHEAD; kind <= ONCE_SYN; kind++) begin
+    once_stray(s, kind, phase);
+    once_stray(s, kind, phase, phase);
+  end
+  state_check(s, OE_ST_ESTABLISHED, "after the dropped segments");
+
+  // the venue's FIN, and the FIN again
+  ev_expect(s, OE_EV_PEER_FIN);
+  once_stray(s, ONCE_FIN, phase);
+  ev_wait(s, OE_EV_PEER_FIN, 2000, $sformatf("FIN of session %0d", s));
+  once_stray(s, ONCE_FIN_AGAIN, phase);
+  once_stray(s, ONCE_FIN_AGAIN, phase, phase);
+  state_check(s, OE_ST_CLOSE_WAIT, "after the FIN sent again");
+
+  // abort
+  once_idle();
+  mark = tx_segs.size();
+  ev_expect(s, OE_EV_ABORTED);
+  cmd_abort(s);
+  tx_wait(s, F_RST, mark, 2000, $sformatf("RST of session %0d", s), rst, index);
+  ev_wait(s, OE_EV_ABORTED, 2000, $sformatf("abort of session %0d", s));
+  state_check(s, OE_ST_CLOSED, "after the abort");
+  sess_reset_seen(s);
+endtask
+
+// Four sessions spread over the range each run one incarnation per phase of the sweep.
+task automatic t_ack_at_once();
+  int period, list[ONCE_SESSIONS];
+  string line;
+  sess_setup(0, 1000, 4000);
+  reg_wr(OE_REG_ACK_DELAY, ONCE_ACK_DELAY);
+  period = once_period();
+  foreach (list[i]) begin
+    list[i] = i * (SESSIONS - 1) / (ONCE_SESSIONS - 1);
+    sess_rcv_wnd[list[i]] = 20000 + 1000 * i;
+  end
+  for (int kind = 0; kind < ONCE_KINDS; kind++) begin
+    once_rounds[kind] = 0;
+    once_over[kind] = 0;
+  end
+  for (int phase = 0; phase < period && rst_n; phase++)
+    foreach (list[i]) once_incarnation(list[i], phase);
+
+  // delays by kind
+  for (int kind = 0; kind < ONCE_KINDS; kind++) begin
+    int counts[int];
+    counts = once_delays[kind];
+    line = "";
+    foreach (counts[d]) line = {line, $sformatf(" %0d:%0d", d, counts[d])};
+    $display("%s: %0d rounds, first beat %0d to %0d cycles after the segment's last beat, bound %0d (cycles:rounds%s), %0d residues of %0d, %0d leads",
+             once_name(kind), once_rounds[kind], once_least[kind], once_most[kind], ACK_AT_ONCE, line,
+             once_residue[kind].num(), period, once_lead[kind].num());
+    if (once_over[kind] > 0)
+      tb_fail($sformatf("%s: %0d of %0d rounds above %0d cycles, %0d at most", once_name(kind),
+                        once_over[kind], once_rounds[kind], ACK_AT_ONCE, once_most[kind]));
+    for (int r = 0; r < period; r++)
+      if (!once_residue[kind].exists(r))
+        tb_fail($sformatf("%s: the sweep never placed the segment's last beat at cycle %0d modulo %0d",
+                          once_name(kind), r, period));
+    if (kind != ONCE_SYNACK && kind != ONCE_FIN)
+      for (int l = 0; l < period; l++)
+        if (!once_lead[kind].exists(l))
+          tb_fail($sformatf("%s: the sweep never placed the segment's last beat %0d cycles after the wire time of the host frame",
+                            once_name(kind), l));
+  end
+  sess_finish("ack_at_once");
+endtask
+
 task automatic run_launch(input string name, output bit found);
   found = 1;
   case (name)
     "ack_owed_on_wire": t_ack_owed_on_wire();
     "starve_classes": t_starve_classes();
     "expiry_meets_ack": t_expiry_meets_ack();
+    "ack_at_once": t_ack_at_once();
     default: found = 0;
   endcase
 endtask
