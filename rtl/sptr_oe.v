@@ -139,7 +139,6 @@ module sptr_oe #(
   wire [             NS-1:0] ctl_req_fin;
   wire [             NS-1:0] ctl_req_rst;
   wire [             NS-1:0] ctl_req_probe;
-  wire [             NS-1:0] ctl_epoch;
   wire                       ctl_rtx_valid;
   wire [                3:0] ctl_rtx_sess;
   wire [               31:0] ctl_rtx_limit;
@@ -201,7 +200,7 @@ module sptr_oe #(
   wire [                6:0] lq_remain;
   wire                       lq_due;
   wire [                7:0] lq_countdown;
-  wire                       lq_epoch;
+  wire                       lq_stale;
   wire [     SBUF_AW*NS-1:0] txin_word_tail;
   wire [ (DESC_AW+1)*NS-1:0] txin_desc_tail;
   wire [             NS-1:0] txin_ring_empty;
@@ -548,7 +547,7 @@ module sptr_oe #(
       .s_vrd_tdata    (s_vrd_tdata),
       .csr_spec_delay (csr_spec_delay),
       .ctl_data_ok    (ctl_data_ok),
-      .ctl_epoch      (ctl_epoch),
+      .ctl_not_closed (ctl_not_closed),
       .rcl_free       (rcl_free),
       .rcl_free_sess  (rcl_free_sess),
       .rcl_free_words (rcl_free_words),
@@ -565,7 +564,7 @@ module sptr_oe #(
       .lq_remain      (lq_remain),
       .lq_due         (lq_due),
       .lq_countdown   (lq_countdown),
-      .lq_epoch       (lq_epoch),
+      .lq_stale       (lq_stale),
       .lq_pop         (lq_pop),
       .txin_first     (txin_first),
       .txin_busy      (txin_busy),
@@ -623,7 +622,7 @@ module sptr_oe #(
       .lq_remain        (lq_remain),
       .lq_due           (lq_due),
       .lq_countdown     (lq_countdown),
-      .lq_epoch         (lq_epoch),
+      .lq_stale         (lq_stale),
       .lq_pop           (lq_pop),
       .txin_first       (txin_first),
       .vrd_valid        (vrd_valid),
@@ -633,7 +632,6 @@ module sptr_oe #(
       .vrd_in_send      (vrd_in_send),
       .vrd_in_tag       (vrd_in_tag),
       .ctl_send_ok      (ctl_send_ok),
-      .ctl_epoch        (ctl_epoch),
       .ctl_snd_una      (ctl_snd_una),
       .ctl_snd_wnd      (ctl_snd_wnd),
       .ctl_peer_mss     (ctl_peer_mss),
@@ -933,7 +931,6 @@ module sptr_oe #(
       .ctl_req_fin      (ctl_req_fin),
       .ctl_req_rst      (ctl_req_rst),
       .ctl_req_probe    (ctl_req_probe),
-      .ctl_epoch        (ctl_epoch),
       .ctl_rtx_valid    (ctl_rtx_valid),
       .ctl_rtx_sess     (ctl_rtx_sess),
       .ctl_rtx_limit    (ctl_rtx_limit),

@@ -66,7 +66,6 @@ module sptr_oe_ctl #(
     output wire [ (1<<SESS_AW)-1:0] ctl_req_fin,
     output wire [ (1<<SESS_AW)-1:0] ctl_req_rst,
     output wire [ (1<<SESS_AW)-1:0] ctl_req_probe,
-    output wire [ (1<<SESS_AW)-1:0] ctl_epoch,
 
     output reg        ctl_rtx_valid,
     output reg [ 3:0] ctl_rtx_sess,
@@ -627,7 +626,6 @@ module sptr_oe_ctl #(
       assign ctl_req_fin[sess_index] = fin_first || fin_again;
       assign ctl_req_rst[sess_index] = rec_q[CR_RST_BIT];
       assign ctl_req_probe[sess_index] = rec_q[CR_PROBE_BIT];
-      assign ctl_epoch[sess_index] = rec_q[CR_EPOCH_BIT];
     end
   endgenerate
 

@@ -72,7 +72,6 @@ module sptr_oe_ctl_rule #(
   wire [          31:0] old_rtt_end;
   wire                  old_close;
   wire                  old_fin_sent;
-  wire                  old_epoch;
 
   assign old_state = p2_rec[CR_ST_LSB+:OE_ST_W];
   assign old_una = p2_rec[CR_UNA_LSB+:32];
@@ -87,7 +86,6 @@ module sptr_oe_ctl_rule #(
   assign old_rtt_end = p2_rec[CR_RTT_END_LSB+:32];
   assign old_close = p2_rec[CR_CLOSE_BIT];
   assign old_fin_sent = p2_rec[CR_FIN_SENT_BIT];
-  assign old_epoch = p2_rec[CR_EPOCH_BIT];
 
   // SEQUENCE COMPARISONS
   // Each is the sign or the zero of one difference modulo 2^32, all side by side. Only the
@@ -419,7 +417,6 @@ module sptr_oe_ctl_rule #(
               new_rec[CR_MSS_LSB+:16]       = OE_DEFAULT_MSS[15:0];
               new_rec[CR_SYN_BIT]           = 1'b1;
               new_rec[CR_GEN_LSB+:CR_GEN_W] = old_gen;
-              new_rec[CR_EPOCH_BIT]         = !old_epoch;
               new_due_clear                 = 1'b1;
               tmr_op                        = CR_TOP_INIT;
             end

@@ -23,7 +23,7 @@ module sptr_oe_txin #(
     input wire [7:0] csr_spec_delay,
 
     input wire [(1<<SESS_AW)-1:0] ctl_data_ok,
-    input wire [(1<<SESS_AW)-1:0] ctl_epoch,
+    input wire [(1<<SESS_AW)-1:0] ctl_not_closed,
 
     input wire       rcl_free,
     input wire [3:0] rcl_free_sess,
@@ -42,7 +42,7 @@ module sptr_oe_txin #(
     output wire [        6:0] lq_remain,
     output wire               lq_due,
     output wire [        7:0] lq_countdown,
-    output wire               lq_epoch,
+    output wire               lq_stale,
     input  wire               lq_pop,
     output wire               txin_first,
 
@@ -454,7 +454,7 @@ module sptr_oe_txin #(
   reg  [TICKET_W-1:0] e_ticket       [0:LQ_DEPTH-1];
   reg  [REMAIN_W-1:0] e_remain       [0:LQ_DEPTH-1];
   reg  [         7:0] e_countdown    [0:LQ_DEPTH-1];
-  reg                 e_epoch        [0:LQ_DEPTH-1];
+  reg                 e_stale        [0:LQ_DEPTH-1];
   wire                lq_push;
   wire                lq_full;
   wire [   LQ_AW-1:0] entry_now;
@@ -518,8 +518,12 @@ module sptr_oe_txin #(
     for (entry_index = 0; entry_index < LQ_DEPTH; entry_index = entry_index + 1) begin : g_entry
       localparam [LQ_AW-1:0] ENTRY_ID = entry_index;
       wire [TICKET_W-1:0] unwritten;
+      wire [   LQ_AW-1:0] depth;  // places behind the head
+      wire                queued;
 
       assign unwritten = e_ticket[entry_index] - write_total;
+      assign depth = ENTRY_ID - lq_rd_ptr;
+      assign queued = {1'b0, depth} < lq_count;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -529,12 +533,22 @@ module sptr_oe_txin #(
           e_remain[entry_index]    <= {REMAIN_W{1'b0}};
           e_countdown[entry_index] <= 8'd0;
           e_outcome[entry_index]   <= OE_OUT_SENT;
+          e_stale[entry_index]     <= 1'b0;
         end else begin
           if (lq_push && lq_wr_ptr == ENTRY_ID) begin
             e_countdown[entry_index] <= countdown_load;
           end else if (e_countdown[entry_index] != 8'd0) begin
             e_countdown[entry_index] <= e_countdown[entry_index] - 8'd1;
           end
+
+          // An entry whose session shows CLOSED while it waits is of an earlier incarnation.
+          // Every open follows at least one cycle in CLOSED, so no number of opens hides it.
+          if (lq_push && lq_wr_ptr == ENTRY_ID) begin
+            e_stale[entry_index] <= 1'b0;
+          end else if (queued && !ctl_not_closed[e_sess[entry_index]]) begin
+            e_stale[entry_index] <= 1'b1;
+          end
+
           if (app_beat && entry_now == ENTRY_ID) begin
             e_remain[entry_index]   <= last ? {REMAIN_W{1'b0}} : remain_after;
             e_complete[entry_index] <= last;
@@ -564,7 +578,6 @@ module sptr_oe_txin #(
       e_len[lq_wr_ptr]   <= u_len;
       e_desc[lq_wr_ptr]  <= desc_tail[u_sess][DESC_AW-1:0];
       e_start[lq_wr_ptr] <= word_tail[u_sess];
-      e_epoch[lq_wr_ptr] <= ctl_epoch[u_sess];
     end
     if (app_beat && last) begin
       e_sum[entry_now] <= sum_next;
@@ -590,7 +603,7 @@ module sptr_oe_txin #(
   assign lq_remain    = e_remain[lq_rd_ptr];
   assign lq_countdown = e_countdown[lq_rd_ptr];
   assign lq_due       = e_countdown[lq_rd_ptr] == 8'd0;
-  assign lq_epoch     = e_epoch[lq_rd_ptr];
+  assign lq_stale     = e_stale[lq_rd_ptr];
 
   assign s_app_tready = ready_q && !lq_full;
 

@@ -20,7 +20,7 @@ module sptr_oe_txsched #(
     input  wire [        6:0] lq_remain,
     input  wire               lq_due,
     input  wire [        7:0] lq_countdown,
-    input  wire               lq_epoch,
+    input  wire               lq_stale,
     output wire               lq_pop,
     input  wire               txin_first,
 
@@ -32,7 +32,6 @@ module sptr_oe_txsched #(
     input wire [15:0] vrd_in_tag,
 
     input wire [ (1<<SESS_AW)-1:0] ctl_send_ok,
-    input wire [ (1<<SESS_AW)-1:0] ctl_epoch,
     input wire [(32<<SESS_AW)-1:0] ctl_snd_una,
     input wire [(16<<SESS_AW)-1:0] ctl_snd_wnd,
     input wire [(16<<SESS_AW)-1:0] ctl_peer_mss,
@@ -472,8 +471,8 @@ module sptr_oe_txsched #(
   assign head_fits = (len_room <= wnd_room_q[head_sess]) &&
       (len_room <= cap_room_q[head_sess]) &&
       (len_plain <= mss_room_q[head_sess]);
-  // A message queued before the session's latest open belongs to an earlier connection.
-  assign head_send_ok = ctl_send_ok[head_sess] && lq_epoch == ctl_epoch[head_sess];
+  // A stale head was queued before its session last went CLOSED.
+  assign head_send_ok = ctl_send_ok[head_sess] && !lq_stale;
   assign head_ready = lq_valid && lq_complete && !busy;
 
   // A speculative head without its verdict is handed to the framer only when its first beat

@@ -26,7 +26,6 @@ bind sptr_oe_ctl sptr_oe_ctl_checker #(
     .ctl_req_fin      (ctl_req_fin),
     .ctl_req_rst      (ctl_req_rst),
     .ctl_req_probe    (ctl_req_probe),
-    .ctl_epoch        (ctl_epoch),
     .ctl_rtx_valid    (ctl_rtx_valid),
     .ctl_rtx_sess     (ctl_rtx_sess),
     .rtx_take         (rtx_take),

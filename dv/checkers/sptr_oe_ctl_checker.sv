@@ -29,7 +29,6 @@ module sptr_oe_ctl_checker #(
     input logic [ (1<<SESS_AW)-1:0] ctl_req_fin,
     input logic [ (1<<SESS_AW)-1:0] ctl_req_rst,
     input logic [ (1<<SESS_AW)-1:0] ctl_req_probe,
-    input logic [ (1<<SESS_AW)-1:0] ctl_epoch,
 
     input logic       ctl_rtx_valid,
     input logic [3:0] ctl_rtx_sess,
@@ -210,12 +209,6 @@ module sptr_oe_ctl_checker #(
                        OE_ST_CLOSE_WAIT, OE_ST_FIN_WAIT_1, OE_ST_CLOSING, OE_ST_LAST_ACK});
       a_fin_not_data :
       assert property (ctl_req_fin[sess_index] |-> !ctl_data_ok[sess_index]);
-      a_epoch_at_open :
-      assert property (ctl_epoch[sess_index] != $past(
-          ctl_epoch[sess_index]
-      ) |-> state == OE_ST_SYN_SENT && $past(
-          state
-      ) == OE_ST_CLOSED);
     end
   endgenerate
 

@@ -1,8 +1,9 @@
 // Binds the intake checker into every sptr_oe_txin.
 bind sptr_oe_txin sptr_oe_txin_checker #(
-    .LQ_AW (LQ_AW),
-    .VRD_AW(VRD_AW),
-    .NS_W  (NS)
+    .SESS_AW(SESS_AW),
+    .LQ_AW  (LQ_AW),
+    .VRD_AW (VRD_AW),
+    .NS_W   (NS)
 ) u_txin_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -36,5 +37,12 @@ bind sptr_oe_txin sptr_oe_txin_checker #(
     .spec_ahead_q   (spec_ahead_q),
     .spec_launch    (spec_launch),
     .lq_sess        (lq_sess),
-    .txin_busy      (txin_busy)
+    .txin_busy      (txin_busy),
+    .lq_stale       (lq_stale),
+    .lq_outcome     (lq_outcome),
+    .txin_first     (txin_first),
+    .lq_wr_ptr      (lq_wr_ptr),
+    .lq_rd_ptr      (lq_rd_ptr),
+    .u_sess         (u_sess),
+    .ctl_not_closed (ctl_not_closed)
 );

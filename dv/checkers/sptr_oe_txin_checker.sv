@@ -1,5 +1,6 @@
 // Assertions bound into sptr_oe_txin.
 module sptr_oe_txin_checker #(
+    parameter SESS_AW = 4,
     parameter LQ_AW   = 4,
     parameter VRD_AW  = 4,
     parameter PEND_AW = (LQ_AW < 2) ? 2 : LQ_AW,
@@ -42,8 +43,18 @@ module sptr_oe_txin_checker #(
     input logic             spec_launch,
 
     input logic [     3:0] lq_sess,
-    input logic [NS_W-1:0] txin_busy
+    input logic [NS_W-1:0] txin_busy,
+
+    input logic               lq_stale,
+    input logic [        3:0] lq_outcome,
+    input logic               txin_first,
+    input logic [  LQ_AW-1:0] lq_wr_ptr,
+    input logic [  LQ_AW-1:0] lq_rd_ptr,
+    input logic [SESS_AW-1:0] u_sess,
+    input logic [   NS_W-1:0] ctl_not_closed
 );
+
+  `include "sptr_oe_defs.vh"
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -134,5 +145,29 @@ module sptr_oe_txin_checker #(
   // SESSION SPACE
   a_reserve_or_rollback :
   assert property (!(reserve && rollback));
+
+  // INCARNATIONS
+  // Opens are counted per session as rises out of CLOSED, and each entry keeps the count of
+  // its first beat. An accepted head that is not stale has seen no open since then.
+  int unsigned            opens_q      [    NS_W];
+  int unsigned            entry_opens_q[LQ_DEPTH];
+  logic        [NS_W-1:0] not_closed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      not_closed_q <= '0;
+      foreach (opens_q[i]) opens_q[i] <= 0;
+    end else begin
+      not_closed_q <= ctl_not_closed;
+      foreach (opens_q[i]) if (ctl_not_closed[i] && !not_closed_q[i]) opens_q[i] <= opens_q[i] + 1;
+      if (lq_push) entry_opens_q[lq_wr_ptr] <= opens_q[u_sess];
+    end
+  end
+
+  a_fresh_same_incarnation :
+  assert property (lq_valid && lq_outcome == OE_OUT_SENT && !lq_stale |->
+                   entry_opens_q[lq_rd_ptr] == opens_q[lq_sess[SESS_AW-1:0]]);
+  a_first_not_stale :
+  assert property (txin_first |=> !lq_stale);
 
 endmodule

@@ -44,22 +44,20 @@ module sptr_oe_txsched_checker #(
     input logic [11:0] target_rel,
     input logic [ 7:0] csr_spec_delay,
 
-    input logic                    lq_epoch,
-    input logic [             3:0] lq_sess,
-    input logic [(1<<SESS_AW)-1:0] ctl_epoch,
-    input logic                    rtx_valid,
-    input logic                    rtx_seen_q,
-    input logic [             3:0] rtx_sess,
-    input logic [             9:0] rtx_len,
-    input logic [            31:0] rtx_seq,
-    input logic                    rtx_take,
-    input logic                    host_valid,
-    input logic                    host_seen_q,
-    input logic [             9:0] sched_len,
-    input logic [            31:0] sched_seq,
-    input logic                    ctl_due,
-    input logic                    rtx_due,
-    input logic                    host_due
+    input logic        lq_stale,
+    input logic        rtx_valid,
+    input logic        rtx_seen_q,
+    input logic [ 3:0] rtx_sess,
+    input logic [ 9:0] rtx_len,
+    input logic [31:0] rtx_seq,
+    input logic        rtx_take,
+    input logic        host_valid,
+    input logic        host_seen_q,
+    input logic [ 9:0] sched_len,
+    input logic [31:0] sched_seq,
+    input logic        ctl_due,
+    input logic        rtx_due,
+    input logic        host_due
 );
 
   `include "sptr_oe_defs.vh"
@@ -245,11 +243,14 @@ module sptr_oe_txsched_checker #(
   assert property (!over_guard);
 
   // INCARNATIONS
-  // A message frame never leaves for a session opened again since the message arrived.
-  a_msg_go_epoch :
-  assert property (sched_go && sched_cls == OE_CLS_MSG |-> $past(
-      lq_epoch == ctl_epoch[lq_sess[SESS_AW-1:0]]
-  ));
+  // A stale head never leaves as a frame. Accepted at intake, and with no drop or wrong tag
+  // known, it resolves CLOSED.
+  a_msg_go_fresh :
+  assert property (sched_go && sched_cls == OE_CLS_MSG |-> !$past(lq_stale));
+  a_stale_closed :
+  assert property (sched_res && $past(
+      lq_stale && lq_outcome == OE_OUT_SENT && !known_drop && !known_pairing
+  ) |-> sched_res_outcome == OE_OUT_CLOSED);
 
   // CYCLE COUNT
   a_cycle_count :

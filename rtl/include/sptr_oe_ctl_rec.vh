@@ -31,8 +31,7 @@ localparam CR_FIN_SENT_BIT = CR_CLOSE_BIT + 1;
 localparam CR_FIN_AGAIN_BIT = CR_FIN_SENT_BIT + 1;
 localparam CR_RST_BIT = CR_FIN_AGAIN_BIT + 1;
 localparam CR_PROBE_BIT = CR_RST_BIT + 1;
-localparam CR_EPOCH_BIT = CR_PROBE_BIT + 1;
-localparam CR_REC_W = CR_EPOCH_BIT + 1;
+localparam CR_REC_W = CR_PROBE_BIT + 1;
 
 // TIMER COMMANDS, ctl to ctl_tmr
 localparam CR_TOP_W = 3;

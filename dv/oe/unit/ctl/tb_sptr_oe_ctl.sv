@@ -81,7 +81,6 @@ module tb_sptr_oe_ctl #(
   logic [     NS-1:0] ctl_send_ok;
   logic [     NS-1:0] ctl_not_closed;
   logic [     NS-1:0] ctl_closed_next;
-  logic [     NS-1:0] ctl_epoch;
   logic [  32*NS-1:0] ctl_snd_una;
   logic [  16*NS-1:0] ctl_snd_wnd;
   logic [  16*NS-1:0] ctl_peer_mss;
@@ -167,7 +166,6 @@ module tb_sptr_oe_ctl #(
       .ctl_req_fin      (ctl_req_fin),
       .ctl_req_rst      (ctl_req_rst),
       .ctl_req_probe    (ctl_req_probe),
-      .ctl_epoch        (ctl_epoch),
       .ctl_rtx_valid    (ctl_rtx_valid),
       .ctl_rtx_sess     (ctl_rtx_sess),
       .ctl_rtx_limit    (ctl_rtx_limit),
@@ -787,7 +785,7 @@ module tb_sptr_oe_ctl #(
             m_state[s]
         ) && ctl_snd_wnd[16*s+:16] != m_wnd[s]) || ctl_data_ok[s] !== (open_data(
             m_state[s]
-        ) && !m_close_pend[s] && csr_send_en[s]) || ctl_epoch[s] !== m_epoch[s])
+        ) && !m_close_pend[s] && csr_send_en[s]))
       fail($sformatf(
            "session %0d: the view does not show the last event by its bound (state %0d, expected %0d)",
            s,
@@ -827,8 +825,6 @@ module tb_sptr_oe_ctl #(
            ));
     if (ctl_not_closed[s] !== (state != OE_ST_CLOSED))
       fail($sformatf("session %0d: not-closed differs", s));
-    if (ctl_epoch[s] !== m_epoch[s])
-      fail($sformatf("session %0d: epoch %b, expected %b", s, ctl_epoch[s], m_epoch[s]));
     if ((ctl_req_syn[s] === 1'b1) != m_syn[s])
       fail($sformatf("session %0d: SYN request %b, expected %b", s, ctl_req_syn[s], m_syn[s]));
     // the FIN sent again follows the fall of rtx_hold within a few cycles

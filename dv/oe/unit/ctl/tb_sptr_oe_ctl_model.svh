@@ -21,7 +21,6 @@ bit m_probe_free[NS];  // a probe owed when the window opened may be dropped
 bit m_close_pend[NS];
 bit m_fin_sent[NS];
 logic [31:0] m_fin_seq[NS];
-bit m_epoch[NS];
 int m_dup[NS];
 bit m_dup_free[NS];  // a payload came between duplicates: no fast resend owed
 int m_count[NS];
@@ -353,7 +352,6 @@ task automatic model_reset();
     m_iss[s] = 32'd0;
     m_ack_at[s] = 0;
     m_fin_sent[s] = 1'b0;
-    m_epoch[s] = 1'b0;
     m_dup[s] = 0;
     m_dup_free[s] = 1'b0;
     m_count[s] = 0;
@@ -505,7 +503,6 @@ task automatic model_command(int s, logic [1:0] code);
         m_syn[s] = 1'b1;
         m_rst[s] = 1'b0;
         m_fin_sent[s] = 1'b0;
-        m_epoch[s] = !m_epoch[s];
         m_dup[s] = 0;
         m_dup_free[s] = 1'b0;
         m_count[s] = 0;

@@ -549,7 +549,7 @@ task automatic test_abort();
   expect_state(s, OE_ST_CLOSED);
   serve(s, OE_CTL_RST);
 
-  // an open clears an RST still owed, and the epoch turns with every open
+  // an open clears an RST still owed
   s = 2 % NS;
   open_session(s, 16'd8000);
   drive_command(s, OE_CMD_ABORT);
