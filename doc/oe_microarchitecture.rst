@@ -343,8 +343,8 @@ is exact and a due class that fitted its guard has had its turn while it waited.
 The head is resolved without a frame with its intake outcome when it was refused, with
 DROPPED or PAIRING when its verdict is known and drops or carries another tag, and otherwise,
 once it is free to leave and no message frame of its session is open, with CLOSED when
-``ctl_send_ok`` is low or the entry's ``lq_epoch`` differs from the session's ``ctl_epoch``
-(the message was queued before the latest open), or with WINDOW when it does not fit. Every such resolution waits until no
+``ctl_send_ok`` is low or the head is stale (``lq_stale``, its session was CLOSED while it
+waited), or with WINDOW when it does not fit. Every such resolution waits until no
 message frame is open, so that status records and verdict takes stay in message order. A
 resolution and a go both need ``frm_sts_room``. The fit uses three room registers per session,
 one cycle behind the session variables and clamped to 1,024 bytes: the peer's window and the
@@ -521,7 +521,6 @@ FIN sent          1     the first FIN since the open has been committed
 FIN again         1     the FIN is owed again after an expiry
 RST owed          1
 probe owed        1
-epoch             1     toggles at every open taken
 ================= ===== ===============================================================
 
 ================= ===== ===============================================================
@@ -627,9 +626,9 @@ Commits.
 
 Commands.
 
-* Open, in CLOSED, clears the session but its epoch (toggled) and timer generation, moves it
-  to SYN_SENT with ``snd_una = ISS``, raises the SYN request and loads RTO_INIT. An RST still
-  owed is dropped with the rest.
+* Open, in CLOSED, clears the session but its timer generation, moves it to SYN_SENT with
+  ``snd_una = ISS``, raises the SYN request and loads RTO_INIT. An RST still owed is dropped
+  with the rest.
 * Close in ESTABLISHED or CLOSE_WAIT sets close pending, which takes ``ctl_data_ok`` low. In
   SYN_SENT it moves to CLOSED with CLOSED. Elsewhere it is ignored.
 * Abort and a parity reset, in any state but CLOSED, move to CLOSED with ABORTED or PARITY and
@@ -683,7 +682,6 @@ walk resends, and control frames go ahead of retransmissions: after an expiry th
 walk, the FIN waits up to three cycles for ``rtx_hold`` of the session to rise and then for it
 to fall. ``ctl_rtx_valid``, ``ctl_rtx_sess``, ``ctl_rtx_limit`` and ``ctl_rtx_one`` are
 registered from the write register and pulse together with the session view's change.
-``ctl_epoch`` is the epoch flag.
 
 Timers
 ~~~~~~
@@ -973,7 +971,7 @@ signal                 width    meaning
 ``lq_remain``          7        beats still to arrive by the stated length, saturating at 127
 ``lq_due``             1        the countdown is zero (from ``F + SPEC_DELAY − 2``)
 ``lq_countdown``       8        cycles until ``lq_due``
-``lq_epoch``           1        the session's ``ctl_epoch`` bit at the message's first beat
+``lq_stale``           1        the session has shown CLOSED since the message's first beat
 ``lq_pop``             1        from txsched, the head left (``sched_res`` or a message go)
 ``txin_first``         1        a first beat accepted into an empty launch queue
 ====================== ======== ==============================================================
@@ -982,6 +980,15 @@ txin also drives ``txin_busy`` (NS, to ctl), high while the launch queue holds a
 session from its first beat to its pop, whatever its outcome, and ``txin_ring_empty`` (NS),
 ``txin_word_tail`` (NS × SBUF_AW) and ``txin_desc_tail`` (NS × (DESC_AW + 1), the next
 descriptor to be taken, with a lap bit) for the reclaimer.
+
+Each launch queue entry has a stale flag, a flop cleared at the entry's first beat and set in
+any later cycle in which the entry is queued and ``ctl_not_closed`` of its session is low.
+txsched reads the head's flag as it reads the other entry fields. An open is taken only in
+CLOSED, and the session flops hold CLOSED for at least one cycle before the open's write, so
+a message accepted before any number of opens is stale by the time it can launch. This holds
+too for a message whose first beat came before the abort and whose last beat comes after the
+opens. A stale message that holds a descriptor took it before a cycle in CLOSED, so the
+descriptor lies below the reclaimer's drain end and is freed when the message resolves.
 
 Verdicts
 ~~~~~~~~
@@ -1037,8 +1044,9 @@ signal                 width        to               meaning
 ``ctl_data_ok``        NS           txin             ESTABLISHED or CLOSE_WAIT, with send enable
                                                      and no close pending
 ``ctl_send_ok``        NS           txsched          ESTABLISHED or CLOSE_WAIT
-``ctl_not_closed``     NS           rx               not CLOSED (the session match takes only
-                                                     these)
+``ctl_not_closed``     NS           rx, txin         not CLOSED (the session match takes only
+                                                     these, and an entry of the launch queue
+                                                     goes stale on a low)
 ``ctl_closed_next``    NS           txfrm            CLOSED once the write landing in this
                                                      cycle is in, for the control frames
 ``ctl_state``          NS × 4       csr              state code
@@ -1053,7 +1061,6 @@ signal                 width        to               meaning
 ``ctl_req_fin``        NS           txsched          FIN owed (see Requests)
 ``ctl_req_rst``        NS           txsched          RST owed, in CLOSED only
 ``ctl_req_probe``      NS           txsched          window probe owed
-``ctl_epoch``          NS           txin, txsched    toggles at every open taken
 ====================== ============ ================ =============================================
 
 ctl takes ``txin_busy`` (NS, from txin) for the FIN, ``rtx_hold`` (NS, from the walker) for a
@@ -1148,7 +1155,7 @@ signal                 width    direction     meaning
 txsched has two more outputs that the top leaves open, ``sched_ctl_sent`` (a go of class CTL)
 and ``sched_cyc`` (a free-running 16-bit cycle count). It takes the walker's offer (see
 Reclaimer and walker ports) and hosttx's ``host_valid`` (1) and ``host_bytes`` (11), and
-``ctl_epoch`` with ``lq_epoch`` for the CLOSED check.
+``lq_stale`` for the CLOSED check.
 
 txfrm to ctl: commits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1303,6 +1310,10 @@ tail is the first word of the next descriptor.
 
 txin relies on txsched and txfrm for the verdict view: ``lq_pop`` of a speculative head
 counts a launched frame, and its ``vrd_take`` comes as stated above.
+
+txin relies on ctl for the stale flag: after the first beat of a message it accepted, a
+session shows a later open only once ``ctl_not_closed`` has been low for at least one cycle,
+because an open is taken only in CLOSED and the session flops hold each write for a cycle.
 
 The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
 aborted frames included, because it holds the reclaimer off the session until then.

@@ -622,7 +622,7 @@ apart.
 
 A model in the bench, written from the Session control section, holds for every session the
 state, ``snd_una``, the peer window and MSS, ``rcv_nxt``, the owed ACK with its deadline, the
-SYN, FIN, RST and probe requests, the epoch, the count of unanswered expiries, the duplicate
+SYN, FIN, RST and probe requests, the count of unanswered expiries, the duplicate
 ACK count and the retransmission timer. The timer is kept as a window of cycles and ``RTO``
 as an interval of ticks, because the tick phase and the pipeline delays are not seen at the
 ports: a sample is taken as the ticks between the commit and the covering ACK, give or take
@@ -635,13 +635,13 @@ Checks in every run:
 
 * the session view of every quiet session (no event for 10 + 2\ :sup:`SESS_AW` cycles and no
   expiry due): state, ``snd_una``, ``rcv_nxt``, window, MSS, ``ctl_send_ok``,
-  ``ctl_data_ok``, ``ctl_not_closed``, ``ctl_epoch`` and the SYN, FIN, RST and probe requests
+  ``ctl_data_ok``, ``ctl_not_closed`` and the SYN, FIN, RST and probe requests
 * an owed ACK requested no earlier than its deadline and within 8 cycles after it
 * a served request low again within 15 cycles of its commit
 * every event, in order per session, and no other
 * every delivery command with its session's bytes, in segment order
 * one drop-count pulse for each segment the rules drop, within 5 cycles of its event
-* the state, ``snd_una``, ``rcv_nxt``, window, ``ctl_data_ok`` and ``ctl_epoch`` showing the
+* the state, ``snd_una``, ``rcv_nxt``, window and ``ctl_data_ok`` showing the
   session's last event by its bound: 8 cycles after a command is taken or a commit, 5 after a
   segment event (``t + 8`` with the event at ``t + 3``)
 * every expiry inside its window: no earlier than ``RTO − 1`` ticks after the event that
