@@ -503,6 +503,21 @@ builds.
        them is refused with SPACE, so the old incarnation gave back all its space. Run at 4
        and at 16 sessions.
      -
+   * - reopen_twice_queued
+     - ``m_sts`` held off until launches stop, messages of session 0 queued (plain, and
+       speculative with a send verdict in the FIFO), then the session aborted and opened again
+       2, 3, 4 and 17 times, each open completing its handshake, with a message taken in each
+       of the first three incarnations between. In other rounds a 250-byte message, plain or
+       speculative, stalls between its beats from before the first abort until 0 or 9 cycles
+       after the last open is taken (its last beat) or until OPENED (its second half), and the
+       round fails unless its first beat came before the abort and its last after the open.
+       Released, every message taken before the last open must resolve CLOSED with no data
+       frame of its length on the wire, and the messages taken after it must be SENT. Two whole
+       descriptor rings that fill the send buffer then follow with the venue holding its ACKs,
+       and all must be SENT. A last sweep releases ``m_sts`` from 0 to 24 cycles after the last
+       open is taken, and fails unless the old messages resolved both before the SYN-ACK
+       arrived and after it took effect. Run at 4 and at 16 sessions.
+     -
    * - ignored_commands
      - Commands the state does not take and configuration written outside CLOSED: an open
        in ESTABLISHED, FIN_WAIT_2 and CLOSE_WAIT, a second close in FIN_WAIT_2, an abort
@@ -808,7 +823,7 @@ No make target reads them yet, so a point that no test hits is seen only in the 
      - tests that hit it
    * - ``cp_outcome_*`` (10 bins)
      - a status record of each outcome
-     - all; CLOSED by abort_queued and reopen_incarnation
+     - all; CLOSED by abort_queued, reopen_incarnation and reopen_twice_queued
    * - ``cp_verdict_at_T-3``, ``-2``, ``-1``
      - a speculative frame's verdict accepted that many cycles before ``T``
      - deadline_sweep

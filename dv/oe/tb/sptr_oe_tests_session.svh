@@ -1821,6 +1821,264 @@ task automatic t_rst_across_open();
   sess_finish("rst_across_open");
 endtask
 
+// REOPEN TWICE AND MORE WITH MESSAGES QUEUED
+
+// Launches held back: m_sts is held off and session 1 sends until one of its messages stays
+// without a frame for 400 cycles on an idle MAC. The status FIFO is then full, so no message
+// launches or resolves until m_sts is released, and that message is next in launch order.
+task automatic rq_hold(string what, output oe_msg held);
+  sts_mode = BP_HOLD;
+  held = null;
+  for (int i = 0; i < 64; i++) begin
+    oe_msg m;
+    longint start;
+    m = new_msg(1, 0, 24);
+    build_beats(m);
+    send(m);
+    while (rst_n && m.e_acc < 0) @(posedge clk);
+    start = cyc;
+    while (rst_n && !m.framed && cyc - start < 400) @(posedge clk);
+    if (!m.framed) begin
+      held = m;
+      return;
+    end
+  end
+  tb_fail($sformatf("%s: launches not held back with m_sts held", what));
+endtask
+
+// Cycle in which the register port has taken both halves of the next write of value to
+// address; writes are never interleaved here
+task automatic rq_write_taken(bit [11:0] address, int unsigned value, output longint c);
+  bit aw, w;
+  bit [11:0] a;
+  bit [31:0] d;
+  aw = 0;
+  w  = 0;
+  c  = -1;
+  while (rst_n) begin
+    @(posedge clk);
+    if (s_axil_awvalid && s_axil_awready) begin
+      aw = 1;
+      a  = s_axil_awaddr;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      w = 1;
+      d = s_axil_wdata;
+    end
+    if (aw && w) begin
+      if (a == address && d == value) begin
+        c = cyc;
+        return;
+      end
+      aw = 0;
+      w  = 0;
+    end
+  end
+endtask
+
+// The beats of m held back by its stall go on at once
+task automatic rq_unstall(oe_msg m);
+  while (rst_n && !(app_cur == m && app_gap > 0)) @(posedge clk);
+  app_gap = 0;
+endtask
+
+// round kinds
+localparam RQ_QUEUED = 0;        // launches released once the last incarnation's messages wait
+localparam RQ_RELEASE = 1;       // launches released offset cycles after the last open is taken
+localparam RQ_STALL = 2;         // a message's last beat offset cycles after the last open
+localparam RQ_STALL_OPENED = 3;  // a message's second half after the last OPENED
+
+longint rq_open_taken;
+int     rq_sides[2];  // release rounds resolved before the SYN-ACK, and after it took effect
+
+// The open command of session 0 is watched, and offset cycles after it is taken the round's
+// action at the last open is done.
+task automatic rq_watch_open(int kind, int offset, oe_msg stalled);
+  rq_write_taken(sreg(0, OE_SR_COMMAND), OE_CMD_OPEN, rq_open_taken);
+  if (kind != RQ_RELEASE && kind != RQ_STALL) return;
+  repeat (offset) @(posedge clk);
+  if (kind == RQ_RELEASE) sts_mode = BP_READY;
+  else rq_unstall(stalled);
+endtask
+
+// A message of session 0, plain or speculative with a send verdict at once
+task automatic rq_queue(int length, bit spec, ref oe_msg list[$], input int stall_beat = -1);
+  oe_msg m;
+  m = new_msg(0, spec, length);
+  build_beats(m, 0, stall_beat, stall_beat < 0 ? 0 : 1_000_000);
+  send(m);
+  if (spec) give_verdict(m, 1, VM_NOW, 0);
+  list.push_back(m);
+endtask
+
+// Two send buffers' worth of session 0, each time a whole descriptor ring of messages with
+// the venue holding its ACKs, so every word and descriptor must be free at once
+task automatic rq_space(string what);
+  int n, length;
+  n = 1 << DESC_AW;
+  length = 16 * (1 << SBUF_AW) / n;
+  if (length > 512) length = 512;
+  for (int fill = 0; fill < 2; fill++) begin
+    oe_msg list[$];
+    sptr_oe_v_set_ack_delay(0, 3000);
+    for (int i = 0; i < n; i++) begin
+      oe_msg m;
+      m = new_msg(0, i % 2, length);
+      build_beats(m);
+      send(m);
+      if (m.spec) give_verdict(m, 1, VM_NOW, 0);
+      list.push_back(m);
+    end
+    foreach (list[i])
+      expect_outcome(list[i], OE_OUT_SENT, $sformatf("%s, send buffer %0d after the opens", what,
+                                                     fill + 1));
+    sptr_oe_v_set_ack_delay(0, 0);
+    wait_quiet();
+  end
+endtask
+
+// Messages of session 0 wait behind the held launches, then the session is aborted and opened
+// again, opens times, each open completing its handshake. A message is taken in each of the
+// first three new incarnations that is not the last, or one message stalls between its beats
+// from before the first abort to after the last open. Messages of the last incarnation are
+// taken too. Every older message must resolve CLOSED and no data frame of its length may
+// leave, every newer one must be SENT, and with fill set two send buffers' worth must then
+// be SENT.
+task automatic rq_round(int opens, int kind, int offset, bit fill, bit stall_spec = 0);
+  oe_msg old[$], fresh[$], stalled, held;
+  oe_seg synack;
+  longint first_abort;
+  int mark, rmark, index;
+  bit stall;
+  string what;
+  stall = kind == RQ_STALL || kind == RQ_STALL_OPENED;
+  case (kind)
+    RQ_QUEUED: what = $sformatf("%0d opens", opens);
+    RQ_RELEASE:
+    what = $sformatf("%0d opens, launches released %0d cycles after the last open", opens, offset);
+    RQ_STALL:
+    what = $sformatf("%0d opens, %s message's last beat %0d cycles after the last open", opens,
+                     stall_spec ? "speculative" : "plain", offset);
+    default: what = $sformatf("%0d opens, %s message's second half after the last OPENED", opens,
+                              stall_spec ? "speculative" : "plain");
+  endcase
+  $display("reopen_twice_queued: %s", what);
+  rq_hold(what, held);
+
+  // messages of the incarnation about to end
+  stalled = null;
+  rq_queue(40, 0, old);
+  if (stall) begin
+    rq_queue(250, stall_spec, old, kind == RQ_STALL ? 31 : 16);
+    stalled = old[old.size()-1];
+    while (rst_n && !(app_cur == stalled && app_gap > 0)) @(posedge clk);
+  end else begin
+    rq_queue(300, 1, old);
+    if (opens < 4) rq_queue(1, 0, old);
+    while (rst_n && old[old.size()-1].e_acc < 0) @(posedge clk);
+  end
+  repeat (100) @(posedge clk);
+  foreach (old[i])
+    if (old[i].framed || old[i].has_rec)
+      tb_fail($sformatf("%s: message %0d of session 0 launched while launches were held", what,
+                        old[i].id));
+
+  // aborts and opens
+  mark = tx_segs.size();
+  first_abort = cyc;
+  for (int k = 0; k < opens; k++) begin
+    ev_expect(0, OE_EV_ABORTED);
+    cmd_abort(0);
+    ev_wait(0, OE_EV_ABORTED, 2000, {what, ", abort"});
+    sess_reset_seen(0);
+    foreach (old[i])
+      if (old[i].has_rec)
+        tb_fail($sformatf("%s: message %0d resolved while launches were held", what, old[i].id));
+    rq_open_taken = -1;
+    rmark = rx_segs.size();
+    fork
+      rq_watch_open(k == opens - 1 ? kind : -1, offset, stalled);
+    join_none
+    open_one(0, $urandom, $urandom);
+    if (rq_open_taken < 0) tb_fail({what, ", the open command was not seen"});
+    if (!stall && k < opens - 1 && k < 3) begin
+      rq_queue(k == 1 ? 150 : (k == 0 ? 77 : 33), k == 1, old);
+      while (rst_n && old[old.size()-1].e_acc < 0) @(posedge clk);
+    end
+  end
+  venue_wait(0, (1 << OE_TCP_SYN) | (1 << OE_TCP_ACK), (1 << OE_TCP_SYN) | (1 << OE_TCP_ACK), rmark,
+             10, {what, ", SYN-ACK of the last open"}, synack, index);
+  if (kind == RQ_STALL_OPENED) rq_unstall(stalled);
+
+  // messages of the last incarnation
+  rq_queue(200, 0, fresh);
+  rq_queue(96, 1, fresh);
+  while (rst_n && fresh[1].e_acc < 0) @(posedge clk);
+  if (kind != RQ_RELEASE) begin
+    repeat (50) @(posedge clk);
+    foreach (old[i])
+      if (old[i].has_rec)
+        tb_fail($sformatf("%s: message %0d resolved while launches were held", what, old[i].id));
+    sts_mode = BP_READY;
+  end
+  if (stall) begin
+    if (stalled.f_acc >= first_abort)
+      tb_fail($sformatf("%s: the stalled message's first beat at %0d, after the abort at %0d",
+                        what, stalled.f_acc, first_abort));
+    if (stalled.e_acc <= rq_open_taken)
+      tb_fail($sformatf("%s: the stalled message's last beat at %0d, before the open at %0d",
+                        what, stalled.e_acc, rq_open_taken));
+    $display("%s: first beat %0d cycles before the first abort, last beat %0d after the last open",
+             what, first_abort - stalled.f_acc, stalled.e_acc - rq_open_taken);
+  end
+
+  // outcomes
+  foreach (old[i]) begin
+    expect_outcome(old[i], OE_OUT_CLOSED, {what, ", message of an earlier incarnation"});
+    if (old[i].framed)
+      tb_fail($sformatf("%s: message %0d of an earlier incarnation has a frame at %0d", what,
+                        old[i].id, old[i].frame_start));
+  end
+  foreach (fresh[i])
+    expect_outcome(fresh[i], OE_OUT_SENT, {what, ", message of the last incarnation"});
+  if (kind == RQ_RELEASE && synack != null) begin
+    if (old[0].rec_cyc <= synack.last) rq_sides[0]++;
+    else if (held.frame_t >= synack.last + 8) rq_sides[1]++;
+    $display("%s: SYN-ACK %0d cycles after the open, first old record %0d after the SYN-ACK, the held message's T %0d",
+             what, synack.last - rq_open_taken, old[0].rec_cyc - synack.last,
+             held.frame_t - synack.last);
+  end
+  wait_quiet();
+  if (fill) rq_space(what);
+  foreach (old[i])
+    if (tx_count(0, F_DATA, mark, old[i].payload.size()) != 0)
+      tb_fail($sformatf("%s: a data frame of session 0 with the %0d bytes of message %0d", what,
+                        old[i].payload.size(), old[i].id));
+endtask
+
+// Every kind of round, then launches released at a sweep of cycles across the last open's
+// handshake, which must resolve the old messages both before the SYN-ACK and after it took
+// effect; the last round of the sweep checks the space of all of them.
+task automatic t_reopen_twice_queued();
+  sess_setup(2, 40, 400, 8);
+  reg_wr(OE_REG_ACK_DELAY, 200);
+  rq_round(2, RQ_QUEUED, 0, 1);
+  rq_round(3, RQ_QUEUED, 0, 1);
+  rq_round(4, RQ_QUEUED, 0, 1);
+  rq_round(17, RQ_QUEUED, 0, 1);
+  rq_round(2, RQ_STALL, 0, 1, 0);
+  rq_round(2, RQ_STALL, 9, 1, 1);
+  rq_round(2, RQ_STALL_OPENED, 0, 1, 0);
+  rq_round(3, RQ_STALL_OPENED, 0, 1, 1);
+  rq_sides[0] = 0;
+  rq_sides[1] = 0;
+  for (int d = 0; d <= 24; d += 3) rq_round(2, RQ_RELEASE, d, d == 24);
+  if (rq_sides[0] == 0 || rq_sides[1] == 0)
+    tb_fail($sformatf("launch release sweep: %0d rounds resolved before the SYN-ACK, %0d after it took effect",
+                      rq_sides[0], rq_sides[1]));
+  sess_finish("reopen_twice_queued");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -1846,6 +2104,7 @@ task automatic run_session(input string name, output bit found);
     "reopen_on_wire": t_reopen_on_wire();
     "rto_limits": t_rto_limits();
     "rst_across_open": t_rst_across_open();
+    "reopen_twice_queued": t_reopen_twice_queued();
     default: found = 0;
   endcase
 endtask
