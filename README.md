@@ -75,9 +75,9 @@ plan in `doc/design_review.rst` and the test plan in `doc/test_plan.rst`.
   the deadline two cycles before a frame's last beat.
 - The launch order of the plan (messages, control frames, retransmissions, host frames) with
   the starvation guard; speculative launch at exactly `SPEC_DELAY` after the first message
-  beat; a wire-time guard from `MAC_RATE` so that no other frame delays a speculative launch
-  and a head short of its payload blocks nobody; launch checks of state, incarnation, window,
-  in-flight cap and peer MSS.
+  beat; a wire-time guard from `MAC_RATE` so that no other frame delays a speculative launch;
+  launch checks of state, incarnation (a queued message goes stale when its session is seen
+  CLOSED), window, in-flight cap and peer MSS.
 - The framer: Ethernet, IPv4 and TCP headers with both checksums, cut-through header beats,
   the 6-byte payload shift, the next frame prepared while one streams, commit or abort at the
   last beat, `snd_nxt`, the descriptor fate and one status record per message on `m_sts`;
@@ -197,7 +197,7 @@ synthesis tool's estimate at the slow corner.
 | `s_ord_tready` at line rate | never falls | never fell over 10,000 gap-free messages (30 % malformed) with 300 table commits, then 5,000 runts and orders | `make test` (test `latency`) |
 | Gate-X report rate beside line-rate orders | one report every 4 cycles, neither stream stalled | 10,791 reports and 5,400 orders in 43,158 cycles (first beats 4.00 and 7.99 cycles apart), then 1,791 mostly one-beat reports; `s_ord_tready` and `s_exe_tready` never low, every order latency 48 | `make test` (test `x_rate`) |
 | decisions that depend on releases | checked against the model, well above zero | 1,417, 1,289 and 1,325 orders (31.3, 28.4 and 29.1 %) pass only because of a release in the three `x_release` runs, every decision and running sum as the model's; the test fails below 5 % | `make test` (test `x_release`) |
-| top-level and unit runs of the gate | all pass | 114 runs pass (50 Gate, 36 Gate-X, 28 in the four unit testbenches), and 7 Gate runs from unknown values | `make test` |
+| top-level and unit runs of the gate | all pass | 115 runs pass (50 Gate, 37 Gate-X, 28 in the four unit testbenches), and 7 Gate runs from unknown values | `make test` |
 | reference model self-checks | no mismatch | 1,230,804 checks, 0 mismatches | `make test` |
 | line and branch coverage of the RTL of both builds | 90 % | lines 2,379 of 2,379, branches 1,162 of 1,162, with 5 exclusions; 118 cover points of the test plan, every one hit | `make coverage` |
 | formal proofs | all pass | 18 runs pass, 2 of them bounded (depths 55 and 60), the others complete or covers reached | `make formal` |
@@ -225,12 +225,13 @@ scheduler's), at the table sizes given above.
 | speculative launch | first MAC beat exactly `SPEC_DELAY` after the first message beat, spread 0, with other frames queued around it | exact with spread 0 for 200 messages at each of `SPEC_DELAY` 24, 40 and 100, beside 2,213, 2,072 and 1,893 control frames | `make test` (test `spec_launch`) |
 | frames free to leave | back to back, the MAC never waiting on the engine | 0 waits at 1,000 frame boundaries (`b2b`) and at 3,693 (`rx_throughput`) | `make test` (tests `b2b`, `rx_throughput`) |
 | receive throughput | back-to-back minimum frames at one beat per cycle, no drop for at least 10,000 frames, transmit at the MAC's full rate | 18,301 frames back to back, every one delivered on `m_rx`, no retransmission, the transmit wire busy 72,355 of the 79,102 cycles | `make test` (test `rx_throughput`) |
-| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: 82 of 83 runs pass, among them four long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; one run fails and is listed (`stress_random` seed 504, see the known issues); the 31 runs of the session-control unit testbench pass | `make test` |
+| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: all 94 runs pass, among them four long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; the 32 runs of the session-control unit testbench pass | `make test` |
+| ACK owed at once, wire idle | first beat at most 12 cycles after the owing segment's last beat | 12 cycles for every kind (ACK of a SYN-ACK, of an ACK beyond `snd_nxt`, duplicate ACK, old segment, challenge ACKs for an RST and a SYN, ACK of a FIN and of that FIN again) in 256 and 512 rounds, and for the venue's FIN in `close_ours` | `make test` (tests `ack_at_once`, `close_ours`) |
 | zero window with answered probes (review row E5) | the session stays up while probes are answered; only silence resets it | 11 answered probes over 10,158 cycles with `RETRY_MAX` 4, then 3 unanswered and the RST | `make test` (test `e5_zero_window`) |
 | engine model self-checks | no mismatch | 74,396 checks against an independent Python codec and engine, 0 mismatches; 26 planted engine bugs reported | `make test` |
 | protocol models | no error | message model 1,267,580 states (31 s) with the progress check; pipeline model 3,963,429 states (96 s), invariants only; both of the first step's protocol, not yet extended to retransmission and close | `make model` |
 | mutants of the engine | every one killed or resolved | 54 rows: 46 killed by their own tests, 7 by other tests, 1 waived with its reason | `make mutants` |
-| clock, engine at full size | 480 MHz (2,083 ps) | met with 23 ps to spare; 130,804 cells, 32,956 of them registers, plus RAM macros; the same build also meets 1,500 ps (`CLOCK_PERIOD_PS=1500`) | `make synth` |
+| clock, engine at full size | 480 MHz (2,083 ps) | met with 25 ps to spare; 128,674 cells, 32,984 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 38 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
 
 ### CI
 
@@ -241,8 +242,8 @@ scheduler's), at the table sizes given above.
 
 ## Known issues
 
-Each is a limit of what was run or proved, or a behaviour the specification states, except
-one failing run of the engine, listed first in its section.
+Each is a limit of what was run or proved, or a behaviour the specification states. No test
+in the lists fails.
 
 - The layouts are of reduced tables (64 entries, 512 handles); the full sizes are synthesized
   and timed only. The layout's hold uncertainty is 20 ps against 50 ps for setup (reason in the
@@ -279,7 +280,7 @@ one failing run of the engine, listed first in its section.
   output ports ready, because the model can decide an order again only before the next order
   reaches its limit checks; `x_starve` and `x_oot_starve` keep each command's word free of new
   orders and reports for 48 cycles before it, so their results stay exact (the windows
-  themselves are swept by `x_rsv_access` and `x_report_race`).
+  themselves are swept by `x_rsv_access`, `x_report_race` and `x_rsv_report_meet`).
 - The Gate test `reset_mid`, run by hand on Gate-X with 16 handles, waits for a pass that never
   comes (the handles run out without a venue) and is stopped only by the runner's wall clock.
   It is not in any test list.
@@ -297,16 +298,22 @@ one failing run of the engine, listed first in its section.
   needs the other top too.
 - `rtl/sptr_oot.v` has 709 lines with its declarations, above the 600 lines of logic at which a
   module is split.
+- A SEQ_LAST write with some strobes clear keeps in its unstrobed bytes the value of the
+  handshake cycle, so the sequence number of a message anchored from one cycle before to one
+  cycle after the handshake is lost, and a later message that repeats it can pass. This is the
+  specified behaviour (Control timing); it matters only to software that writes SEQ_LAST in
+  part while orders flow.
+- The bounds that the interface specification gives for table command busy (8 cycles), ring
+  space, counter reads and the XSTATUS and XLOST updates were derived from the RTL and
+  measured by a run outside the repository; no test in the lists checks them.
 
 ### Order-entry engine
 
-- Failing test: `stress_random` seed 504 (8 sessions, every impairment) stops on a message
-  refused with SPACE. The testbench traces the space to segments whose ACK rode on venue
-  segments that started beyond `rcv_nxt`, which session control must drop with their ACK
-  numbers (Session control, Data), or to a segment acknowledged while its retransmission was on
-  the wire, whose space the specification frees only after that frame's last beat; the
-  reference model takes the space as free. It is listed in `dv/known_failures.list` as a
-  reference-model case and was not settled.
+- `stress_random` seed 504 (8 sessions, every impairment), listed before as a failing run on a
+  SPACE refusal that the reference model took as wrong, passes since the testbench stopped
+  counting a venue ACK beyond everything committed and the owed-ACK and scheduler mends moved
+  its timing. The model's rule for space held by a segment acknowledged during its
+  retransmission was not changed, so the case it failed on is not known to be settled.
 - The engine is not in `make coverage`, has no SymbiYosys proof, and is not laid out by
   `make pnr`; it is synthesized at full size only. Session control has its unit testbench in
   `dv/oe/unit/ctl/`; the walker, reclaimer, host FIFOs and framer were exercised alone only by
@@ -329,10 +336,26 @@ one failing run of the engine, listed first in its section.
   length word and a data word fail in the same cycle on the transmit side only the length
   word is recorded; an RTT measurement longer than 131,071 ticks would wrap its tick stamp;
   with many sessions falling due on one tick under full segment and commit traffic, an expiry
-  can be taken a few cycles later than the 2^SESS_AW + 5 cycles measured alone, and no run
+  can be taken a few cycles later than the 2^SESS_AW + 5 cycles measured alone (a session
+  flagged while another session's offer waits may wait up to 8 cycles more), and no run
   shows that it stays within the specification's 2^SESS_AW + 8; if the peer acknowledges a
   segment in the cycle its retransmission is launched, its space returns up to one frame time
-  after the bound of Intake checks.
+  after the bound of Intake checks. A message or retransmission frame handed to the framer
+  before an abort and still waiting behind the wire when the next open takes effect leaves
+  after the open with the earlier incarnation's sequence number and ACK number 0; only
+  control frames are withdrawn in that case. While the retransmission class's starvation
+  count stands at 8, a walk that finds everything acknowledged holds back every other frame
+  until it ends (one descriptor read a cycle).
+- Launch order as specified, which can hold frames back for long: a head short of its payload
+  with only a few beats left lets no other frame go while the strategy engine stalls (the
+  wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
+  handshake until the message is whole; a run of messages resolved without a frame holds
+  every frame back until it ends; a speculative message free to leave goes ahead of a starved
+  class, so a waiting frame too long to end before the next speculative launch waits as long
+  as such launches keep coming. The wire is timed by `MAC_RATE` rounded up per frame: a MAC
+  that takes frames sooner than that (fractional byte credit, or a rate above `MAC_RATE`) lets
+  the count run ahead of the wire and leaves the wire idle, and a 12-bit count can wrap if the
+  MAC breaks the limit for long.
 - The speculative-launch target is measured at `SPEC_DELAY` 24, 40 and 100. Below a
   `SPEC_DELAY` of about 15 a pure ACK handed to the framer one to three cycles before a
   message's first beat can still delay that message's launch. A MAC that holds
@@ -351,9 +374,17 @@ one failing run of the engine, listed first in its section.
   the engine to the latest cycle at which receive-buffer room is freed but not to the
   earliest; it does not check the order of control frames or ACK-delay timing. Findings P4
   and P8 of the protocol models (an ACK beyond `snd_nxt` arriving as a frame commits, and a
-  replayed older ACK) have no directed test. The specification gives no cycle bound for an ACK sent "at once" (challenge ACK,
-  duplicate ACK, ACK of a FIN), and the tests accept one within 64 cycles; the RST after an
-  abort or a parity reset is required within the tests' own 2,000 or 4,000 cycles. Partial
+  replayed older ACK) have no directed test. An ACK owed at once is held to the
+  specification's 12 cycles only on an idle wire (`ack_at_once`, `close_ours`), which the
+  design meets with no margin; `rst_rfc5961` and `ack_owed_on_wire` accept 64 cycles beside
+  other traffic; the RST after an abort or a parity reset is required within the tests' own
+  2,000 or 4,000 cycles. Of the starvation bounds only the control class's is asserted; the
+  retransmission and host bounds rest on `starve_classes`, which allows a ninth frame (one may
+  have been handed to the framer before the wait) and does not report a class that leaves too
+  early. The timer checker bounds the wait of each expiry offer; an offer withdrawn and
+  replaced by another is bounded only by the tests' port checks. The reopen tests keep the
+  earlier incarnation's venue silent, and the model checks an old frame only against the
+  state at its launch. Partial
   byte strobes on the register port are not tested. No run flips a parity bit in the walker's
   copy of the descriptor RAM alone. Where a dropped segment and its retransmission could both
   explain an `m_rx` packet the testbench credits the dropped copy. The writer of the C model
