@@ -345,7 +345,10 @@ in the lists fails.
   after the open with the earlier incarnation's sequence number and ACK number 0; only
   control frames are withdrawn in that case. While the retransmission class's starvation
   count stands at 8, a walk that finds everything acknowledged holds back every other frame
-  until it ends (one descriptor read a cycle).
+  until it ends (one descriptor read a cycle). A starvation count clears only when its class
+  has nothing waiting, so a class at 8 stays due while frames of it keep waiting: a steady
+  backlog of control frames (or of retransmissions or host frames) takes every turn from the
+  message stream until it drains, where a count per waiting frame would let messages through.
 - Launch order as specified, which can hold frames back for long: a head short of its payload
   with only a few beats left lets no other frame go while the strategy engine stalls (the
   wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
