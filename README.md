@@ -237,8 +237,8 @@ scheduler's), at the table sizes given above.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| `make ci` on 8 cores | within 40 minutes | 17 min 39 s, passed, measured on 6 of the 8 cores (`taskset -c 2-7`) while the 2-core run held the other two, at commit ef4a982 (the engine's RTL and tests of this commit; a later commit drops a lint waiver from the top, and `make lint` passes after it) | `.ci/run` |
-| `make ci` pinned to 2 cores | within two hours | 32 min 45 s, passed, at commit ef4a982 | `.ci/run` under `taskset -c 0,1` |
+| `make ci` on 8 cores | within 40 minutes | 25 min 16 s, passed, measured on 6 of the 8 cores (`taskset -c 2-7`) while the 2-core run held the other two, at commit 4d15f4d (later commits change only the README) | `.ci/run` |
+| `make ci` pinned to 2 cores | within two hours | 47 min 18 s, passed, at commit 4d15f4d | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
