@@ -95,13 +95,7 @@ module sptr_oe_ctl #(
   localparam ADDR_W = RBUF_AW + 4;
   localparam WALK_WAIT = 3;  // cycles a FIN owed behind a walk waits for rtx_hold to rise
 
-  function [3:0] sess_port;
-    input [SESS_AW-1:0] sess;
-    begin
-      sess_port = 4'd0;
-      sess_port[SESS_AW-1:0] = sess;
-    end
-  endfunction
+  `include "sptr_oe_sess_port.vh"
 
   function [ADDR_W-1:0] trim_addr;
     input [10:0] bytes;

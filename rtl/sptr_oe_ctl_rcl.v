@@ -45,13 +45,7 @@ module sptr_oe_ctl_rcl #(
   localparam [SESS_AW-1:0] SESS_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
 
-  function [3:0] sess_port;
-    input [SESS_AW-1:0] sess;
-    begin
-      sess_port = 4'd0;
-      sess_port[SESS_AW-1:0] = sess;
-    end
-  endfunction
+  `include "sptr_oe_sess_port.vh"
 
   // HEADS
   reg  [  CNT_W*NS-1:0] head_q;

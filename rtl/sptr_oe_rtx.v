@@ -57,13 +57,7 @@ module sptr_oe_rtx #(
   localparam [SESS_AW-1:0] SESS_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
 
-  function [3:0] sess_port;
-    input [SESS_AW-1:0] sess;
-    begin
-      sess_port = 4'd0;
-      sess_port[SESS_AW-1:0] = sess;
-    end
-  endfunction
+  `include "sptr_oe_sess_port.vh"
 
   // SESSION VIEWS
   wire [  CNT_W-1:0] res_arr      [0:NS-1];

@@ -138,13 +138,7 @@ module sptr_oe_txfrm #(
   localparam [7:0] FLAGS_FIN = (8'd1 << OE_TCP_FIN) | (8'd1 << OE_TCP_ACK);
   localparam [7:0] FLAGS_RST = (8'd1 << OE_TCP_RST) | (8'd1 << OE_TCP_ACK);
 
-  function [3:0] sess_port;
-    input [SESS_AW-1:0] sess;
-    begin
-      sess_port = 4'd0;
-      sess_port[SESS_AW-1:0] = sess;
-    end
-  endfunction
+  `include "sptr_oe_sess_port.vh"
 
   function [7:0] keep_of;
     input [2:0] bytes;

@@ -91,13 +91,7 @@ module sptr_oe_txfrm_res #(
   localparam [STS_AW:0] STS_FULL = STS_DEPTH;
   localparam [CNT_W-1:0] CNT_ONE = 1;
 
-  function [3:0] sess_port;
-    input [SESS_AW-1:0] sess;
-    begin
-      sess_port = 4'd0;
-      sess_port[SESS_AW-1:0] = sess;
-    end
-  endfunction
+  `include "sptr_oe_sess_port.vh"
 
   // LAST BEAT
   // The fate and context of the frame whose last beat is loaded are held for cycle T.
