@@ -243,12 +243,28 @@ Frames leave one at a time, and the engine picks the next one in this order:
 #. retransmissions;
 #. frames from ``s_host``.
 
-A lower class waiting while 8 frames of higher classes have left in a row goes before any
-further frame of a higher class; of several such classes the lowest goes first, so a waiting
-frame sees at most 8 frames of higher classes leave ahead of it. The one exception is a
-speculative message free to leave, which goes first even then because its launch cycle is
-exact: a waiting frame that cannot end on the wire before the next such launch cycle (see the
-wire-time guard below) sees it leave too. While
+Every waiting frame of a lower class counts the frames of higher classes handed to the framer
+(see below) while it waits. Its count starts at one when a frame of a higher class had been
+handed over and had not offered its first beat when the wait began. A control frame waits from
+the cycle it becomes owed, a retransmission from the expiry or the third duplicate ACK that owes
+it, and a host frame from the cycle after its last beat is accepted on ``s_host``. A frame whose
+count has reached 8 is due. A due frame goes before any further frame of a higher class, the
+lowest class first when frames of several classes are due, and within a class due frames go
+before the others. So a waiting frame sees at most 8 frames of higher classes leave ahead of
+it, and a frame that is not due never goes ahead of a message that is free to leave. There
+are two exceptions:
+
+* A speculative message free to leave goes first even then, because its launch cycle is
+  exact. A waiting frame that cannot end on the wire before the next such launch cycle (see
+  the wire-time guard below) sees it leave too.
+* The engine finds the segments to resend by reading a session's sent segments in order, one
+  a cycle, and sessions with retransmissions owed take turns, one segment a turn. When the
+  turn of a session with a due retransmission starts, no other frame is handed over until
+  the first segment it reads is decided, at most 8 cycles. When that segment needs no
+  resending, the walk holds nothing back while it reads on, and the frames of higher classes
+  handed over meanwhile are not counted for the segment it then resends.
+
+While
 ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
 queued, and those that resolve without a frame still resolve. A message resolved without a
 frame is not counted as a frame, and it holds the choice of the next frame for 2 cycles, so a
@@ -331,8 +347,8 @@ version, IHL      0x45
 DSCP, ECN         ``DSCP`` in bits 7:2, ECN zero
 total length      20 + TCP header + payload
 identification    a 16-bit counter, zero after reset, advanced by every frame the engine
-                  builds, aborted frames included, but not by a control frame withdrawn
-                  before its first beat because its session entered or left CLOSED
+                  builds, aborted frames included, but not by a frame withdrawn before its
+                  first beat because its session entered or left CLOSED
 flags, offset     0x4000 (DF)
 TTL               ``TTL``
 protocol          6
@@ -432,7 +448,10 @@ session with OPEN_FAILED.
 
 Each open starts a new incarnation of the session. A message accepted before it and still
 queued resolves with CLOSED at launch, never on the new connection. An RST still owed from
-the previous incarnation is not sent after the open.
+the previous incarnation is not sent after the open. Every other frame of the previous
+incarnation that had not offered its first beat when the session reached CLOSED was withdrawn
+then (see Close and reset), so no frame of it leaves after the open, and every frame carries
+the ACK number of its own incarnation.
 
 Data
 ~~~~
@@ -556,7 +575,12 @@ CLOSING and TIME_WAIT a segment with new payload is dropped and ACKed.
 The abort command in any state but CLOSED moves the session to CLOSED at once with the
 ABORTED event, and sends RST (sequence number ``snd_nxt``) unless the state was SYN_SENT. A
 message of the session still queued at that point resolves with CLOSED, and so does one
-queued when the session leaves ESTABLISHED and CLOSE_WAIT by any other path.
+queued when the session leaves ESTABLISHED and CLOSE_WAIT by any other path. A frame of the
+session other than an RST that has been handed to the framer (see Launch order) and has not
+offered its first beat when the session reaches CLOSED, by any path, is withdrawn unsent. A
+message frame withdrawn so resolves with CLOSED, as a message still queued does. An RST is
+withdrawn likewise when the session leaves CLOSED before its first beat. A frame that has
+offered its first beat runs to its last beat.
 
 In a synchronized state an RST whose sequence number equals ``rcv_nxt`` closes the session
 with PEER_RST and sends nothing. An RST elsewhere in the window (``rcv_nxt`` < seq <

@@ -1093,9 +1093,13 @@ signal                width                  from → to      meaning
 ``txin_desc_tail``    NS × (DESC_AW + 1)     txin → rcl     the next descriptor to be taken
 ``rtx_hold``          NS                     rtx → ctl      request waiting, walk on or parked, or a
                                                             retransmission between go and ``T``
-``rtx_more``          1                      rtx → txsched  registered: a walk on, or a request
-                                                            waiting or parked for a session that is
-                                                            not CLOSED
+``rtx_due``           1                      rtx → txsched  with ``rtx_valid``: the offer's session has
+                                                            a starvation count of 8, counting every
+                                                            go up to the cycle before
+``rtx_due_wait``      1                      rtx → txsched  registered: a session with a count of 8
+                                                            waits for its turn, or its turn has
+                                                            started and its first read is not yet
+                                                            decided; low while an offer is shown
 ``rtx_pin_valid``     3                      rtx → rcl      the descriptors the reclaimer must keep
 ``rtx_pin_addr``      3 × (SESS_AW +         rtx → rcl      their ``{session, descriptor}`` addresses
                       DESC_AW)
@@ -1119,6 +1123,10 @@ signal                width                  from → to      meaning
 ``rtx_seq``           32                     rtx → txsched
 ``rtx_sum``           16                     rtx → txsched  payload sum
 ``rtx_take``          1                      txsched → rtx  the RTX go, in the cycle of ``sched_go``
+``sched_go``          1                      txsched → rtx  every go, with ``sched_cls`` (2), for the
+                                                            starvation counts
+``frm_queued``        1                      txfrm → rtx    a frame handed over has not offered its
+                                                            first beat, with ``frm_queued_cls`` (2)
 ``frm_rtx_done``      1                      txfrm → rtx    at ``T`` of every retransmission, with
                                                             ``frm_rtx_done_sess`` (4)
 ===================== ====================== ============== ==============================================
@@ -1149,13 +1157,19 @@ signal                 width    direction     meaning
 ``frm_fate_commit``    1        from txfrm    its fate
 ``frm_sts_room``       1        from txfrm    status FIFO count plus open message frames is
                                               below 4
+``frm_queued``         1        from txfrm    a frame handed over has not offered its first
+                                              beat (at most one such frame is held)
+``frm_queued_cls``     2        from txfrm    its class
 ``frm_snd_nxt``        NS × 32  from txfrm    ``snd_nxt`` per session, from ``T + 1``
 ====================== ======== ============= ====================================================
 
 txsched has two more outputs that the top leaves open, ``sched_ctl_sent`` (a go of class CTL)
 and ``sched_cyc`` (a free-running 16-bit cycle count). It takes the walker's offer (see
 Reclaimer and walker ports) and hosttx's ``host_valid`` (1) and ``host_bytes`` (11), and
-``lq_stale`` for the CLOSED check.
+``lq_stale`` for the CLOSED check. hosttx also gives ``host_due`` (1, with ``host_valid``: the
+offered frame has a starvation count of 8, counting every go up to the cycle before) and
+``host_due_wait`` (1, registered: the frame behind a HOST go has a count of 8 and is not yet
+offered), and takes ``frm_queued`` and ``frm_queued_cls`` for its counts.
 
 txfrm to ctl: commits
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1298,9 +1312,11 @@ kind belongs to, an RST in CLOSED and every other kind outside it, so a control 
 finds its session on the other side was overtaken by a close or an open.
 
 txsched relies on the walker and hosttx: an offer keeps its fields while it is shown, and is
-withdrawn for at least the cycle after its go. hosttx offers the frame behind a HOST go two
-cycles after the go, and the walker keeps ``rtx_more`` high from a request until its walk
-ends, so that a starvation count follows its class across the gaps.
+withdrawn for at least the cycle after its go. ``rtx_due`` and ``host_due`` count the go given
+in the cycle before, so the decision after a go sees it. ``rtx_due_wait`` and
+``host_due_wait`` rise in the cycle after the go that leaves a due frame without an offer, and
+each stays high for a bounded time: the walker's first read of a turn is decided within 8
+cycles of the go, and hosttx offers the frame behind a HOST go two cycles after the go.
 
 The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
 aborted frames included, in go order, and on the reclaimer to keep every pinned descriptor.
