@@ -138,8 +138,8 @@ returns in message order within a session: a message's space is free at the late
 2\ :sup:`SESS_AW` + 8 cycles after it became freeable and the space of the session's message
 before it was free, and never earlier than the cycle after it became freeable. A segment that
 is acknowledged while it is being retransmitted, or just before (see Retransmission), becomes
-freeable only once the retransmitted frame's last beat has been offered, because its words are
-still being read.
+freeable only once the retransmitted frame's last beat has been offered or the frame has been
+withdrawn (see Close and reset), because its words are still being read.
 
 Verdict port
 ------------
@@ -244,25 +244,48 @@ Frames leave one at a time, and the engine picks the next one in this order:
 #. frames from ``s_host``.
 
 Every waiting frame of a lower class counts the frames of higher classes handed to the framer
-(see below) while it waits. Its count starts at one when a frame of a higher class had been
-handed over and had not offered its first beat when the wait began. A control frame waits from
-the cycle it becomes owed, a retransmission from the expiry or the third duplicate ACK that owes
-it, and a host frame from the cycle after its last beat is accepted on ``s_host``. A frame whose
-count has reached 8 is due. A due frame goes before any further frame of a higher class, the
-lowest class first when frames of several classes are due, and within a class due frames go
-before the others. So a waiting frame sees at most 8 frames of higher classes leave ahead of
-it, and a frame that is not due never goes ahead of a message that is free to leave. There
-are two exceptions:
+(see below) while it waits, a frame withdrawn later (see Close and reset) included. Its count
+starts at one when a frame of a higher class had been handed over and had not offered its first
+beat when the wait began, and a frame handed over in the cycle a wait begins counts for it. A
+frame whose count has reached 8 is due. A due frame goes before any further frame of a higher
+class, the lowest class first when frames of several classes are due, and within a class due
+frames go before the others. So a waiting frame sees at most 8 frames of higher classes leave
+ahead of it, and a frame that is not due never goes ahead of a message that is free to leave.
 
-* A speculative message free to leave goes first even then, because its launch cycle is
-  exact. A waiting frame that cannot end on the wire before the next such launch cycle (see
-  the wire-time guard below) sees it leave too.
+A wait begins when session control raises the frame's request, or when its frame becomes
+whole, as follows:
+
+* an ACK owed at once: by ``t + 8`` of the segment that owes it (see Timers);
+* a delayed ACK: at its deadline, ``ACK_DELAY`` cycles after it became owed;
+* an ACK owed again because the pure ACK that answered took its ACK number before the ACK
+  became owed: at the processing of that pure ACK's commit, by ``T + 8`` of it;
+* a FIN: once the last message of the session in the launch queue has resolved, by 8 cycles
+  after its status record;
+* an RST or SYN owed by a command: by ``c + 8`` of the command; an RST owed by a segment or an
+  expiry: with the session's move to CLOSED;
+* a FIN sent again, a SYN sent again and a window probe: by 8 cycles after the expiry is
+  taken, or after the walk that the expiry started ends when data is in flight;
+* a retransmission: the retransmissions of a session wait together, from the expiry or third
+  duplicate ACK that owes one while none is owed, until the session has none waiting to be
+  resent, so a later expiry or fast retransmission of the same session does not start a new
+  wait;
+* a host frame: from the cycle after its last beat is accepted on ``s_host``.
+
+There are three exceptions to the count:
+
+* A speculative message free to leave goes first even ahead of a due frame, because its
+  launch cycle is exact. A waiting frame that cannot end on the wire before the next such
+  launch cycle (see the wire-time guard below) sees it leave too.
+* A due frame that the wire-time guard keeps from being handed over holds back every other
+  frame, messages included, until it can go. A due frame that fits the guard but cannot start
+  yet (see Wire time in the microarchitecture) does the same.
 * The engine finds the segments to resend by reading a session's sent segments in order, one
-  a cycle, and sessions with retransmissions owed take turns, one segment a turn. When the
-  turn of a session with a due retransmission starts, no other frame is handed over until
-  the first segment it reads is decided, at most 8 cycles. When that segment needs no
-  resending, the walk holds nothing back while it reads on, and the frames of higher classes
-  handed over meanwhile are not counted for the segment it then resends.
+  a cycle. Sessions with retransmissions owed take turns, one segment a turn, and sessions
+  that are due go before the others. When the turn of a due session starts, after the hand-over
+  that ends the turn before or that makes the session due, no other frame is handed over until
+  the first segment it reads is decided, at most 8 cycles after that hand-over. While a walk
+  then reads on past segments that need no resending, it holds nothing back, and the frames of
+  higher classes handed over meanwhile are not counted for any retransmission.
 
 While
 ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
@@ -312,13 +335,16 @@ launch queue, in the cycle its first beat is accepted.
 Targets, with the MAC idle and ready (the wire time of the frame before has passed) and
 nothing ahead in the launch queue:
 
-* a plain message's first frame beat is offered at exactly ``E + 4``;
+* a plain message's first frame beat is offered at exactly ``E + 4``, unless a due frame of
+  another class goes first (see above);
 * a speculative message's first frame beat is offered at exactly ``F + SPEC_DELAY`` when
   that is at or after ``E + 4``, whatever ACKs, retransmissions or host frames were queued
   around it;
 * frames that are free to leave leave back to back: when the MAC can take the first beat of
   the next frame and that frame is free to leave, the beat is offered in that cycle, unless
-  messages resolved without a frame held the choice.
+  messages resolved without a frame held the choice, or a due frame held it as Launch order
+  allows (a due walk's first read for at most 8 cycles, a due frame kept by the wire-time
+  guard until it can go).
 
 ``m_mac_tvalid`` never falls inside a frame, except in reset.
 
@@ -580,7 +606,9 @@ session other than an RST that has been handed to the framer (see Launch order) 
 offered its first beat when the session reaches CLOSED, by any path, is withdrawn unsent. A
 message frame withdrawn so resolves with CLOSED, as a message still queued does. An RST is
 withdrawn likewise when the session leaves CLOSED before its first beat. A frame that has
-offered its first beat runs to its last beat.
+offered its first beat runs to its last beat. The status record of a withdrawn message follows
+those of the messages handed over before it. A withdrawn retransmission is not counted in
+``CNT_SESSION`` + 4 and drops no RTT measurement.
 
 In a synchronized state an RST whose sequence number equals ``rcv_nxt`` closes the session
 with PEER_RST and sends nothing. An RST elsewhere in the window (``rcv_nxt`` < seq <
