@@ -281,11 +281,13 @@ There are three exceptions to the count:
   yet (see Wire time in the microarchitecture) does the same.
 * The engine finds the segments to resend by reading a session's sent segments in order, one
   a cycle. Sessions with retransmissions owed take turns, one segment a turn, and sessions
-  that are due go before the others. When the turn of a due session starts, after the hand-over
-  that ends the turn before or that makes the session due, no other frame is handed over until
-  the first segment it reads is decided, at most 8 cycles after that hand-over. While a walk
-  then reads on past segments that need no resending, it holds nothing back, and the frames of
-  higher classes handed over meanwhile are not counted for any retransmission.
+  that are due go before the others. When the turn of a due session starts after a hand-over
+  (the one that ends the turn before, or the one that makes the session due), no other frame
+  is handed over until the first segment it reads is decided, and never longer than 8 cycles
+  after that hand-over. Turns that follow without a hand-over between them hold nothing back.
+  While the engine reads past segments that need no resending, or once that hold has run out,
+  it holds nothing back, and the frames of higher classes handed over meanwhile are not counted
+  for any retransmission.
 
 While
 ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
