@@ -307,7 +307,8 @@ time is ``ceil((max(B, 60) + 24) × MAC_RATE / 65536)`` cycles for a frame of ``
 which is 13 cycles for a pure ACK at the default rate.
 
 The engine times the wire by MAC_RATE alone, never by ``m_mac_tready``, and adds each frame's
-wire time when the frame is handed to the framer. The MAC must take the first beat of a frame
+wire time when the frame is handed to the framer. It takes that time off again when the frame
+is withdrawn before its first beat (see Close and reset). The MAC must take the first beat of a frame
 no earlier than the wire time of the frame before, counted from the cycle it took that frame's
 first beat, as a MAC running at MAC_RATE does. MAC_RATE must therefore not be set above the
 MAC's time per byte. A MAC that takes frames sooner lets the count run ahead of the wire, and
