@@ -701,6 +701,9 @@ length word of a host FIFO         the frame and every whole frame held behind i
                                    are unaffected
 ================================== ==========================================================
 
+On the transmit side a frame is held, and dropped with the others, once its last beat was
+accepted two cycles or more before the cycle its failing length word is read.
+
 A session reset by parity is closed as the abort command closes it, with the PARITY event
 instead of ABORTED. The delivery-command RAM of the receive path carries no parity.
 
