@@ -256,9 +256,10 @@ A wait begins when session control raises the frame's request, or when its frame
 whole, as follows:
 
 * an ACK owed at once: by ``t + 8`` of the segment that owes it (see Timers);
-* a delayed ACK: at its deadline, ``ACK_DELAY`` cycles after it became owed, or, when a frame
-  of the session that took its ACK number after the ACK became owed is on the wire at the
-  deadline and then ends unsent, in the cycle after that frame's ``T``;
+* a delayed ACK: at its deadline, ``ACK_DELAY`` cycles after it became owed;
+* an ACK of either kind that a frame of the session carried (the frame took its ACK number
+  after the ACK became owed) and that the frame then did not deliver because it ended
+  unsent: in the cycle after that frame's ``T``;
 * an ACK owed again because the pure ACK that answered took its ACK number before the ACK
   became owed: at the processing of that pure ACK's commit, by ``T + 8`` of it;
 * a FIN: once the last message of the session in the launch queue has resolved, by 8 cycles
