@@ -26,6 +26,9 @@ module sptr_oe_txfrm #(
     output wire                     frm_fate_valid,
     output wire                     frm_fate_commit,
     output wire                     frm_sts_room,
+    output wire                     frm_queued,
+    output wire [              1:0] frm_queued_cls,
+    output wire                     frm_withdrawn,
     output wire [(32<<SESS_AW)-1:0] frm_snd_nxt,
 
     input  wire        vrd_valid,
@@ -369,9 +372,11 @@ module sptr_oe_txfrm #(
   wire [          7:0] slot_tail_flat;
   wire [          1:0] slot_perr;
   wire [          1:0] slot_pending;
+  wire [          1:0] slot_drop;
   wire                 pay_valid;
   wire [        127:0] pay_word;
   wire                 pay_pop;
+  wire                 pay_flush;
 
   assign slot_pay_flat   = {s_pay[1], s_pay[0]};
   assign slot_sess_flat  = {s_sess[1], s_sess[0]};
@@ -392,6 +397,7 @@ module sptr_oe_txfrm #(
       .slot_start    (slot_start_flat),
       .slot_words    (slot_words_flat),
       .slot_tail     (slot_tail_flat),
+      .slot_drop     (slot_drop),
       .slot_perr     (slot_perr),
       .slot_pending  (slot_pending),
       .sbuf_wr_phase (sbuf_wr_phase),
@@ -403,6 +409,7 @@ module sptr_oe_txfrm #(
       .pay_valid     (pay_valid),
       .pay_word      (pay_word),
       .pay_pop       (pay_pop),
+      .pay_flush     (pay_flush),
       .frm_perr_valid(frm_perr_valid),
       .frm_perr_addr (frm_perr_addr)
   );
@@ -435,31 +442,63 @@ module sptr_oe_txfrm #(
   wire              load;
   wire              load_last;
 
-  // CONTROL FRAMES OVERTAKEN BY THEIR SESSION
-  // A control frame belongs to the incarnation it was chosen in: an RST to a CLOSED session,
-  // every other kind to one that is not. A frame whose session crosses that line between its go
-  // and its first beat is dropped from its slot unsent, once the payload fetch has passed the
-  // slot. The write landing in this cycle counts, because a first beat loaded now takes its ACK
-  // number in the next cycle.
+  // FRAMES OVERTAKEN BY THEIR SESSION
+  // A frame belongs to the incarnation it was chosen in: an RST to a CLOSED session, every
+  // other frame but a host frame to one that is not. A frame whose session crosses that line
+  // between its go and its first beat is withdrawn from its slot unsent, once the payload fetch
+  // has passed the slot. The write landing in this cycle counts, because a first beat loaded now
+  // takes its ACK number in the next cycle. closed_q adds the session as it stands in the go's
+  // own cycle, which the scheduler's choice in the cycle before did not see.
+  reg  [    NS-1:0] closed_q;
   reg  [       1:0] slot_lost_q;
   wire [       1:0] slot_lost_now;
+  wire              go_lost_next;
+  wire              go_lost_now;
   wire              go_lost;
   wire              head_lost;
   wire              head_drop;
+  wire              head_withdraw;
 
-  assign go_lost = go_ctl && (ctl_closed_next[go_sess] != (sched_kind == OE_CTL_RST));
+  function wrong_side;
+    input [1:0] cls;
+    input [2:0] kind;
+    input closed;
+    begin
+      if (cls == OE_CLS_CTL) begin
+        wrong_side = closed != (kind == OE_CTL_RST);
+      end else begin
+        wrong_side = closed && cls != OE_CLS_HOST;
+      end
+    end
+  endfunction
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= {NS{1'b1}};
+    end else begin
+      closed_q <= ctl_closed_next;
+    end
+  end
+
+  assign go_lost_next = wrong_side(sched_cls, sched_kind, ctl_closed_next[go_sess]);
+  assign go_lost_now = wrong_side(sched_cls, sched_kind, closed_q[go_sess]);
+  assign go_lost = go_lost_next || go_lost_now;
+
+  // The flag stops with the first beat, so a set flag always means a frame that will not start.
   generate
     for (slot_index = 0; slot_index < 2; slot_index = slot_index + 1) begin : g_lost
-      assign slot_lost_now[slot_index] = s_cls[slot_index] == OE_CLS_CTL &&
-          (ctl_closed_next[s_sess[slot_index]] != (s_kind[slot_index] == OE_CTL_RST));
+      localparam [0:0] SLOT_ID = slot_index;
+
+      assign slot_lost_now[slot_index] = wrong_side(
+          s_cls[slot_index], s_kind[slot_index], ctl_closed_next[s_sess[slot_index]]
+      );
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_lost_q[slot_index] <= 1'b0;
         end else if (slot_new[slot_index]) begin
           slot_lost_q[slot_index] <= go_lost;
-        end else begin
+        end else if (!started_q || head_q != SLOT_ID) begin
           slot_lost_q[slot_index] <= slot_lost_q[slot_index] || slot_lost_now[slot_index];
         end
       end
@@ -468,6 +507,9 @@ module sptr_oe_txfrm #(
 
   assign head_lost = head_valid && !started_q && (slot_lost_q[head_q] || slot_lost_now[head_q]);
   assign head_drop = head_lost && !slot_pending[head_q];
+  assign head_withdraw = head_drop && head_pay;
+  assign slot_drop = slot_lost_q;
+  assign pay_flush = head_drop;
 
   assign out_free = !m_mac_tvalid || m_mac_tready;
   assign chunk_beat = head_pay && beat_q >= PAY_BEAT && beat_q <= head_chunk_end;
@@ -520,6 +562,12 @@ module sptr_oe_txfrm #(
 
   // A go is taken while at most one frame is on the wire and none waits.
   assign frm_ready = csr_tx_en && ((slot_valid_q == 2'b00) || (slot_valid_q != 2'b11 && started_q));
+
+  // At most one slot holds a frame whose first beat is not out: the head before it starts, or
+  // the slot behind a started head.
+  assign frm_queued = slot_valid_q[~head_q] || (slot_valid_q[head_q] && !started_q);
+  assign frm_queued_cls = slot_valid_q[~head_q] ? s_cls[~head_q] : s_cls[head_q];
+  assign frm_withdrawn = head_drop;
 
   assign frm_ack_take = first_q && !head_host;
   assign frm_ack_sess = sess_port(head_sess);
@@ -617,6 +665,11 @@ module sptr_oe_txfrm #(
 
   assign fate_commit = fate_outcome == OE_OUT_SENT;
 
+  // A withdrawn message resolves CLOSED, as one still queued at the close does.
+  wire [OE_OUT_W-1:0] fin_outcome;
+
+  assign fin_outcome = head_drop ? OE_OUT_CLOSED : fate_outcome;
+
   // MAC OUTPUT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -669,7 +722,7 @@ module sptr_oe_txfrm #(
   ) u_res (
       .clk              (clk),
       .rst_n            (rst_n),
-      .fin_valid        (load_last),
+      .fin_valid        (load_last || head_withdraw),
       .fin_cls          (s_cls[head_q]),
       .fin_kind         (s_kind[head_q]),
       .fin_sess         (head_sess),
@@ -682,8 +735,8 @@ module sptr_oe_txfrm #(
       .fin_syn_next     (slot_syn_next[head_q]),
       .fin_sum          (s_sum[head_q]),
       .fin_first_fin    (s_fin_first[head_q]),
-      .fin_commit       (fate_commit),
-      .fin_outcome      (fate_outcome),
+      .fin_commit       (fin_outcome == OE_OUT_SENT),
+      .fin_outcome      (fin_outcome),
       .sched_go         (sched_go),
       .sched_cls        (sched_cls),
       .sched_sess       (sched_sess),

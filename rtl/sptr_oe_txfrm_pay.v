@@ -13,6 +13,7 @@ module sptr_oe_txfrm_pay #(
     input  wire [2*SBUF_AW-1:0] slot_start,
     input  wire [         11:0] slot_words,   // 6 bits a slot
     input  wire [          7:0] slot_tail,
+    input  wire [          1:0] slot_drop,    // withdrawn before its first beat
     output reg  [          1:0] slot_perr,
     output wire [          1:0] slot_pending, // not yet passed by the fetch
 
@@ -26,6 +27,7 @@ module sptr_oe_txfrm_pay #(
     output wire         pay_valid,
     output wire [127:0] pay_word,
     input  wire         pay_pop,
+    input  wire         pay_flush,
 
     output reg                       frm_perr_valid,
     output reg [SESS_AW+SBUF_AW-1:0] frm_perr_addr
@@ -49,6 +51,7 @@ module sptr_oe_txfrm_pay #(
   reg  [WORDS_W-1:0] issued_q;
   wire               fetch_live;
   wire               fetch_pay;
+  wire               fetch_drop;
   wire [WORDS_W-1:0] fetch_words;
   wire [SESS_AW-1:0] fetch_sess;
   wire [SBUF_AW-1:0] fetch_start;
@@ -69,13 +72,17 @@ module sptr_oe_txfrm_pay #(
   assign fetch_tail = fetch_slot_q ? slot_tail[7:4] : slot_tail[3:0];
 
   // The fetch moves on only in a read phase, so the slot and word count hold through the
-  // write phase in which the next read address is registered.
-  assign fetch_done = fetch_live && (!fetch_pay || issued_q == fetch_words) && !sbuf_wr_phase;
+  // write phase in which the next read address is registered. A withdrawn slot is passed at
+  // once, and its reads still in flight land before the framer flushes the queue.
+  assign fetch_drop = slot_drop[fetch_slot_q];
+  assign fetch_done = fetch_live && (!fetch_pay || issued_q == fetch_words || fetch_drop) &&
+      !sbuf_wr_phase;
 
   // A read is issued only when the queue has room for it and every read already in flight.
   assign in_flight = {1'b0, read1_q} + {1'b0, read2_q};
   assign credit_ok = queue_count_q + {1'b0, in_flight} < QUEUE_FULL;
-  assign issue = fetch_live && fetch_pay && issued_q != fetch_words && !sbuf_wr_phase && credit_ok;
+  assign issue = fetch_live && fetch_pay && issued_q != fetch_words && !fetch_drop &&
+      !sbuf_wr_phase && credit_ok;
 
   assign frm_sbuf_re = issue;
   assign slot_pending = pending_q;
@@ -174,6 +181,7 @@ module sptr_oe_txfrm_pay #(
   end
 
   // WORD QUEUE
+  // A withdrawn frame is at the head with no frame behind it, so every word held is its own.
   reg  [       127:0] queue_word [0:QUEUE_DEPTH-1];
   reg  [QUEUE_AW-1:0] queue_wr_q;
   reg  [QUEUE_AW-1:0] queue_rd_q;
@@ -187,6 +195,9 @@ module sptr_oe_txfrm_pay #(
     if (!rst_n) begin
       queue_wr_q    <= {QUEUE_AW{1'b0}};
       queue_rd_q    <= {QUEUE_AW{1'b0}};
+      queue_count_q <= {(QUEUE_AW + 1) {1'b0}};
+    end else if (pay_flush) begin
+      queue_rd_q    <= queue_wr_q;
       queue_count_q <= {(QUEUE_AW + 1) {1'b0}};
     end else begin
       if (arrive) begin

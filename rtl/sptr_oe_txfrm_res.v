@@ -94,7 +94,8 @@ module sptr_oe_txfrm_res #(
   `include "sptr_oe_sess_port.vh"
 
   // LAST BEAT
-  // The fate and context of the frame whose last beat is loaded are held for cycle T.
+  // The fate and context of the frame whose last beat is loaded, or that is withdrawn, are held
+  // for the next cycle, its T.
   reg               t_valid_q;
   reg [        1:0] t_cls_q;
   reg [        2:0] t_kind_q;
@@ -160,8 +161,9 @@ module sptr_oe_txfrm_res #(
   assign frm_fate_commit = t_commit_q;
 
   // RESOLUTION RECORD
-  // A message resolves at the T of its frame or by a resolution of the scheduler, which
-  // comes only while no message frame is open, so the two never meet.
+  // A message resolves at the T of its frame, in the cycle after its frame is withdrawn, or by
+  // a resolution of the scheduler. The last comes only while no message frame is open, so it
+  // meets neither of the others.
   wire                rec_valid;
   wire [ SESS_AW-1:0] rec_sess;
   wire [        15:0] rec_tag;
@@ -353,12 +355,13 @@ module sptr_oe_txfrm_res #(
   assign frm_cnt_sess = sess_port(rec_sess);
   assign frm_cnt_pairing = rec_pairing;
 
-  // RETRANSMISSIONS AND HOST FRAMES
-  // Every retransmission is reported done at its T. One that read a bad word went out with a
-  // bad FCS, so it is not counted as sent and asks for the session reset instead.
-  assign frm_cnt_rtx = t_rtx && t_commit_q;
+  // RETRANSMISSIONS
+  // Every retransmission is reported done at its T, or in the cycle after it is withdrawn. One
+  // that read a bad word went out with a bad FCS, so it is not counted as sent and asks for the
+  // session reset instead. A withdrawn one (CLOSED) did neither.
+  assign frm_cnt_rtx = t_rtx && t_outcome_q == OE_OUT_SENT;
   assign frm_cnt_rtx_sess = sess_port(t_sess_q);
-  assign frm_rtx_perr = t_rtx && !t_commit_q;
+  assign frm_rtx_perr = t_rtx && t_outcome_q == OE_OUT_PARITY;
   assign frm_rtx_perr_sess = sess_port(t_sess_q);
   assign frm_rtx_done = t_rtx;
   assign frm_rtx_done_sess = sess_port(t_sess_q);

@@ -1,5 +1,7 @@
 // Assertions bound into sptr_oe_txfrm.
-module sptr_oe_txfrm_checker (
+module sptr_oe_txfrm_checker #(
+    parameter SESS_AW = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -7,6 +9,7 @@ module sptr_oe_txfrm_checker (
     input logic [1:0] sched_cls,
     input logic [2:0] sched_kind,
     input logic [3:0] sched_sess,
+    input logic       sched_spec,
 
     input logic        frm_ready,
     input logic        csr_tx_en,
@@ -41,10 +44,22 @@ module sptr_oe_txfrm_checker (
     input logic        first_q,
     input logic [ 6:0] beat_q,
 
-    input logic head_ctl,
-    input logic head_rst,
-    input logic head_closed,
-    input logic head_lost
+    input logic                    head_lost,
+    input logic                    head_drop,
+    input logic [            15:0] head_id,
+    input logic [(1<<SESS_AW)-1:0] ctl_closed_next,
+
+    input logic       frm_fate_valid,
+    input logic       frm_fate_commit,
+    input logic       frm_sent,
+    input logic       vrd_take,
+    input logic       frm_cnt_valid,
+    input logic [3:0] frm_cnt_outcome,
+    input logic [3:0] frm_cnt_sess,
+    input logic       frm_ev_valid,
+    input logic       frm_cnt_rtx,
+    input logic       frm_rtx_perr,
+    input logic [3:0] frm_rtx_done_sess
 );
 
   `include "sptr_oe_defs.vh"
@@ -77,10 +92,134 @@ module sptr_oe_txfrm_checker (
   assert property (m_mac_tvalid && m_mac_tuser |-> m_mac_tlast);
 
   // INCARNATIONS
-  // A control frame starts only while its session is where its kind belongs, an RST in CLOSED
-  // and every other kind outside it, as the session stands when the frame takes its ACK number.
+  // Each slot remembers its frame and whether the session has stood on the wrong side of CLOSED
+  // in any cycle from the go to the one in which the first beat is offered: CLOSED for every
+  // frame but an RST and a host frame, not CLOSED for an RST. The session as it stands in a
+  // cycle is ctl_closed_next of the cycle before.
+  localparam NS = 1 << SESS_AW;
+
+  logic [NS-1:0] closed_now_q;
+  logic [   1:0] slot_cls_q    [0:1];
+  logic [   2:0] slot_kind_q   [0:1];
+  logic [   3:0] slot_sess_q   [0:1];
+  logic          slot_spec_q   [0:1];
+  logic          slot_crossed_q[0:1];
+
+  function automatic logic wrong_side(logic [1:0] cls, logic [2:0] kind, logic closed);
+    if (cls == OE_CLS_HOST) return 1'b0;
+    if (cls == OE_CLS_CTL) return closed != (kind == OE_CTL_RST);
+    return closed;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_now_q      <= '1;
+      slot_crossed_q[0] <= 1'b0;
+      slot_crossed_q[1] <= 1'b0;
+    end else begin
+      closed_now_q <= ctl_closed_next;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot_new[slot]) begin
+          slot_cls_q[slot] <= sched_cls;
+          slot_kind_q[slot] <= sched_kind;
+          slot_sess_q[slot] <= sched_sess;
+          slot_spec_q[slot] <= sched_spec && sched_cls == OE_CLS_MSG;
+          slot_crossed_q[slot] <= wrong_side(
+              sched_cls, sched_kind, ctl_closed_next[sched_sess[SESS_AW-1:0]]
+          ) || wrong_side(
+              sched_cls, sched_kind, closed_now_q[sched_sess[SESS_AW-1:0]]
+          );
+        end else begin
+          slot_crossed_q[slot] <= slot_crossed_q[slot] || wrong_side(
+              slot_cls_q[slot], slot_kind_q[slot], ctl_closed_next[slot_sess_q[slot][SESS_AW-1:0]]);
+        end
+      end
+    end
+  end
+
+  logic       head_first;
+  logic [1:0] head_cls;
+  logic       head_crossed;
+
+  assign head_first = load && beat_q == 7'd0;
+  assign head_cls = slot_cls_q[head_q];
+  assign head_crossed = slot_crossed_q[head_q] || wrong_side(
+      head_cls, slot_kind_q[head_q], ctl_closed_next[slot_sess_q[head_q][SESS_AW-1:0]]
+  );
+
+  // No first beat of a control frame whose session crossed since its go, and none of a message
+  // or retransmission frame whose session was CLOSED in any cycle since its go.
   a_ctl_incarnation :
-  assert property (load && beat_q == 7'd0 && head_ctl |-> head_closed == head_rst);
+  assert property (head_first && head_cls == OE_CLS_CTL |-> !head_crossed);
+  a_pay_incarnation :
+  assert property (head_first && (head_cls == OE_CLS_MSG || head_cls == OE_CLS_RTX) |->
+      !head_crossed);
+
+  // A frame leaves its slot unsent only when its session crossed, before its first beat.
+  a_drop_crossed :
+  assert property (head_drop |-> head_crossed && !started_q && !load);
+  a_drop_no_go :
+  assert property (head_drop |-> !go_take && slot_valid_q == (2'b01 << head_q));
+
+  // WITHDRAWN FRAMES
+  // A withdrawn message resolves in the next cycle exactly as a message resolved CLOSED
+  // without a frame: one record, CLOSED, of its session, its verdict taken once when
+  // speculative, no commit, no event. A withdrawn retransmission is done in the next cycle and
+  // counted nowhere.
+  logic [3:0] drop_sess_q;
+  logic       drop_msg_q;
+  logic       drop_rtx_q;
+  logic       drop_spec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_msg_q <= 1'b0;
+      drop_rtx_q <= 1'b0;
+    end else begin
+      drop_msg_q <= head_drop && head_cls == OE_CLS_MSG;
+      drop_rtx_q <= head_drop && head_cls == OE_CLS_RTX;
+    end
+    drop_sess_q <= slot_sess_q[head_q];
+    drop_spec_q <= slot_spec_q[head_q];
+  end
+
+  a_withdrawn_msg_resolves :
+  assert property (drop_msg_q |-> frm_fate_valid && !frm_fate_commit && !frm_sent &&
+      frm_cnt_valid && frm_cnt_outcome == OE_OUT_CLOSED && frm_cnt_sess == drop_sess_q &&
+      vrd_take == drop_spec_q && !frm_ev_valid);
+  a_withdrawn_rtx_done :
+  assert property (drop_rtx_q |-> frm_rtx_done && frm_rtx_done_sess == drop_sess_q &&
+      !frm_cnt_rtx && !frm_rtx_perr);
+
+  // Every message go meets exactly one resolution: one frm_fate_valid in the cycle after its
+  // last beat is loaded or its frame is withdrawn, and none at any other time.
+  logic msg_freed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) msg_freed_q <= 1'b0;
+    else msg_freed_q <= (load_last || head_drop) && head_cls == OE_CLS_MSG;
+  end
+
+  a_msg_one_fate :
+  assert property (frm_fate_valid == msg_freed_q);
+
+  // IDENTIFICATION
+  // Frames other than host frames take consecutive identifications on the wire, since a
+  // withdrawn frame gives its identification back.
+  logic [15:0] last_id_q;
+  logic        last_id_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_id_valid_q <= 1'b0;
+    end else if (head_first && !head_host) begin
+      last_id_valid_q <= 1'b1;
+      last_id_q       <= head_id;
+    end
+  end
+
+  a_ip_id_consecutive :
+  assert property (head_first && !head_host && last_id_valid_q |-> head_id == last_id_q + 16'd1);
 
   // SLOTS
   a_go_when_ready :
@@ -99,6 +238,9 @@ module sptr_oe_txfrm_checker (
   assert property (slot_valid_q[head_q] && chunk_beat && out_free |-> pay_valid);
   a_chunk_of_payload :
   assert property (chunk_beat |-> head_pay && beat_q >= 7'd6);
+  // No payload word outlives its frame, a withdrawn one included.
+  a_idle_queue_empty :
+  assert property (slot_valid_q == 2'b00 |-> !pay_valid);
 
   // HOST FRAMES
   // Once a host frame has started, hosttx has a beat whenever the MAC can take one.
@@ -133,6 +275,19 @@ module sptr_oe_txfrm_checker (
   assert property (frm_rtx_done |-> rtx_open_q != 2'd0);
   a_rtx_open_bounded :
   assert property (rtx_open_q <= 2'd2);
+
+  logic [3:0] rtx_sess_q[0:1];
+
+  always_ff @(posedge clk) begin
+    if (frm_rtx_done) rtx_sess_q[0] <= rtx_sess_q[1];
+    if (sched_go && sched_cls == OE_CLS_RTX) begin
+      if (rtx_open_q == 2'd0 || (rtx_open_q == 2'd1 && frm_rtx_done)) rtx_sess_q[0] <= sched_sess;
+      else rtx_sess_q[1] <= sched_sess;
+    end
+  end
+
+  a_rtx_done_in_order :
+  assert property (frm_rtx_done |-> frm_rtx_done_sess == rtx_sess_q[0]);
 
   // CONTROL FRAMES
   // A FIN is never launched while another FIN of its session waits in a slot, so the flag
@@ -189,7 +344,7 @@ module sptr_oe_txfrm_checker (
   assert property (go_take && sched_cls != OE_CLS_HOST && slot_valid_q == 2'b00 &&
       !m_mac_tvalid ##1 csr_tx_en && !head_lost |->
       ##1 first_q && m_mac_tvalid);
-  // A control frame that its session overtook is dropped instead, and is not free to leave.
+  // A frame that its session overtook is withdrawn instead, and is not free to leave.
   a_back_to_back :
   assert property (m_mac_tvalid && m_mac_tready && m_mac_tlast && slot_valid_q[head_q] &&
       csr_tx_en && (!head_host || htx_valid) && !head_lost |=> m_mac_tvalid && first_q);

@@ -16,7 +16,9 @@ module sptr_oe_txfrm_pay_checker (
     input logic [1:0] slot_ready,
     input logic [1:0] slot_new,
     input logic [1:0] pending_q,
-    input logic       fetch_slot_q
+    input logic       fetch_slot_q,
+    input logic       read1_q,
+    input logic       pay_flush
 );
 
   /* verilator lint_off SYNCASYNCNET */
@@ -46,5 +48,12 @@ module sptr_oe_txfrm_pay_checker (
   // FETCH ORDER
   a_new_slot_idle :
   assert property (slot_new != 2'b00 |-> (pending_q & slot_new) == 2'b00);
+
+  // FLUSH
+  // The queue is flushed for a withdrawn frame once nothing of it is fetched or in flight and
+  // nothing else is queued behind it.
+  a_flush_quiet :
+  assert property (pay_flush |-> pending_q == 2'b00 && !read1_q && !read2_q && !pay_pop &&
+      slot_new == 2'b00);
 
 endmodule

@@ -58,7 +58,8 @@ module sptr_oe_txfrm_res_checker #(
   a_commit_is_sent :
   assert property (t_msg |-> t_commit_q == (t_outcome_q == OE_OUT_SENT));
   a_plain_commits :
-  assert property (t_msg && !t_spec_q |-> t_commit_q || t_outcome_q == OE_OUT_PARITY);
+  assert property (t_msg && !t_spec_q |-> t_commit_q || t_outcome_q == OE_OUT_PARITY ||
+      t_outcome_q == OE_OUT_CLOSED);
   a_take_per_spec :
   assert property (vrd_take == (rec_valid && rec_spec));
   a_sent_with_fate :
@@ -103,7 +104,13 @@ module sptr_oe_txfrm_res_checker #(
   a_rtx_done_each :
   assert property (frm_rtx_done == t_rtx);
   a_rtx_perr_or_count :
-  assert property (t_rtx |-> frm_rtx_perr != frm_cnt_rtx);
+  assert property (t_rtx && t_outcome_q != OE_OUT_CLOSED |-> frm_rtx_perr != frm_cnt_rtx);
+  a_rtx_withdrawn_quiet :
+  assert property (t_rtx && t_outcome_q == OE_OUT_CLOSED |-> !frm_rtx_perr && !frm_cnt_rtx);
+
+  // WITHDRAWN MESSAGES
+  a_withdrawn_keeps_snd_nxt :
+  assert property (t_msg && t_outcome_q == OE_OUT_CLOSED |=> $stable(frm_snd_nxt));
   a_rtx_keep_snd_nxt :
   assert property (t_rtx |=> $stable(frm_snd_nxt));
 
