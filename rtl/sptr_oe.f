@@ -19,6 +19,7 @@ rtl/sptr_oe_rxdel.v
 rtl/sptr_oe_hostrx.v
 rtl/sptr_oe_hosttx.v
 rtl/sptr_oe_ctl_tmr.v
+rtl/sptr_oe_ctl_ack.v
 rtl/sptr_oe_ctl_rule.v
 rtl/sptr_oe_ctl_arb.v
 rtl/sptr_oe_ctl_rcl.v

@@ -47,17 +47,30 @@ module sptr_oe_ctl #(
     input wire [(32<<SESS_AW)-1:0] frm_snd_nxt,
     input wire                     frm_ack_take,
     input wire [              3:0] frm_ack_sess,
+    input wire                     frm_fate_valid,
     input wire                     frm_rtx_done,
     input wire [              3:0] frm_rtx_done_sess,
+    input wire                     frm_cnt_rtx,
+    input wire [              3:0] frm_cnt_rtx_sess,
+    input wire                     frm_rtx_perr,
+    input wire [              3:0] frm_rtx_perr_sess,
     input wire                     rtx_take,
     input wire [              3:0] rtx_sess,
+
+    input wire       sched_go,
+    input wire [1:0] sched_cls,
+    input wire [2:0] sched_kind,
+    input wire [3:0] sched_sess,
 
     output wire [ (4<<SESS_AW)-1:0] ctl_state,
     output wire [ (1<<SESS_AW)-1:0] ctl_data_ok,
     output wire [ (1<<SESS_AW)-1:0] ctl_send_ok,
     output wire [ (1<<SESS_AW)-1:0] ctl_not_closed,
-    output wire [ (1<<SESS_AW)-1:0] ctl_closed_next,  // CLOSED once this cycle's write lands
+    output wire [ (1<<SESS_AW)-1:0] ctl_closed_next,   // CLOSED once this cycle's write lands
     output wire [(32<<SESS_AW)-1:0] ctl_snd_una,
+    output wire                     ctl_una_wr_valid,
+    output wire [              3:0] ctl_una_wr_sess,
+    output wire [             31:0] ctl_una_wr,
     output wire [(16<<SESS_AW)-1:0] ctl_snd_wnd,
     output wire [(16<<SESS_AW)-1:0] ctl_peer_mss,
     output wire [(32<<SESS_AW)-1:0] ctl_rcv_nxt,
@@ -190,6 +203,18 @@ module sptr_oe_ctl #(
     end
   end
 
+  // COMMITS
+  // A retransmission that leaves sent commits like any other frame, so that the ACK number it
+  // carried can answer an owed ACK. Its T never meets another frame's, and frm_sent_ack holds its
+  // ACK number there too.
+  wire       commit_valid;
+  wire [3:0] commit_sess;
+  wire [1:0] commit_cls;
+
+  assign commit_valid = frm_sent || frm_cnt_rtx;
+  assign commit_sess  = frm_cnt_rtx ? frm_cnt_rtx_sess : frm_sent_sess;
+  assign commit_cls   = frm_cnt_rtx ? OE_CLS_RTX : frm_sent_cls;
+
   // ARBITER
   wire               arb_valid;
   wire [        2:0] arb_kind;
@@ -215,7 +240,6 @@ module sptr_oe_ctl #(
   wire [       31:0] arb_sent_end;
   wire [        3:0] arb_gen;
   wire [        1:0] arb_code;
-  wire               arb_fresh;
   reg                wr_owe;
   reg                p2_valid;
   reg  [SESS_AW-1:0] p2_sess;
@@ -238,16 +262,12 @@ module sptr_oe_ctl #(
       .seg_kept     (seg_kept),
       .seg_data     (seg_data),
       .seg_end      (seg_end),
-      .frm_sent     (frm_sent),
-      .frm_sent_sess(frm_sent_sess),
-      .frm_sent_cls (frm_sent_cls),
+      .frm_sent     (commit_valid),
+      .frm_sent_sess(commit_sess),
+      .frm_sent_cls (commit_cls),
       .frm_sent_kind(frm_sent_kind),
       .frm_sent_ack (frm_sent_ack),
       .frm_sent_end (frm_sent_end),
-      .frm_ack_take (frm_ack_take),
-      .frm_ack_sess (frm_ack_sess),
-      .owe_valid    (wr_valid && wr_owe),
-      .owe_sess     (wr_sess),
       .cmd_valid    (cmd_valid),
       .cmd_sess     (cmd_sess),
       .cmd_code     (cmd_code),
@@ -284,18 +304,46 @@ module sptr_oe_ctl #(
       .arb_ctl_kind (arb_ctl_kind),
       .arb_sent_end (arb_sent_end),
       .arb_gen      (arb_gen),
-      .arb_code     (arb_code),
-      .arb_fresh    (arb_fresh)
+      .arb_code     (arb_code)
   );
 
   // SESSION FLOPS
-  wire [  REC_W-1:0] rec_arr      [0:NS-1];
-  wire [       31:0] snd_nxt_arr  [0:NS-1];
-  wire [       31:0] iss_arr      [0:NS-1];
-  reg  [     NS-1:0] due_q;
-  reg  [     NS-1:0] karn_q;
-  wire [     NS-1:0] rtx_busy;
-  reg                wr_due_clear;
+  wire [REC_W-1:0] rec_arr          [0:NS-1];
+  wire [     31:0] snd_nxt_arr      [0:NS-1];
+  wire [     31:0] iss_arr          [0:NS-1];
+  reg  [   NS-1:0] due_q;
+  reg  [   NS-1:0] karn_q;
+  wire [   NS-1:0] rtx_busy;
+  reg              wr_due_clear;
+
+  // ACK NUMBER AGE AND REQUEST HOLDS
+  wire             ack_commit_fresh;
+  wire [   NS-1:0] ack_held;
+
+  sptr_oe_ctl_ack #(
+      .SESS_AW(SESS_AW)
+  ) u_ack (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sched_go      (sched_go),
+      .sched_cls     (sched_cls),
+      .sched_kind    (sched_kind),
+      .sched_sess    (sched_sess),
+      .frm_ack_take  (frm_ack_take),
+      .frm_ack_sess  (frm_ack_sess),
+      .frm_sent      (commit_valid),
+      .frm_sent_sess (commit_sess),
+      .frm_sent_cls  (commit_cls),
+      .frm_sent_kind (frm_sent_kind),
+      .frm_fate_valid(frm_fate_valid),
+      .frm_rtx_done  (frm_rtx_done),
+      .owe_valid     (wr_valid && wr_owe),
+      .owe_sess      (wr_sess),
+      .commit_issue  (arb_valid && arb_kind == OE_EK_SENT),
+      .sess_closed   (~ctl_not_closed),
+      .commit_fresh  (ack_commit_fresh),
+      .ack_held      (ack_held)
+  );
 
   // STAGE 1: READ
   // The write stage lands in the session flops at the end of this cycle, so a session written
@@ -334,10 +382,11 @@ module sptr_oe_ctl #(
   reg                p2_fresh;
   wire               karn_now;
 
-  assign fwd_hit  = wr_valid && wr_sess == arb_sess;
+  assign fwd_hit = wr_valid && wr_sess == arb_sess;
   assign rec_read = fwd_hit ? wr_rec : rec_arr[arb_sess];
   assign due_read = !(fwd_hit && wr_due_clear) && due_q[arb_sess];
-  assign karn_now = frm_rtx_done && frm_rtx_done_sess[SESS_AW-1:0] == arb_sess;
+  assign karn_now = (frm_cnt_rtx && frm_cnt_rtx_sess[SESS_AW-1:0] == arb_sess) ||
+      (frm_rtx_perr && frm_rtx_perr_sess[SESS_AW-1:0] == arb_sess);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,7 +426,7 @@ module sptr_oe_ctl #(
     p2_code     <= arb_code;
     p2_karn     <= karn_q[arb_sess] || karn_now;
     p2_rtx_busy <= rtx_busy[arb_sess] || (rtx_take && rtx_sess[SESS_AW-1:0] == arb_sess);
-    p2_fresh    <= arb_fresh;
+    p2_fresh    <= ack_commit_fresh;
   end
 
   // STAGE 2: RULES
@@ -527,13 +576,19 @@ module sptr_oe_ctl #(
       end
 
       // KARN'S RULE
-      // Retransmissions never pass through the pipeline, so their T sets a flag that the next
-      // timed commit clears in stage 2. A frame reaching T in that same cycle left after the
-      // commit, and the flag stays set for it.
+      // A retransmission with a bad word has no commit, so the T of every one that was offered
+      // sets a flag that the next timed commit clears in stage 2. A frame reaching T in that same
+      // cycle left after the commit, and the flag stays set for it. A withdrawn one sets
+      // nothing, although it still ends the count below.
+      wire rtx_left_hit;
+
+      assign rtx_left_hit = (frm_cnt_rtx && frm_cnt_rtx_sess[SESS_AW-1:0] == SESS_ID) ||
+          (frm_rtx_perr && frm_rtx_perr_sess[SESS_AW-1:0] == SESS_ID);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           karn_q[sess_index] <= 1'b0;
-        end else if (frm_rtx_done && frm_rtx_done_sess[SESS_AW-1:0] == SESS_ID) begin
+        end else if (rtx_left_hit) begin
           karn_q[sess_index] <= 1'b1;
         end else if (p2_valid && p2_sess == SESS_ID && rtt_start) begin
           karn_q[sess_index] <= 1'b0;
@@ -615,13 +670,21 @@ module sptr_oe_ctl #(
       assign ctl_snd_wnd[16*sess_index+:16] = rec_q[CR_WND_LSB+:16];
       assign ctl_peer_mss[16*sess_index+:16] = rec_q[CR_MSS_LSB+:16];
       assign ctl_rcv_nxt[32*sess_index+:32] = rec_q[CR_RCV_LSB+:32];
-      assign ctl_req_ack[sess_index] = rec_q[CR_OWED_BIT] && due_q[sess_index];
+      assign ctl_req_ack[sess_index] = rec_q[CR_OWED_BIT] && due_q[sess_index] &&
+          !ack_held[sess_index];
       assign ctl_req_syn[sess_index] = rec_q[CR_SYN_BIT] && state == OE_ST_SYN_SENT;
       assign ctl_req_fin[sess_index] = fin_first || fin_again;
       assign ctl_req_rst[sess_index] = rec_q[CR_RST_BIT];
       assign ctl_req_probe[sess_index] = rec_q[CR_PROBE_BIT];
     end
   endgenerate
+
+  // SND_UNA WRITE
+  // The write register lands in the session flops at the end of this cycle. It carries the
+  // whole record, so its snd_una is the next value whether or not this write moves it.
+  assign ctl_una_wr_valid = wr_valid;
+  assign ctl_una_wr_sess  = sess_port(wr_sess);
+  assign ctl_una_wr       = wr_rec[CR_UNA_LSB+:32];
 
   // DELIVERY COMMANDS
   // Every kept frame gets one command in segment order, a discard when its bytes are not taken.

@@ -29,11 +29,6 @@ module sptr_oe_ctl_arb #(
     input wire [31:0] frm_sent_ack,
     input wire [31:0] frm_sent_end,
 
-    input wire               frm_ack_take,  // a frame takes its ACK number
-    input wire [        3:0] frm_ack_sess,
-    input wire               owe_valid,     // the write landing now owes an ACK
-    input wire [SESS_AW-1:0] owe_sess,
-
     input  wire       cmd_valid,
     input  wire [3:0] cmd_sess,
     input  wire [1:0] cmd_code,
@@ -74,8 +69,7 @@ module sptr_oe_ctl_arb #(
     output wire [        2:0] arb_ctl_kind,
     output wire [       31:0] arb_sent_end,
     output wire [        3:0] arb_gen,
-    output wire [        1:0] arb_code,
-    output wire               arb_fresh
+    output wire [        1:0] arb_code
 );
 
   `include "sptr_oe_defs.vh"
@@ -178,44 +172,6 @@ module sptr_oe_ctl_arb #(
       hold_end  <= frm_sent_end;
     end
   end
-
-  // ACK NUMBER AGE
-  // A commit may clear an owed ACK only when its frame took its ACK number after the ACK became
-  // owed. Frames take their ACK numbers one at a time, so one flag follows the frame on the
-  // wire, and the holding register keeps watching until its commit issues.
-  reg                wire_fresh_q;
-  reg  [SESS_AW-1:0] wire_sess_q;
-  reg                hold_fresh_q;
-  wire [SESS_AW-1:0] ack_sess_low;
-  wire [SESS_AW-1:0] sent_sess_low;
-
-  assign ack_sess_low  = frm_ack_sess[SESS_AW-1:0];
-  assign sent_sess_low = frm_sent_sess[SESS_AW-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wire_fresh_q <= 1'b0;
-      wire_sess_q  <= {SESS_AW{1'b0}};
-      hold_fresh_q <= 1'b0;
-    end else begin
-      if (frm_ack_take) begin
-        wire_fresh_q <= !(owe_valid && owe_sess == ack_sess_low);
-        wire_sess_q  <= ack_sess_low;
-      end else if (owe_valid && owe_sess == wire_sess_q) begin
-        wire_fresh_q <= 1'b0;
-      end
-
-      if (frm_sent) begin
-        hold_fresh_q <= wire_fresh_q && wire_sess_q == sent_sess_low &&
-            !(owe_valid && owe_sess == sent_sess_low);
-      end else if (owe_valid && owe_sess == hold_sess) begin
-        hold_fresh_q <= 1'b0;
-      end
-    end
-  end
-
-  // Stage 1 of the commit reads a write landing in its own cycle.
-  assign arb_fresh = hold_fresh_q && !(owe_valid && owe_sess == hold_sess);
 
   // PRIORITY
   // A session is blocked while it has an event in stage 2 and while its segment waits in the

@@ -354,7 +354,7 @@ module sptr_oe_ctl_rule #(
             new_rec[CR_RTT_STAMP_LSB+:CR_TICK_W] = tick;
             new_rec[CR_RTT_END_LSB+:32]          = p2_sent_end;
           end
-        end else begin
+        end else if (p2_cls == OE_CLS_CTL) begin
           case (p2_ctl_kind)
             OE_CTL_SYN: begin
               new_rec[CR_SYN_BIT] = 1'b0;
@@ -392,18 +392,13 @@ module sptr_oe_ctl_rule #(
           endcase
         end
 
-        // Every frame but the SYN carries rcv_nxt. A frame whose ACK number was taken before
-        // the latest ACK became owed answers nothing, even with the same rcv_nxt.
-        if (!(p2_cls == OE_CLS_CTL && p2_ctl_kind == OE_CTL_SYN)) begin
-          if (old_owed && carried_current && p2_fresh) begin
-            new_rec[CR_OWED_BIT] = 1'b0;
-            new_due_clear        = 1'b1;
-          end else if (old_owed && p2_due) begin
-            // The ACK that went out was already stale, so the request drops for a cycle and is
-            // raised again, which lets the scheduler serve it anew.
-            new_rec[CR_DEADLINE_LSB+:OE_STAMP_W] = soon_stamp;
-            new_due_clear                        = 1'b1;
-          end
+        // Every frame but the SYN carries rcv_nxt, a retransmission included. A frame whose ACK
+        // number was taken before the latest ACK became owed answers nothing, even with the same
+        // rcv_nxt.
+        if (!(p2_cls == OE_CLS_CTL && p2_ctl_kind == OE_CTL_SYN) && old_owed && carried_current &&
+            p2_fresh) begin
+          new_rec[CR_OWED_BIT] = 1'b0;
+          new_due_clear        = 1'b1;
         end
       end
 
@@ -489,15 +484,15 @@ module sptr_oe_ctl_rule #(
 
     // OWED ACK
     // A delayed ACK keeps the deadline of the oldest unacknowledged segment. One due at once
-    // leaves a request that is already up alone.
+    // leaves a request that is already up alone and otherwise brings the deadline forward.
+    // Neither clears the due flag, because a deadline met after stage 1 read the flag has
+    // already raised the request, and a fall would unmask a pure ACK handed over meanwhile.
     if (ack_soon && !(old_owed && p2_due)) begin
       new_rec[CR_OWED_BIT]                 = 1'b1;
       new_rec[CR_DEADLINE_LSB+:OE_STAMP_W] = soon_stamp;
-      new_due_clear                        = 1'b1;
     end else if (ack_later && !old_owed) begin
       new_rec[CR_OWED_BIT]                 = 1'b1;
       new_rec[CR_DEADLINE_LSB+:OE_STAMP_W] = later_stamp;
-      new_due_clear                        = 1'b1;
     end
 
     // CLOSED

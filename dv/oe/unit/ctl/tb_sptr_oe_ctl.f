@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/oe/unit/ctl
+rtl/sptr_oe_ctl_ack.v
 rtl/sptr_oe_ctl_arb.v
 rtl/sptr_oe_ctl_rule.v
 rtl/sptr_oe_ctl_tmr.v

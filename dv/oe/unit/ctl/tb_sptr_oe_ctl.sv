@@ -76,6 +76,15 @@ module tb_sptr_oe_ctl #(
   logic [        3:0] rtx_sess;
   logic               frm_rtx_done;
   logic [        3:0] frm_rtx_done_sess;
+  logic               frm_cnt_rtx;
+  logic [        3:0] frm_cnt_rtx_sess;
+  logic               frm_rtx_perr;
+  logic [        3:0] frm_rtx_perr_sess;
+  logic               frm_fate_valid;
+  logic               sched_go;
+  logic [        1:0] sched_cls;
+  logic [        2:0] sched_kind;
+  logic [        3:0] sched_sess;
   logic [   4*NS-1:0] ctl_state;
   logic [     NS-1:0] ctl_data_ok;
   logic [     NS-1:0] ctl_send_ok;
@@ -148,10 +157,19 @@ module tb_sptr_oe_ctl #(
       .frm_snd_nxt      (frm_snd_nxt),
       .frm_ack_take     (frm_ack_take),
       .frm_ack_sess     (frm_ack_sess),
+      .frm_fate_valid   (frm_fate_valid),
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
+      .frm_cnt_rtx      (frm_cnt_rtx),
+      .frm_cnt_rtx_sess (frm_cnt_rtx_sess),
+      .frm_rtx_perr     (frm_rtx_perr),
+      .frm_rtx_perr_sess(frm_rtx_perr_sess),
       .rtx_take         (rtx_take),
       .rtx_sess         (rtx_sess),
+      .sched_go         (sched_go),
+      .sched_cls        (sched_cls),
+      .sched_kind       (sched_kind),
+      .sched_sess       (sched_sess),
       .ctl_state        (ctl_state),
       .ctl_data_ok      (ctl_data_ok),
       .ctl_send_ok      (ctl_send_ok),
@@ -233,6 +251,15 @@ module tb_sptr_oe_ctl #(
     rtx_sess = 4'd0;
     frm_rtx_done = 1'b0;
     frm_rtx_done_sess = 4'd0;
+    frm_cnt_rtx = 1'b0;
+    frm_cnt_rtx_sess = 4'd0;
+    frm_rtx_perr = 1'b0;
+    frm_rtx_perr_sess = 4'd0;
+    frm_fate_valid = 1'b0;
+    sched_go = 1'b0;
+    sched_cls = 2'd0;
+    sched_kind = 3'd0;
+    sched_sess = 4'd0;
   endtask
 
   // The monitor looks at each falling edge before the drivers act on it.
@@ -327,6 +354,21 @@ module tb_sptr_oe_ctl #(
     if (!busy && m_close_pend[s] && !m_fin[s] && !m_fin_sent[s]) fin_owed(s);
   endtask
 
+  // The scheduler's go of a control frame, one cycle long. A pure ACK handed over holds the
+  // session's ACK request until its commit, so the view does not ask for the request meanwhile.
+  bit pure_out[NS];
+
+  task automatic drive_go(int s, logic [1:0] cls, logic [2:0] kind);
+    // one go a cycle
+    while (sched_go) step();
+    sched_go   = 1'b1;
+    sched_cls  = cls;
+    sched_kind = kind;
+    sched_sess = 4'(s);
+    if (cls == OE_CLS_CTL && kind == OE_CTL_ACK) pure_out[s] = 1'b1;
+    if (trace) $display("%0d: go class %0d kind %0d session %0d", cyc, cls, kind, s);
+  endtask
+
   // A commit moves snd_nxt, which a segment samples a cycle after it arrives, so a commit
   // follows any event of its session by two cycles.
   task automatic drive_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, logic [31:0] ack);
@@ -343,7 +385,16 @@ module tb_sptr_oe_ctl #(
             m_state[s]
         ) || int'(m_una[s] + 32'(m_wnd[s]) - snd_nxt[s]) < len))
       return;
-    if (guard_expiry && cls == OE_CLS_CTL && !dut_req(s, kind)) return;
+    if (cls == OE_CLS_CTL && kind == OE_CTL_ACK) begin
+      // a pure ACK handed over is withdrawn only when its session has closed
+      if (guard_expiry && ctl_not_closed[s] !== 1'b1) begin
+        pure_out[s] = 1'b0;
+        return;
+      end
+      pure_out[s] = 1'b0;
+    end else if (guard_expiry && cls == OE_CLS_CTL && !dut_req(s, kind)) begin
+      return;
+    end
     model_frame(s, cls, kind, len, ack, end_seq);
     if (trace)
       $display(
@@ -482,6 +533,7 @@ module tb_sptr_oe_ctl #(
   task automatic serve_now(int s, int kind);
     req_mask[s][kind]   = 1'b1;
     req_served[s][kind] = cyc + 64'd1_000_000;
+    drive_go(s, OE_CLS_CTL, 3'(kind));
     drive_frame(s, OE_CLS_CTL, 3'(kind), 0, ctl_rcv_nxt[32*s+:32]);
     req_served[s][kind] = last_frame;
   endtask
@@ -554,23 +606,92 @@ module tb_sptr_oe_ctl #(
   endfunction
 
   // The framer has two slots, so at most two retransmissions are between take and T, and
-  // they reach T in take order.
+  // they reach T in take order. A retransmission reaches T sent unless the test sets the fate
+  // of the next one of its session: sent with a bad word (PARITY), or withdrawn unsent. One that
+  // is offered takes its ACK number in the cycle before its T, and like every frame it keeps
+  // FRAME_GAP cycles from the frame before, so that its T meets no other commit.
+  typedef enum int {
+    RTX_SENT,
+    RTX_PARITY,
+    RTX_WITHDRAWN
+  } rtx_fate_e;
   int rtx_order[$];
+  rtx_fate_e rtx_fates[$];
+  rtx_fate_e rtx_next_fate[NS];
+  bit rtx_offered;  // the head retransmission took its ACK number last cycle
+  logic [31:0] rtx_ack;
+  longint rtx_taken_at;
+
+  function automatic bit wire_free();
+    return cyc - last_frame >= FRAME_GAP && frm_ack_take !== 1'b1 && frm_sent !== 1'b1;
+  endfunction
+
+  // The first beat of a retransmission takes the ACK number, as a frame of the framer does.
+  task automatic rtx_first_beat(int s);
+    frm_ack_take = 1'b1;
+    frm_ack_sess = 4'(s);
+    rtx_ack      = ctl_rcv_nxt[32*s+:32];
+    rtx_taken_at = cyc;
+    last_frame   = cyc;
+    walk_last[s] = cyc;
+  endtask
+
+  // T of a retransmission. One that leaves sent shows its ACK number on frm_sent_ack and answers
+  // an owed ACK like any commit.
+  task automatic rtx_at_t(int s, rtx_fate_e fate, logic [31:0] ack, longint taken_at);
+    frm_rtx_done = 1'b1;
+    frm_rtx_done_sess = 4'(s);
+    frm_cnt_rtx = fate == RTX_SENT;
+    frm_cnt_rtx_sess = 4'(s);
+    frm_rtx_perr = fate == RTX_PARITY;
+    frm_rtx_perr_sess = 4'(s);
+    if (fate != RTX_SENT && m_owed[s]) hit(C_RTX_UNSENT_OWED);
+    if (fate == RTX_SENT) begin
+      frm_sent_sess = 4'(s);
+      frm_sent_cls  = OE_CLS_RTX;
+      frm_sent_ack  = ack;
+      model_rtx_sent(s, ack, taken_at);
+    end
+    rtx_open[s]--;
+    walk_last[s] = cyc;
+    last_frame = cyc;
+    touch[s] = cyc;
+    // Karn's rule: only a retransmission that was offered drops the measurement
+    if (fate == RTX_WITHDRAWN) begin
+      if (timing[s]) hit(C_KARN_KEPT);
+    end else begin
+      if (timing[s]) hit(C_KARN_DROP);
+      timing[s] = 1'b0;
+    end
+    if (trace)
+      $display(
+          "%0d: retransmission of session %0d at T, fate %0s, ACK number %0h",
+          cyc,
+          s,
+          fate.name(),
+          ack
+      );
+  endtask
 
   task automatic walk_step();
     if (rtx_order.size() != 0) begin
       int s;
       s = rtx_order[0];
-      if (cyc >= leaving[s][0] && walk_clear(s)) begin
+      if (rtx_offered) begin
+        rtx_offered  = 1'b0;
+        frm_ack_take = 1'b0;
         void'(rtx_order.pop_front());
         void'(leaving[s].pop_front());
-        frm_rtx_done = 1'b1;
-        frm_rtx_done_sess = 4'(s);
-        rtx_open[s]--;
-        walk_last[s] = cyc;
-        if (timing[s]) hit(C_KARN_DROP);
-        timing[s] = 1'b0;
-        if (trace) $display("%0d: retransmission of session %0d at T", cyc, s);
+        rtx_at_t(s, rtx_fates.pop_front(), rtx_ack, rtx_taken_at);
+      end else if (cyc >= leaving[s][0] && walk_clear(s) && wire_free()) begin
+        if (rtx_fates[0] == RTX_WITHDRAWN) begin
+          void'(rtx_order.pop_front());
+          void'(leaving[s].pop_front());
+          rtx_at_t(s, rtx_fates.pop_front(), 32'd0, cyc);
+        end else begin
+          rtx_first_beat(s);
+          rtx_offered = 1'b1;
+        end
       end
     end
     for (int s = 0; s < NS; s++) begin
@@ -594,6 +715,8 @@ module tb_sptr_oe_ctl #(
         walk_last[s] = cyc;
         leaving[s].push_back(cyc + 8 + $urandom_range(0, 10));
         rtx_order.push_back(s);
+        rtx_fates.push_back(rtx_next_fate[s]);
+        rtx_next_fate[s] = RTX_SENT;
         walk_next[s] = cyc + 3 + $urandom_range(0, 5);
         hit(C_RTX_SENT);
       end
@@ -607,6 +730,10 @@ module tb_sptr_oe_ctl #(
   always @(negedge clk) begin
     rtx_take = 1'b0;
     frm_rtx_done = 1'b0;
+    frm_cnt_rtx = 1'b0;
+    frm_rtx_perr = 1'b0;
+    frm_fate_valid = 1'b0;
+    sched_go = 1'b0;
     if (monitor_on && rst_n) walk_step();
     if (monitor_on && rst_n) begin
       if (dlv_valid === 1'b1) begin
@@ -846,7 +973,7 @@ module tb_sptr_oe_ctl #(
         fail($sformatf("session %0d: ACK requested with none owed", s));
       if (m_owed[s] && cyc < m_ack_at[s] && ctl_req_ack[s] === 1'b1 && !req_mask[s][OE_CTL_ACK])
         fail($sformatf("session %0d: ACK requested before its deadline", s));
-      if (m_owed[s] && cyc >= m_ack_at[s] + ACK_SLACK && ctl_req_ack[s] !== 1'b1)
+      if (m_owed[s] && cyc >= m_ack_at[s] + ACK_SLACK && ctl_req_ack[s] !== 1'b1 && !pure_out[s])
         fail($sformatf("session %0d: ACK owed since cycle %0d not requested", s, m_ack_at[s]));
     end
   endtask

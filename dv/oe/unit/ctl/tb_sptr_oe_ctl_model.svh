@@ -143,6 +143,7 @@ typedef enum int {
   C_COUNT_CLEARED,
   C_RTT_SAMPLE,
   C_KARN_DROP,
+  C_KARN_KEPT,
   C_FAST_RTX,
   C_SYN_EXPIRY,
   C_OPEN_FAILED,
@@ -155,6 +156,10 @@ typedef enum int {
   C_FIN_RACE,
   C_RTX_SENT,
   C_SAMPLE_AFTER_EXPIRY,
+  C_RTX_CLEARS,
+  C_RTX_UNSENT_OWED,
+  C_TAKE_AT_RISE,
+  C_TAKE_UNDER_REQ,
   C_COUNT
 } cover_e;
 int cover_hits[C_COUNT];
@@ -630,6 +635,17 @@ task automatic model_frame(int s, logic [1:0] cls, logic [2:0] kind, int len, lo
     end else if (m_owed[s]) begin
       hit(C_STALE_ACK);
     end
+  end
+endtask
+
+// A retransmission that left sent carries rcv_nxt as it stood at its first beat.
+task automatic model_rtx_sent(int s, logic [31:0] ack, longint taken_at);
+  touch[s] = cyc;
+  if (m_owed[s] && ack == m_rcv[s] && taken_at >= m_owe_cyc[s] + OWE_SHOWN) begin
+    m_owed[s] = 1'b0;
+    hit(C_RTX_CLEARS);
+  end else if (m_owed[s]) begin
+    hit(C_STALE_ACK);
   end
 endtask
 

@@ -177,6 +177,7 @@ task automatic basic_event(int s);
           // launched now, committed at a later event of the session
           req_mask[s][OE_CTL_ACK] = 1'b1;
           req_served[s][OE_CTL_ACK] = cyc + 64'd1_000_000;
+          drive_go(s, OE_CLS_CTL, OE_CTL_ACK);
           ack_inflight[s] = 1'b1;
           ack_launched[s] = ctl_rcv_nxt[32*s+:32];
         end else if (r < 75) begin
@@ -358,11 +359,15 @@ task automatic reset_dut(int cycles);
   model_reset();
   for (int s = 0; s < NS; s++) begin
     ack_inflight[s] = 1'b0;
+    pure_out[s] = 1'b0;
     rtx_open[s] = 0;
     walk_left[s].delete();
     leaving[s].delete();
+    rtx_next_fate[s] = RTX_SENT;
   end
   rtx_order.delete();
+  rtx_fates.delete();
+  rtx_offered = 1'b0;
   rst_n = 1'b1;
 endtask
 
@@ -834,6 +839,40 @@ task automatic test_rtt_karn();
   settle(s);
 endtask
 
+// KARN'S RULE AND THE FATE OF A RETRANSMISSION
+// Only a retransmission offered on the wire drops the measurement. One withdrawn before its
+// first beat reaches T all the same, and the ACK of the timed segment after that T gives a
+// sample, which the expiry after it shows. One sent with a bad word drops it like one sent.
+task automatic rtx_fate_round(int s, rtx_fate_e fate);
+  int waited;
+  rtx_next_fate[s] = fate;
+  commit(s, 60);
+  wait_expiry(s);
+  waited = 0;
+  while ((walk_left[s].size() != 0 || rtx_open[s] != 0) && waited < 400) begin
+    step();
+    waited++;
+  end
+  if (waited >= 400) fail($sformatf("session %0d: the retransmission never reached T", s));
+  commit(s, 60);
+  wait_cycles(20);
+  peer_ack(s, snd_nxt[s] - 32'd60, 16'd30000);
+  wait_expiry(s);
+  peer_ack(s, snd_nxt[s], 16'd30000);
+  settle(s);
+endtask
+
+task automatic test_karn_offered();
+  int s;
+  s = 0;
+  set_timers(3, 100, 30, 250, 8, 1000);
+  open_session(s, 16'd30000);
+  rtx_fate_round(s, RTX_WITHDRAWN);
+  rtx_fate_round(s, RTX_PARITY);
+  rtx_fate_round(s, RTX_WITHDRAWN);
+  rtx_fate_round(s, RTX_SENT);
+endtask
+
 // CROSSED RTO LIMITS
 // With RTO_MIN above RTO_MAX a sample is raised to RTO_MIN and then lowered, so RTO_MAX
 // times the expiry after the sample and every expiry after it.
@@ -1047,6 +1086,636 @@ task automatic test_fin_race();
   expect_state(s, OE_ST_FIN_WAIT_2);
 endtask
 
+// ONE PURE ACK PER OWED ANSWER
+// The scheduler stand-in gives a pure ACK its go whenever the session's ACK request is up and
+// not masked, as txsched does, and counts the goes; a paused stand-in lets the test give the
+// go itself. The frames' takes and commits are driven apart, in wire order, so that a take can
+// come before the segment that owes the ACK.
+//
+// A piped stand-in keeps txsched's timing behind a frame that waits in the framer: no go until
+// that frame takes its ACK number, then a go in cycle c only when the request was live in
+// cycles c - 2 and c - 1 (txsched's candidate and pick). A live request is up at the clock edge
+// and not masked, and the mask runs from the cycle of the go until the request is seen down.
+bit          watch_on;
+bit          watch_pause;
+bit          watch_piped;
+longint      watch_ready_at;  // the cycle the frame ahead takes its ACK number
+int          watch_sess;
+int          ack_goes;
+longint      ack_go_at;
+longint      ack_rises[$];
+bit          watch_prev;
+bit [NS-1:0] req_ack_edge;  // ctl_req_ack at the last clock edge
+bit          piped_mask;
+bit          piped_live;  // live in the cycle before
+bit          piped_live_before;  // live two cycles before
+
+always @(posedge clk) req_ack_edge <= ctl_req_ack;
+
+task automatic go_now(int s);
+  drive_go(s, OE_CLS_CTL, OE_CTL_ACK);
+  req_mask[s][OE_CTL_ACK] = 1'b1;
+  req_served[s][OE_CTL_ACK] = cyc + 64'd1_000_000;
+  ack_goes++;
+  ack_go_at = cyc;
+  if (trace) $display("%0d: pure ACK go %0d of session %0d", cyc, ack_goes, s);
+endtask
+
+task automatic watch_acks();
+  forever begin
+    step();
+    if (!watch_on) continue;
+    if (!watch_prev && dut_req(watch_sess, OE_CTL_ACK)) ack_rises.push_back(cyc);
+    watch_prev = dut_req(watch_sess, OE_CTL_ACK);
+    if (watch_piped) begin
+      piped_live_before = piped_live;
+      piped_live = req_ack_edge[watch_sess] && !piped_mask;
+      piped_mask = piped_mask && req_ack_edge[watch_sess];
+      if (watch_ready_at >= 0 && cyc > watch_ready_at && piped_live && piped_live_before) begin
+        go_now(watch_sess);
+        piped_mask = 1'b1;
+      end
+    end else if (!watch_pause && dut_req(watch_sess, OE_CTL_ACK) &&
+                 !req_mask[watch_sess][OE_CTL_ACK]) begin
+      go_now(watch_sess);
+    end
+  end
+endtask
+
+task automatic watch_start(int s);
+  watch_sess  = s;
+  watch_prev  = dut_req(s, OE_CTL_ACK);
+  watch_pause = 1'b0;
+  watch_piped = 1'b0;
+  watch_ready_at = -1;
+  piped_mask = 1'b0;
+  piped_live = 1'b0;
+  piped_live_before = 1'b0;
+  ack_goes    = 0;
+  ack_rises.delete();
+  watch_on = 1'b1;
+endtask
+
+task automatic wait_goes(int goes);
+  int waited;
+  waited = 0;
+  while (ack_goes < goes && waited < 100) begin
+    step();
+    waited++;
+  end
+  if (ack_goes < goes) fail($sformatf("session %0d: pure ACK %0d never requested", watch_sess, goes));
+endtask
+
+// The first beat of a frame takes its ACK number.
+task automatic take_ack_number(int s, output longint at);
+  frm_ack_take = 1'b1;
+  frm_ack_sess = 4'(s);
+  at           = cyc;
+  step();
+  frm_ack_take = 1'b0;
+endtask
+
+task automatic commit_taken(int s, logic [1:0] cls, logic [2:0] kind, int len, logic [31:0] ack,
+                            longint taken_at);
+  logic [31:0] end_seq;
+  while (frame_held(s)) step();
+  m_take_cyc[s] = taken_at;
+  model_frame(s, cls, kind, len, ack, end_seq);
+  if (trace)
+    $display("%0d: commit class %0d kind %0d session %0d taken at %0d", cyc, cls, kind, s,
+             taken_at);
+  if (cls == OE_CLS_CTL && kind == OE_CTL_ACK) pure_out[s] = 1'b0;
+  frm_sent      = 1'b1;
+  frm_sent_sess = 4'(s);
+  frm_sent_cls  = cls;
+  frm_sent_kind = kind;
+  frm_sent_ack  = ack;
+  frm_sent_end  = end_seq;
+  mark_event(s, COMMAND_SHOWN);
+  last_frame = cyc;
+  step();
+  frm_sent = 1'b0;
+endtask
+
+// A message frame that reaches T unsent (late, dropped or a bad word) has no commit.
+task automatic abort_taken(int s);
+  if (trace) $display("%0d: message frame of session %0d ends unsent", cyc, s);
+  frm_fate_valid = 1'b1;
+  touch[s]       = cyc;
+  last_frame     = cyc;
+  step();
+endtask
+
+task automatic watch_check(string part, int goes);
+  wait_cycles(STUCK + 20);
+  checks++;
+  if (ack_goes != goes)
+    fail($sformatf("%0s: %0d pure ACK goes, expected %0d", part, ack_goes, goes));
+  if (m_owed[watch_sess]) fail($sformatf("%0s: the model still owes an ACK", part));
+endtask
+
+// No rise of the ACK request from cycle from to cycle upto.
+task automatic no_rise(string part, longint from, longint upto);
+  checks++;
+  foreach (ack_rises[i])
+    if (ack_rises[i] > from && ack_rises[i] <= upto)
+      fail($sformatf("%0s: the ACK request rose at cycle %0d, between %0d and %0d", part,
+                     ack_rises[i], from, upto));
+endtask
+
+task automatic test_ack_once();
+  int s;
+  int len;
+  longint msg_take;
+  longint ack_take;
+  longint first_go;
+  longint owe_at;
+  longint commit_at;
+  logic [31:0] carried;
+  csr_ack_delay = 16'd10;
+  s = 0;
+  open_session(s, 16'd20000);
+  settle(s);
+  fork
+    watch_acks();
+  join_none
+
+  // A message frame takes its ACK number, then an ACK beyond snd_nxt owes an answer at once.
+  // The pure ACK goes behind the message, whose stale commit is processed after the pure ACK
+  // took its number. The pure ACK alone answers.
+  watch_start(s);
+  len = 262;
+  take_ack_number(s, msg_take);
+  wait_cycles(2);
+  peer_ack(s, snd_nxt[s] + 32'(len), 16'd20000);
+  wait_goes(1);
+  first_go = ack_go_at;
+  carried  = ctl_rcv_nxt[32*s+:32];
+  commit_taken(s, OE_CLS_MSG, 3'd0, len, m_rcv[s], msg_take);
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, carried, ack_take);
+  no_rise("stale message ahead of the pure ACK", first_go, last_frame + COMMAND_SHOWN);
+  watch_check("stale message ahead of the pure ACK", 1);
+  settle(s);
+
+  // An ACK owed at once after a pure ACK took its number needs a second pure ACK. Its request
+  // rises when the stale commit of the first is processed, not before.
+  watch_start(s);
+  peer_ack(s, snd_nxt[s] + 32'd1000, 16'd20000);
+  wait_goes(1);
+  first_go = ack_go_at;
+  while (cyc < last_segment + OWE_SHOWN) step();
+  take_ack_number(s, ack_take);
+  carried = ctl_rcv_nxt[32*s+:32];
+  peer_ack(s, snd_nxt[s] + 32'd1000, 16'd20000);
+  owe_at = last_segment;
+  while (cyc < owe_at + OWE_SHOWN + ACK_SLACK) step();
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, carried, ack_take);
+  commit_at = last_frame;
+  no_rise("pure ACK stale for a later ACK", first_go, commit_at);
+  wait_goes(2);
+  if (ack_go_at > commit_at + COMMAND_SHOWN + 1)
+    fail($sformatf("the second pure ACK went at %0d, the stale commit was at %0d", ack_go_at,
+                   commit_at));
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+  watch_check("pure ACK stale for a later ACK", 2);
+  settle(s);
+
+  // A delayed ACK reaches its deadline while a segment that owes one at once is read in
+  // stage 1. The request that rose must stay up for the pure ACK handed over.
+  watch_start(s);
+  peer_data(s, 100, 16'd20000);
+  owe_at = last_segment;
+  while (cyc < owe_at + csr_ack_delay + 1) step();
+  peer_ack(s, snd_nxt[s] + 32'd1000, 16'd20000);
+  if (last_segment != owe_at + csr_ack_delay + 1)
+    fail($sformatf("the second segment was driven at %0d, not at %0d", last_segment,
+                   owe_at + csr_ack_delay + 1));
+  owe_at = last_segment;
+  wait_goes(1);
+  while (cyc < owe_at + OWE_SHOWN) step();
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+  watch_check("deadline met in stage 1 of an ACK owed at once", 1);
+  watch_on = 1'b0;
+  settle(s);
+endtask
+
+// ACK REQUEST HELD BY A FRAME THAT CARRIES THE ACK
+task automatic test_ack_held();
+  int s;
+  longint msg_take;
+  longint ack_take;
+  longint first_go;
+  longint owe_at;
+  longint abort_at;
+  csr_ack_delay = 16'd10;
+  s = NS - 1;
+  open_session(s, 16'd20000);
+  settle(s);
+  fork
+    watch_acks();
+  join_none
+
+  // A pure ACK handed over behind a message frame that took its number after the ACK became
+  // owed. The message answers the first ACK before the pure ACK's first beat, and a second ACK
+  // owed at once meanwhile is answered by the pure ACK, which takes the newer number.
+  watch_start(s);
+  watch_pause = 1'b1;
+  peer_ack(s, snd_nxt[s] + 32'd1000, 16'd20000);
+  while (!dut_req(s, OE_CTL_ACK) && cyc < last_segment + 20) step();
+  take_ack_number(s, msg_take);
+  go_now(s);
+  first_go = ack_go_at;
+  watch_pause = 1'b0;
+  commit_taken(s, OE_CLS_MSG, 3'd0, 100, m_rcv[s], msg_take);
+  wait_cycles(COMMAND_SHOWN);
+  peer_ack(s, snd_nxt[s] + 32'd1000, 16'd20000);
+  owe_at = last_segment;
+  while (cyc < owe_at + OWE_SHOWN + ACK_SLACK) step();
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+  no_rise("new ACK before the first beat of a pure ACK", first_go, last_frame + COMMAND_SHOWN);
+  watch_check("new ACK before the first beat of a pure ACK", 1);
+  settle(s);
+
+  // A delayed ACK reaches its deadline while a message frame that took its number after the
+  // ACK became owed is on the wire. The frame carries the ACK.
+  watch_start(s);
+  peer_data(s, 100, 16'd20000);
+  owe_at = last_segment;
+  while (cyc < owe_at + OWE_SHOWN) step();
+  take_ack_number(s, msg_take);
+  while (cyc < owe_at + csr_ack_delay + ACK_SLACK) step();
+  commit_taken(s, OE_CLS_MSG, 3'd0, 100, m_rcv[s], msg_take);
+  no_rise("delayed ACK carried by a frame on the wire", owe_at, last_frame + COMMAND_SHOWN);
+  watch_check("delayed ACK carried by a frame on the wire", 0);
+  settle(s);
+
+  // The same frame ends unsent. The request rises at once, not before.
+  watch_start(s);
+  peer_data(s, 100, 16'd20000);
+  owe_at = last_segment;
+  while (cyc < owe_at + OWE_SHOWN) step();
+  take_ack_number(s, msg_take);
+  while (cyc < owe_at + csr_ack_delay + ACK_SLACK) step();
+  abort_at = cyc;
+  abort_taken(s);
+  no_rise("delayed ACK behind a frame that ends unsent", owe_at, abort_at);
+  wait_goes(1);
+  if (ack_go_at < abort_at || ack_go_at > abort_at + 2)
+    fail($sformatf("the pure ACK went at %0d, the frame on the wire ended unsent at %0d",
+                   ack_go_at, abort_at));
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+  watch_check("delayed ACK behind a frame that ends unsent", 1);
+  settle(s);
+
+  // An ACK owed at once, with a message frame taking its number between the write that owes
+  // it and its deadline. The frame carries the ACK.
+  watch_start(s);
+  peer_ack(s, snd_nxt[s] + 32'd1000, 16'd20000);
+  owe_at = last_segment;
+  while (cyc < owe_at + OWE_SHOWN) step();
+  take_ack_number(s, msg_take);
+  wait_cycles(ACK_SLACK);
+  commit_taken(s, OE_CLS_MSG, 3'd0, 100, m_rcv[s], msg_take);
+  no_rise("ACK owed at once carried by a frame on the wire", owe_at, last_frame + COMMAND_SHOWN);
+  watch_check("ACK owed at once carried by a frame on the wire", 0);
+  watch_on = 1'b0;
+  settle(s);
+endtask
+
+// EVERY KIND OF FRAME ANSWERS AN OWED ACK
+// A frame of each kind takes its ACK number after the segment that owes an ACK and leaves
+// sent, so no pure ACK may follow it. Either a delayed ACK reaches its deadline while the frame
+// is on the wire, the request being down at the first beat, or an ACK owed at once has its
+// request up at the first beat and the stand-in keeps its go back until the commit has landed.
+// An RST leaves in CLOSED, where nothing is owed. A retransmission that ends with a bad word
+// answers nothing.
+typedef enum int {
+  K_MSG,
+  K_RTX,
+  K_FIN,
+  K_FIN_AGAIN,
+  K_PROBE,
+  K_RST
+} carrier_e;
+
+function automatic logic [2:0] carrier_kind(carrier_e k);
+  case (k)
+    K_FIN, K_FIN_AGAIN: return OE_CTL_FIN;
+    K_PROBE: return OE_CTL_PROBE;
+    K_RST: return OE_CTL_RST;
+    default: return 3'd0;
+  endcase
+endfunction
+
+// The go of a frame of the kind. A control frame waits for its request, as txsched does.
+task automatic carrier_go(int s, carrier_e k);
+  int waited;
+  logic [2:0] kind;
+  kind = carrier_kind(k);
+  case (k)
+    K_MSG: drive_go(s, OE_CLS_MSG, 3'd0);
+    K_RTX: begin
+      drive_go(s, OE_CLS_RTX, 3'd0);
+      rtx_take = 1'b1;
+      rtx_sess = 4'(s);
+      rtx_open[s]++;
+    end
+    default: begin
+      waited = 0;
+      while (!(dut_req(s, kind) && !req_mask[s][kind]) && waited < 100) begin
+        step();
+        waited++;
+      end
+      if (waited >= 100) fail($sformatf("session %0d: %0s request never raised", s, k.name()));
+      req_mask[s][kind]   = 1'b1;
+      req_served[s][kind] = cyc + 64'd1_000_000;
+      drive_go(s, OE_CLS_CTL, kind);
+    end
+  endcase
+  step();
+endtask
+
+task automatic carrier_end(int s, carrier_e k, logic [31:0] ack, longint taken_at,
+                           rtx_fate_e fate = RTX_SENT);
+  case (k)
+    K_MSG: commit_taken(s, OE_CLS_MSG, 3'd0, 100, ack, taken_at);
+    K_RTX: begin
+      while (frame_held(s)) step();
+      rtx_at_t(s, fate, ack, taken_at);
+      step();
+    end
+    default: begin
+      commit_taken(s, OE_CLS_CTL, carrier_kind(k), 0, ack, taken_at);
+      req_served[s][carrier_kind(k)] = last_frame;
+    end
+  endcase
+endtask
+
+// A pure ACK handed over where none was expected is still sent, so that its hold ends and the
+// next part starts clean.
+task automatic send_stray_ack(int s);
+  longint ack_take;
+  if (!pure_out[s]) return;
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+  wait_cycles(COMMAND_SHOWN);
+endtask
+
+task automatic answer_part(int s, carrier_e k, bit at_once);
+  string part;
+  longint owe_at;
+  longint taken_at;
+  longint end_at;
+  logic [31:0] ack;
+  part = $sformatf("%0s with %0s", k.name(), at_once ? "an ACK owed at once" : "a delayed ACK");
+  watch_start(s);
+  watch_pause = at_once;
+  if (at_once) peer_ack(s, snd_nxt[s] + 32'd1000, m_wnd[s]);
+  else peer_data(s, 100, m_wnd[s]);
+  owe_at = last_segment;
+  if (k == K_RST) drive_command(s, OE_CMD_ABORT);
+  carrier_go(s, k);
+  if (at_once) begin
+    while (!dut_req(s, OE_CTL_ACK) && cyc < owe_at + OWE_SHOWN + ACK_SLACK) step();
+    if (!dut_req(s, OE_CTL_ACK)) fail($sformatf("%0s: the ACK request never rose", part));
+  end
+  while (cyc < owe_at + OWE_SHOWN) step();
+  if (!at_once && k != K_RST && cyc + 2 >= owe_at + csr_ack_delay)
+    fail($sformatf("%0s: the first beat at %0d is not before the deadline", part, cyc));
+  ack = ctl_rcv_nxt[32*s+:32];
+  take_ack_number(s, taken_at);
+  if (at_once) wait_cycles(2);
+  else while (cyc < owe_at + csr_ack_delay + ACK_SLACK) step();
+  carrier_end(s, k, ack, taken_at);
+  end_at = last_frame;
+  while (cyc < end_at + COMMAND_SHOWN) step();
+  watch_pause = 1'b0;
+  no_rise(part, at_once ? taken_at : owe_at, end_at + COMMAND_SHOWN);
+  watch_check(part, 0);
+  watch_on = 1'b0;
+  send_stray_ack(s);
+endtask
+
+// The retransmission ends with a bad word: the request rises at its T, not before.
+task automatic unsent_part(int s);
+  string part;
+  longint owe_at;
+  longint taken_at;
+  longint end_at;
+  longint ack_take;
+  part = "RTX with a bad word";
+  watch_start(s);
+  peer_data(s, 100, m_wnd[s]);
+  owe_at = last_segment;
+  carrier_go(s, K_RTX);
+  while (cyc < owe_at + OWE_SHOWN) step();
+  take_ack_number(s, taken_at);
+  while (cyc < owe_at + csr_ack_delay + ACK_SLACK) step();
+  end_at = cyc;
+  carrier_end(s, K_RTX, ctl_rcv_nxt[32*s+:32], taken_at, RTX_PARITY);
+  no_rise(part, owe_at, end_at);
+  wait_goes(1);
+  if (ack_go_at < end_at || ack_go_at > end_at + 2)
+    fail($sformatf("the pure ACK went at %0d, the retransmission ended unsent at %0d", ack_go_at,
+                   end_at));
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+  watch_check(part, 1);
+  watch_on = 1'b0;
+endtask
+
+// A pure ACK that takes its number after the segment answers alone.
+task automatic pure_part(int s);
+  longint owe_at;
+  longint ack_take;
+  watch_start(s);
+  peer_ack(s, snd_nxt[s] + 32'd1000, m_wnd[s]);
+  owe_at = last_segment;
+  wait_goes(1);
+  while (cyc < owe_at + OWE_SHOWN) step();
+  take_ack_number(s, ack_take);
+  commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+  no_rise("pure ACK", ack_go_at, last_frame + COMMAND_SHOWN);
+  watch_check("pure ACK", 1);
+  watch_on = 1'b0;
+endtask
+
+task automatic test_ack_answered();
+  int s;
+  csr_ack_delay = 16'd30;
+  s = 0;
+  open_session(s, 16'd20000);
+  settle(s);
+  fork
+    watch_acks();
+  join_none
+
+  // messages and retransmissions, with data in flight for the latter
+  answer_part(s, K_MSG, 1'b0);
+  answer_part(s, K_MSG, 1'b1);
+  answer_part(s, K_RTX, 1'b0);
+  answer_part(s, K_RTX, 1'b1);
+  unsent_part(s);
+  pure_part(s);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  settle(s);
+
+  // the first FIN, then the RST of an abort
+  drive_command(s, OE_CMD_CLOSE);
+  answer_part(s, K_FIN, 1'b0);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  settle(s);
+  expect_state(s, OE_ST_FIN_WAIT_2);
+  answer_part(s, K_RST, 1'b0);
+  settle(s);
+
+  // Window probes and the FIN sent again need expiries, so RTO_INIT is 400 cycles from here.
+  set_timers(3, 100, 100, 250, 8, 1000);
+  open_session(s, 16'd0);
+  wait_expiry(s);
+  answer_part(s, K_PROBE, 1'b0);
+  wait_expiry(s);
+  answer_part(s, K_PROBE, 1'b1);
+  peer_ack(s, m_una[s], 16'd20000);
+  settle(s);
+
+  make_closed(s);
+  open_session(s, 16'd20000);
+  drive_command(s, OE_CMD_CLOSE);
+  serve(s, OE_CTL_FIN);
+  wait_expiry(s);
+  answer_part(s, K_FIN_AGAIN, 1'b0);
+  wait_expiry(s);
+  answer_part(s, K_FIN_AGAIN, 1'b1);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  settle(s);
+  expect_state(s, OE_ST_FIN_WAIT_2);
+endtask
+
+// A FRAME TAKES ITS ACK NUMBER WHILE THE REQUEST IS UP
+// The frame is handed over before the ACK request rises and waits in the framer, so the piped
+// stand-in gives no go until its first beat. It then takes its ACK number either in the cycle a
+// delayed ACK's request rises or some cycles after the request of an ACK owed at once rose. The
+// frame answers the ACK, so the request must be down from the take and no pure ACK may follow.
+// A frame that ends unsent lets the request rise in the cycle after its T, and the pure ACK
+// then has its go two cycles later.
+task automatic carried_part(int s, carrier_e k, bit at_once, bit unsent = 1'b0);
+  string part;
+  longint owe_at;
+  longint taken_at;
+  longint end_at;
+  longint ack_take;
+  logic [31:0] ack;
+  part = $sformatf("%0s%0s with %0s", k.name(), unsent ? " ending unsent" : "",
+                   at_once ? "an ACK owed at once" : "a delayed ACK at its deadline");
+  watch_start(s);
+  watch_piped = 1'b1;
+  if (at_once) peer_ack(s, snd_nxt[s] + 32'd1000, m_wnd[s]);
+  else peer_data(s, 100, m_wnd[s]);
+  owe_at = last_segment;
+  carrier_go(s, k);
+  while (!dut_req(s, OE_CTL_ACK) &&
+         cyc < owe_at + (at_once ? OWE_SHOWN : csr_ack_delay) + ACK_SLACK)
+    step();
+  if (!dut_req(s, OE_CTL_ACK)) begin
+    fail($sformatf("%0s: the ACK request never rose", part));
+    return;
+  end
+  if (at_once) begin
+    wait_cycles(3);
+    while (cyc < owe_at + OWE_SHOWN) step();
+    hit(C_TAKE_UNDER_REQ);
+  end else begin
+    hit(C_TAKE_AT_RISE);
+  end
+  if (!dut_req(s, OE_CTL_ACK)) fail($sformatf("%0s: the request fell before the take", part));
+  ack = ctl_rcv_nxt[32*s+:32];
+  watch_ready_at = cyc;
+  take_ack_number(s, taken_at);
+  wait_cycles(4);
+  if (unsent) begin
+    if (k == K_MSG) begin
+      while (frame_held(s)) step();
+      abort_taken(s);
+    end else begin
+      carrier_end(s, k, ack, taken_at, RTX_PARITY);
+    end
+    end_at = last_frame;
+    no_rise(part, taken_at, end_at);
+    wait_goes(1);
+    if (ack_go_at != end_at + 3)
+      fail($sformatf("%0s: the pure ACK went at %0d, expected %0d after the T at %0d", part,
+                     ack_go_at, end_at + 3, end_at));
+    take_ack_number(s, ack_take);
+    commit_taken(s, OE_CLS_CTL, OE_CTL_ACK, 0, ctl_rcv_nxt[32*s+:32], ack_take);
+    watch_check(part, 1);
+  end else begin
+    carrier_end(s, k, ack, taken_at);
+    end_at = last_frame;
+    while (cyc < end_at + COMMAND_SHOWN) step();
+    no_rise(part, taken_at, end_at + COMMAND_SHOWN);
+    watch_check(part, 0);
+  end
+  watch_on = 1'b0;
+  send_stray_ack(s);
+endtask
+
+task automatic test_ack_carried_up();
+  int s;
+  csr_ack_delay = 16'd30;
+  s = NS - 1;
+  open_session(s, 16'd20000);
+  settle(s);
+  fork
+    watch_acks();
+  join_none
+
+  // messages and retransmissions, sent and unsent
+  carried_part(s, K_MSG, 1'b0);
+  carried_part(s, K_MSG, 1'b1);
+  carried_part(s, K_RTX, 1'b0);
+  carried_part(s, K_RTX, 1'b1);
+  carried_part(s, K_MSG, 1'b1, 1'b1);
+  carried_part(s, K_RTX, 1'b1, 1'b1);
+  carried_part(s, K_RTX, 1'b0, 1'b1);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  settle(s);
+
+  // the first FIN
+  drive_command(s, OE_CMD_CLOSE);
+  carried_part(s, K_FIN, 1'b1);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  settle(s);
+  expect_state(s, OE_ST_FIN_WAIT_2);
+
+  // window probes and the FIN sent again, after expiries
+  set_timers(3, 100, 100, 250, 8, 1000);
+  open_session(s, 16'd0);
+  wait_expiry(s);
+  carried_part(s, K_PROBE, 1'b0);
+  wait_expiry(s);
+  carried_part(s, K_PROBE, 1'b1);
+  peer_ack(s, m_una[s], 16'd20000);
+  settle(s);
+
+  make_closed(s);
+  open_session(s, 16'd20000);
+  drive_command(s, OE_CMD_CLOSE);
+  serve(s, OE_CTL_FIN);
+  wait_expiry(s);
+  carried_part(s, K_FIN_AGAIN, 1'b0);
+  wait_expiry(s);
+  carried_part(s, K_FIN_AGAIN, 1'b1);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  settle(s);
+  expect_state(s, OE_ST_FIN_WAIT_2);
+endtask
+
 // END OF RUN
 task automatic drain();
   int missing;
@@ -1087,6 +1756,16 @@ function automatic bit required(cover_e point);
     return point inside {C_RTT_SAMPLE, C_KARN_DROP, C_RTO_EXPIRY, C_RTX_SENT, C_SAMPLE_AFTER_EXPIRY};
     "rto_crossed": return point inside {C_RTT_SAMPLE, C_RTO_EXPIRY, C_RTO_BACKOFF_MAX};
     "fin_race": return point inside {C_FIN_RACE, C_FW2, C_LAST_ACK_CLOSED};
+    "ack_once": return point inside {C_ACK_BEYOND, C_STALE_ACK, C_PURE_ACK};
+    "karn_offered":
+    return point inside {C_RTT_SAMPLE, C_KARN_DROP, C_KARN_KEPT, C_RTO_EXPIRY, C_RTX_SENT};
+    "ack_held": return point inside {C_ACK_BEYOND, C_PURE_ACK, C_COMMIT_CLEARS, C_DATA_IN_ORDER};
+    "ack_answered":
+    return point inside {C_COMMIT_CLEARS, C_RTX_CLEARS, C_RTX_UNSENT_OWED, C_PURE_ACK, C_FIN_SENT,
+                         C_FIN_EXPIRY, C_PROBE, C_RST_SENT};
+    "ack_carried_up":
+    return point inside {C_TAKE_AT_RISE, C_TAKE_UNDER_REQ, C_COMMIT_CLEARS, C_RTX_CLEARS,
+                         C_RTX_UNSENT_OWED, C_PURE_ACK, C_FIN_SENT, C_FIN_EXPIRY, C_PROBE};
     "fast_rtx": return point inside {C_FAST_RTX};
     "syn_retry": return point inside {C_SYN_EXPIRY, C_OPEN_FAILED};
     "e5_probe":
@@ -1152,6 +1831,11 @@ initial begin
     "syn_retry": test_syn_retry();
     "e5_probe": test_e5_probe();
     "fin_race": test_fin_race();
+    "ack_once": test_ack_once();
+    "ack_held": test_ack_held();
+    "ack_answered": test_ack_answered();
+    "ack_carried_up": test_ack_carried_up();
+    "karn_offered": test_karn_offered();
     "proto", "proto_reset": begin
       directed = 1'b0;
       guard_expiry = 1'b1;
