@@ -13,8 +13,12 @@ module sptr_oe_hosttx #(
 
     output reg         host_valid,
     output reg  [10:0] host_bytes,
+    output reg         host_due,
+    output reg         host_due_wait,
     input  wire        sched_go,
     input  wire [ 1:0] sched_cls,
+    input  wire        frm_queued,
+    input  wire [ 1:0] frm_queued_cls,
 
     output wire        htx_valid,
     output wire [63:0] htx_data,
@@ -292,6 +296,81 @@ module sptr_oe_hosttx #(
       end else if (len_good) begin
         host_valid <= 1'b1;
         host_bytes <= len_bytes_m1 + 1'b1;
+      end
+    end
+  end
+
+  // STARVATION COUNTS
+  // Frames leave in order, so a frame's count is the number of higher goes since it began
+  // to wait. For each of the last eight such goes, newest first, an entry holds how many of
+  // the frames still waiting had begun to wait before it. The head's count is the number of
+  // nonzero entries, so the head is due once the oldest entry is nonzero. A HOST go takes the
+  // head off every entry that holds it, and a dropped run leaves only the offered frames.
+  localparam GUARD = OE_GUARD_FRAMES;
+
+  reg  [PTR_W-1:0] waiting;  // frames whose last beat is in and that have no go yet
+  reg  [PTR_W-1:0] seen_before                                                      [0:GUARD-1];
+  wire [PTR_W-1:0] waiting_kept;
+  wire [PTR_W-1:0] waiting_next;
+  wire [PTR_W-1:0] seen_kept                                                        [0:GUARD-1];
+  reg  [PTR_W-1:0] seen_next                                                        [0:GUARD-1];
+  wire [PTR_W-1:0] offered_kept;
+  wire             higher_go;
+  wire             start_one;
+  wire             host_valid_next;
+
+  assign higher_go = sched_go & (sched_cls != OE_CLS_HOST);
+  assign start_one = frm_queued & (frm_queued_cls != OE_CLS_HOST);
+  assign offered_kept = {{(PTR_W - 1) {1'b0}}, host_valid & ~go_host} +
+      {{(PTR_W - 1) {1'b0}}, offer_next_valid};
+  assign waiting_kept = len_drop ? offered_kept : waiting - {{(PTR_W - 1) {1'b0}}, go_host};
+  assign waiting_next = waiting_kept + {{(PTR_W - 1) {1'b0}}, commit};
+
+  genvar go_index;
+  generate
+    for (go_index = 0; go_index < GUARD; go_index = go_index + 1) begin : g_seen
+      wire [PTR_W-1:0] after_go;
+
+      assign after_go = seen_before[go_index] -
+          {{(PTR_W - 1) {1'b0}}, go_host & (seen_before[go_index] != {PTR_W{1'b0}})};
+      assign seen_kept[go_index] = (len_drop && after_go > offered_kept) ? offered_kept : after_go;
+    end
+  endgenerate
+
+  // A frame that begins to wait in the cycle of a higher go counts it, and one that begins
+  // while a higher frame is handed over and not yet on the wire counts that go.
+  integer shift;
+
+  always @(*) begin
+    for (shift = 0; shift < GUARD; shift = shift + 1) begin
+      seen_next[shift] = seen_kept[shift];
+    end
+    if (higher_go) begin
+      seen_next[0] = waiting_next;
+      for (shift = 1; shift < GUARD; shift = shift + 1) begin
+        seen_next[shift] = seen_kept[shift-1];
+      end
+    end else if (commit && start_one) begin
+      seen_next[0] = seen_kept[0] + 1'b1;
+    end
+  end
+
+  assign host_valid_next = host_valid ? ~go_host : (offer_next_valid | len_good);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting       <= {PTR_W{1'b0}};
+      host_due      <= 1'b0;
+      host_due_wait <= 1'b0;
+      for (shift = 0; shift < GUARD; shift = shift + 1) begin
+        seen_before[shift] <= {PTR_W{1'b0}};
+      end
+    end else begin
+      waiting       <= waiting_next;
+      host_due      <= host_valid_next & (seen_next[GUARD-1] != {PTR_W{1'b0}});
+      host_due_wait <= ~host_valid_next & (seen_next[GUARD-1] != {PTR_W{1'b0}});
+      for (shift = 0; shift < GUARD; shift = shift + 1) begin
+        seen_before[shift] <= seen_next[shift];
       end
     end
   end

@@ -53,13 +53,19 @@ module sptr_oe_txsched #(
     input  wire [SBUF_AW-1:0] rtx_start,
     input  wire [       31:0] rtx_seq,
     input  wire [       15:0] rtx_sum,
-    input  wire               rtx_more,   // the walker has a walk or a request waiting
+    input  wire               rtx_due,
+    input  wire               rtx_due_wait,
     output wire               rtx_take,
 
     input wire        host_valid,
     input wire [10:0] host_bytes,
+    input wire        host_due,
+    input wire        host_due_wait,
 
     input wire                     frm_ready,
+    input wire                     frm_queued,
+    input wire [              1:0] frm_queued_cls,
+    input wire                     frm_withdrawn,
     input wire                     frm_msg_open,
     input wire                     frm_fate_valid,
     input wire                     frm_fate_commit,
@@ -99,6 +105,7 @@ module sptr_oe_txsched #(
   localparam [BYTES_W-1:0] EXTRA_BYTES = OE_WIRE_EXTRA;
   localparam [WIRE_W-1:0] GO_TO_BEAT = 12'd3;  // decision to first beat on an idle framer
   localparam [3:0] STARVE_LIMIT = OE_GUARD_FRAMES;
+  localparam [3:0] STARVE_LAST = OE_GUARD_FRAMES - 1;
   localparam KINDS = 5;
 
   // RESET RELEASE AND CYCLE COUNT
@@ -178,18 +185,29 @@ module sptr_oe_txsched #(
   // this unit started at the configured rate.
   reg  [WIRE_W-1:0] wire_left_q;
   reg  [WIRE_W-1:0] go_wire_q;  // wire time of a control, retransmission or host go
+  reg  [WIRE_W-1:0] last_wire_q;  // wire time of the latest go of any class
   wire [WIRE_W-1:0] wire_start;
   wire [WIRE_W-1:0] go_wire;
+  wire [WIRE_W-1:0] wire_back;
 
   assign go_wire = (sched_cls == OE_CLS_MSG) ? msg_wire : go_wire_q;
   assign wire_start = (wire_left_q > GO_TO_BEAT) ? wire_left_q : GO_TO_BEAT;
 
+  // A frame withdrawn before its first beat never uses the wire, and it is always the latest
+  // go, so its wire time comes off the count with this cycle's step.
+  assign wire_back = (wire_left_q > last_wire_q) ? wire_left_q - last_wire_q - 12'd1 :
+      {WIRE_W{1'b0}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wire_left_q <= {WIRE_W{1'b0}};
+      last_wire_q <= {WIRE_W{1'b0}};
     end else if (sched_go) begin
       wire_left_q <= ((wire_left_q > GO_TO_BEAT - 12'd1) ? wire_left_q : GO_TO_BEAT - 12'd1) +
           go_wire - 12'd1;
+      last_wire_q <= go_wire;
+    end else if (frm_withdrawn) begin
+      wire_left_q <= wire_back;
     end else if (wire_left_q != {WIRE_W{1'b0}}) begin
       wire_left_q <= wire_left_q - 12'd1;
     end
@@ -332,11 +350,15 @@ module sptr_oe_txsched #(
   reg     [KINDS*NS-1:0] ctl_mask_q;
   wire    [KINDS*NS-1:0] ctl_live;
   reg                    ctl_cand_q;
+  reg                    ctl_cand_due_q;  // the candidate had a count of 8
   reg     [ SESS_AW-1:0] ctl_cand_sess_q;
   reg     [OE_CTL_W-1:0] ctl_cand_kind_q;
   reg                    ctl_pick;
   reg     [ SESS_AW-1:0] ctl_pick_sess;
   reg     [OE_CTL_W-1:0] ctl_pick_kind;
+  reg                    ctl_due_pick;
+  reg     [ SESS_AW-1:0] ctl_due_pick_sess;
+  reg     [OE_CTL_W-1:0] ctl_due_pick_kind;
   integer                scan;
   integer                slot;
 
@@ -357,18 +379,64 @@ module sptr_oe_txsched #(
     end
   endfunction
 
-  // Lowest session first, then the kind order. Both scans run from the far end, so the
-  // last hit is the wanted one.
+  // STARVATION COUNTS OF CONTROL REQUESTS
+  // Each request counts the message goes from the cycle it rises until its go, and a request
+  // that falls and rises again starts afresh. It starts at one when a message frame is
+  // handed over and not yet on the wire, since that frame leaves after the wait began.
+  wire                ctl_start_one;
+  reg  [KINDS*NS-1:0] ctl_wait_q;  // live in the cycle before
+  wire [KINDS*NS-1:0] ctl_due_now;
+  wire [KINDS*NS-1:0] ctl_due_next;  // due once this cycle's go is counted
+  reg  [         3:0] ctl_count_q                                          [0:KINDS*NS-1];
+
+  assign ctl_start_one = frm_queued && frm_queued_cls == OE_CLS_MSG;
+
+  genvar req_index;
+  generate
+    for (req_index = 0; req_index < KINDS * NS; req_index = req_index + 1) begin : g_ctl_count
+      wire [3:0] count_base;
+      wire [3:0] count_next;
+
+      assign count_base = ctl_wait_q[req_index] ? ctl_count_q[req_index] : {3'd0, ctl_start_one};
+      assign count_next = (msg_go && count_base != STARVE_LIMIT) ? count_base + 4'd1 : count_base;
+      assign ctl_due_now[req_index] = ctl_live[req_index] && ctl_count_q[req_index] == STARVE_LIMIT;
+      assign ctl_due_next[req_index] = ctl_live[req_index] &&
+          (ctl_count_q[req_index] == STARVE_LIMIT ||
+           (msg_go && ctl_count_q[req_index] == STARVE_LAST));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ctl_wait_q[req_index]  <= 1'b0;
+          ctl_count_q[req_index] <= 4'd0;
+        end else begin
+          ctl_wait_q[req_index]  <= ctl_live[req_index];
+          ctl_count_q[req_index] <= ctl_live[req_index] ? count_next : 4'd0;
+        end
+      end
+    end
+  endgenerate
+
+  // Lowest session first, then the kind order, among the due requests if there are any. The
+  // scans run from the far end, so the last hit is the wanted one. The due scan counts the
+  // go of this cycle, so the candidate seen at the next decision already has it.
   always @(*) begin
-    ctl_pick      = 1'b0;
-    ctl_pick_sess = {SESS_AW{1'b0}};
-    ctl_pick_kind = OE_CTL_ACK;
+    ctl_pick          = 1'b0;
+    ctl_pick_sess     = {SESS_AW{1'b0}};
+    ctl_pick_kind     = OE_CTL_ACK;
+    ctl_due_pick      = 1'b0;
+    ctl_due_pick_sess = {SESS_AW{1'b0}};
+    ctl_due_pick_kind = OE_CTL_ACK;
     for (scan = NS - 1; scan >= 0; scan = scan - 1) begin
       for (slot = KINDS - 1; slot >= 0; slot = slot - 1) begin
         if (ctl_live[slot*NS+scan]) begin
           ctl_pick      = 1'b1;
           ctl_pick_sess = scan[SESS_AW-1:0];
           ctl_pick_kind = kind_of_slot(slot);
+        end
+        if (ctl_due_next[slot*NS+scan]) begin
+          ctl_due_pick      = 1'b1;
+          ctl_due_pick_sess = scan[SESS_AW-1:0];
+          ctl_due_pick_kind = kind_of_slot(slot);
         end
       end
     end
@@ -377,12 +445,14 @@ module sptr_oe_txsched #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_cand_q      <= 1'b0;
+      ctl_cand_due_q  <= 1'b0;
       ctl_cand_sess_q <= {SESS_AW{1'b0}};
       ctl_cand_kind_q <= OE_CTL_ACK;
     end else begin
       ctl_cand_q      <= ctl_pick;
-      ctl_cand_sess_q <= ctl_pick_sess;
-      ctl_cand_kind_q <= ctl_pick_kind;
+      ctl_cand_due_q  <= ctl_due_pick;
+      ctl_cand_sess_q <= ctl_due_pick ? ctl_due_pick_sess : ctl_pick_sess;
+      ctl_cand_kind_q <= ctl_due_pick ? ctl_due_pick_kind : ctl_pick_kind;
     end
   end
 
@@ -552,92 +622,43 @@ module sptr_oe_txsched #(
   assign rtx_soon = mac_soon || (wire_sum(wire_left_q, rtx_wire) <= {1'b0, queue_limit});
   assign host_soon = mac_soon || (wire_sum(wire_left_q, host_wire) <= {1'b0, queue_limit});
 
-  // STARVATION GUARD
-  reg  [3:0] ctl_starve_q;
-  reg  [3:0] rtx_starve_q;
-  reg  [3:0] host_starve_q;
-  reg        host_gap_q;  // the cycle after a HOST go, before the next frame is offered
-  wire       ctl_ok;
-  wire       rtx_ok;
-  wire       host_ok;
+  // CLASS READINESS
+  wire ctl_ok;
+  wire rtx_ok;
+  wire host_ok;
 
   // With transmit disabled no frame starts, and queued messages still resolve. A message
   // whose first beat enters an empty queue is the head already, before its entry shows, so
   // other classes wait that one cycle rather than pass a guard they cannot see.
-  wire       others_ok;
+  wire others_ok;
 
   assign others_ok = !busy && frm_ready && csr_tx_en && (lq_valid || !txin_first) && !head_mac_wait;
   assign ctl_ok = others_ok && ctl_ready && ctl_fits && ctl_soon;
   assign rtx_ok = others_ok && rtx_ready && rtx_fits && rtx_soon;
   assign host_ok = others_ok && host_ready && host_fits && host_soon;
 
-  // A class waits while it has a frame to send, offered or not: a control request seen last
-  // cycle, a retransmission offer or a walk behind it, a host frame offered or the one that
-  // hosttx offers two cycles after a HOST go.
-  wire ctl_wait;
-  wire rtx_wait;
-  wire host_wait;
+  // DUE FRAMES
+  // A due frame goes before every frame of a higher class and holds back every other go
+  // until it can start, because messages handed over back to back would otherwise keep the
+  // wire busy for good. That includes a due frame too long for the head's guard, which then
+  // waits for the head. The lowest due class goes first, since its frame is not of a higher
+  // class for the others. A due frame whose offer is on its way holds the choice for the few
+  // cycles it takes to show, and only then.
+  wire ctl_starved;
+  wire rtx_starved;
+  wire host_starved;
+  wire ctl_due_pend;
+  wire rtx_due_pend;
+  wire host_due_pend;
 
-  assign ctl_wait  = ctl_cand_q;
-  assign rtx_wait  = rtx_valid || rtx_more;
-  assign host_wait = host_valid || host_gap_q;
+  assign ctl_starved   = ctl_ready && ctl_cand_due_q;
+  assign rtx_starved   = rtx_ready && rtx_due;
+  assign host_starved  = host_ready && host_due;
 
-  // A speculative head free to leave goes before any due class, because its launch cycle is
-  // exact and a due class that fitted its guard has had its turn while it waited.
-  // A starved class is due once it fits the head's guard. A due class holds back every other
-  // go until it can start, because messages handed over back to back would otherwise keep the
-  // wire busy for good and a long retransmission or host frame would never leave. Among due
-  // classes the lowest goes first: its frame is not of a higher class for the others, so each
-  // still sees at most eight frames of higher classes. A starved class that waits without a
-  // frame ready holds back every other go too, so that none slips in while its next offer is
-  // formed.
-  wire ctl_due;
-  wire rtx_due;
-  wire host_due;
-  wire ctl_held;
-  wire rtx_held;
-  wire host_held;
-
-  assign ctl_due   = ctl_ready && ctl_starve_q == STARVE_LIMIT && ctl_fits;
-  assign rtx_due   = rtx_ready && rtx_starve_q == STARVE_LIMIT && rtx_fits;
-  assign host_due  = host_ready && host_starve_q == STARVE_LIMIT && host_fits;
-  assign ctl_held  = ctl_wait && !ctl_ready && ctl_starve_q == STARVE_LIMIT;
-  assign rtx_held  = rtx_wait && !rtx_ready && rtx_starve_q == STARVE_LIMIT;
-  assign host_held = host_wait && !host_ready && host_starve_q == STARVE_LIMIT;
-
-  // A frame already handed to the framer but not yet started when a class begins to wait
-  // leaves after the wait began, so it counts as the first of the eight.
-  wire [3:0] starve_start;
-
-  assign starve_start = frm_ready ? 4'd0 : 4'd1;
-
-  // A count follows the frame of its class that has waited longest. A go of the class leaves
-  // it as it is, since any frame of the class still waiting has seen the same frames leave,
-  // and it clears only when the class has nothing waiting.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl_starve_q  <= 4'd0;
-      rtx_starve_q  <= 4'd0;
-      host_starve_q <= 4'd0;
-      host_gap_q    <= 1'b0;
-    end else begin
-      host_gap_q <= sched_go && sched_cls == OE_CLS_HOST;
-      if (sched_go) begin
-        ctl_starve_q <= (sched_cls == OE_CLS_CTL) ? ctl_starve_q : !ctl_wait ? 4'd0 :
-            (sched_cls == OE_CLS_MSG && ctl_starve_q != STARVE_LIMIT) ? ctl_starve_q + 4'd1 :
-            ctl_starve_q;
-        rtx_starve_q <= (sched_cls == OE_CLS_RTX) ? rtx_starve_q : !rtx_wait ? 4'd0 :
-            (sched_cls != OE_CLS_HOST && rtx_starve_q != STARVE_LIMIT) ? rtx_starve_q + 4'd1 :
-            rtx_starve_q;
-        host_starve_q <= (sched_cls == OE_CLS_HOST) ? host_starve_q : !host_wait ? 4'd0 :
-            (host_starve_q != STARVE_LIMIT) ? host_starve_q + 4'd1 : host_starve_q;
-      end else begin
-        ctl_starve_q  <= ctl_wait ? ctl_starve_q : starve_start;
-        rtx_starve_q  <= rtx_wait ? rtx_starve_q : starve_start;
-        host_starve_q <= host_wait ? host_starve_q : starve_start;
-      end
-    end
-  end
+  // A due request whose candidate was dropped by ctl waits one cycle for the next pick.
+  assign ctl_due_pend  = (ctl_due_now != {KINDS * NS{1'b0}}) && !(ctl_ready && ctl_cand_due_q);
+  assign rtx_due_pend  = rtx_due_wait || (rtx_valid && rtx_due && !rtx_seen_q);
+  assign host_due_pend = host_due_wait || (host_valid && host_due && !host_seen_q);
 
   // CHOICE
   localparam [2:0] PICK_NONE = 3'd0;
@@ -649,22 +670,24 @@ module sptr_oe_txsched #(
 
   reg [2:0] pick;
 
+  // A speculative head free to leave goes before any due frame, because its launch cycle is
+  // exact and a due frame that fitted its guard has had its turn while it waited.
   always @(*) begin
     if (head_res) begin
       pick = PICK_RES;
     end else if (head_go && lq_spec) begin
       pick = PICK_MSG;
-    end else if (host_due) begin
+    end else if (host_starved) begin
       pick = host_ok ? PICK_HOST : PICK_NONE;
-    end else if (host_held) begin
+    end else if (host_due_pend) begin
       pick = PICK_NONE;
-    end else if (rtx_due) begin
+    end else if (rtx_starved) begin
       pick = rtx_ok ? PICK_RTX : PICK_NONE;
-    end else if (rtx_held) begin
+    end else if (rtx_due_pend) begin
       pick = PICK_NONE;
-    end else if (ctl_due) begin
+    end else if (ctl_starved) begin
       pick = ctl_ok ? PICK_CTL : PICK_NONE;
-    end else if (ctl_held) begin
+    end else if (ctl_due_pend) begin
       pick = PICK_NONE;
     end else if (head_go) begin
       pick = PICK_MSG;

@@ -49,7 +49,13 @@ bind sptr_oe_txsched sptr_oe_txsched_checker #(
     .host_seen_q      (host_seen_q),
     .sched_len        (sched_len),
     .sched_seq        (sched_seq),
-    .ctl_due          (ctl_due),
     .rtx_due          (rtx_due),
-    .host_due         (host_due)
+    .rtx_due_wait     (rtx_due_wait),
+    .host_due         (host_due),
+    .host_due_wait    (host_due_wait),
+    .frm_queued       (frm_queued),
+    .frm_queued_cls   (frm_queued_cls),
+    .frm_withdrawn    (frm_withdrawn),
+    .head_go          (head_go),
+    .ctl_due_pend     (ctl_due_pend)
 );

@@ -55,9 +55,15 @@ module sptr_oe_txsched_checker #(
     input logic        host_seen_q,
     input logic [ 9:0] sched_len,
     input logic [31:0] sched_seq,
-    input logic        ctl_due,
     input logic        rtx_due,
-    input logic        host_due
+    input logic        rtx_due_wait,
+    input logic        host_due,
+    input logic        host_due_wait,
+    input logic        frm_queued,
+    input logic [ 1:0] frm_queued_cls,
+    input logic        frm_withdrawn,
+    input logic        head_go,
+    input logic        ctl_due_pend
 );
 
   `include "sptr_oe_defs.vh"
@@ -131,6 +137,28 @@ module sptr_oe_txsched_checker #(
   assert property (sched_go && sched_cls != OE_CLS_MSG && guard_q |->
       start_q + {1'b0, go_wire} <= target_q);
 
+  // WITHDRAWN FRAMES
+  // A frame withdrawn before its first beat gives its wire time back: the count then stands
+  // where it would without that go. Only the latest go can be withdrawn, and no go is decided
+  // while it waits in the framer.
+  logic [11:0] left_without_q;  // the count as it would stand without the latest go
+  logic        withdrawable_q;  // the latest go has been neither withdrawn nor followed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_without_q <= 12'd0;
+      withdrawable_q <= 1'b0;
+    end else begin
+      if (sched_go) left_without_q <= (wire_left_q != 12'd0) ? wire_left_q - 12'd1 : 12'd0;
+      else left_without_q <= (left_without_q != 12'd0) ? left_without_q - 12'd1 : 12'd0;
+      if (sched_go) withdrawable_q <= 1'b1;
+      else if (frm_withdrawn) withdrawable_q <= 1'b0;
+    end
+  end
+  a_withdrawn_latest_go :
+  assert property (frm_withdrawn |-> withdrawable_q && !sched_go);
+  a_withdrawn_wire_back :
+  assert property (frm_withdrawn |=> wire_left_q == left_without_q);
+
   // CONTROL FRAMES
   localparam NS = 1 << SESS_AW;
   logic [NS-1:0] ack_q, syn_q, fin_q, rst_q, probe_q;
@@ -194,27 +222,70 @@ module sptr_oe_txsched_checker #(
       host_seen_q
   ));
 
-  // STARVED CLASSES
-  // A due class lets no frame of a higher class go before it, except a speculative head free
+  // OFFERS WITH DUE FLAGS
+  // A due flag comes only with its offer, and a due wait only while no offer is shown. The
+  // walker decides the first read of a due turn within 8 cycles, and the host FIFO offers the
+  // frame behind a HOST go two cycles after the go.
+  localparam int DUE_WAIT_MAX = 8;
+  logic go_host;
+  assign go_host = sched_go && sched_cls == OE_CLS_HOST;
+
+  a_rtx_due_offered :
+  assert property (rtx_due |-> rtx_valid);
+  a_host_due_offered :
+  assert property (host_due |-> host_valid);
+  a_rtx_due_wait_no_offer :
+  assert property (rtx_due_wait |-> !rtx_valid);
+  a_host_due_wait_no_offer :
+  assert property (host_due_wait |-> !host_valid);
+  a_rtx_due_wait_bounded :
+  assert property (rtx_due_wait [* DUE_WAIT_MAX] |=> !rtx_due_wait);
+  a_host_due_wait_after_go :
+  assert property (host_due_wait |-> $past(go_host));
+  a_host_due_wait_offer :
+  assert property (host_due_wait |=> host_valid && host_due);
+
+  // DUE FRAMES FIRST
+  // A due frame lets no frame of a higher class go before it, except a speculative head free
   // to leave, and the lowest due class goes first.
   logic spec_go;
+  logic rtx_higher_go;
+  logic host_higher_go;
   assign spec_go = sched_go && sched_cls == OE_CLS_MSG && sched_spec;
-  a_host_due_first :
-  assert property (sched_go && sched_cls != OE_CLS_HOST && !spec_go |-> !$past(host_due));
-  a_rtx_due_first :
-  assert property (sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL) && !spec_go
-      |-> !$past(
-      rtx_due
-  ));
-  a_ctl_due_first :
-  assert property (sched_go && sched_cls == OE_CLS_MSG && !spec_go |-> !$past(ctl_due));
+  assign rtx_higher_go = sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL) &&
+      !spec_go;
+  assign host_higher_go = sched_go && sched_cls != OE_CLS_HOST && !spec_go;
 
-  // A control request that is up and not yet given its go sees at most 8 message goes, not
-  // counting speculative heads, which leave at their launch cycle ahead of any due class.
+  a_host_due_first :
+  assert property (host_higher_go |-> !$past(host_due_wait) && !$past(host_due));
+  a_rtx_due_first :
+  assert property (rtx_higher_go |-> !$past(rtx_due_wait) && !$past(rtx_due));
+
+  // CONTROL REQUESTS, ONE COUNT EACH
+  // A request waits from the cycle it rises to its go and counts the message goes in that
+  // time. It starts at one when a message frame was handed over and had not offered its first
+  // beat as the wait began. While any waiting request has reached 8, no message other than a
+  // speculative head goes, and a control go serves a request that has reached 8.
   localparam int GUARD = 8;
   int waited[5][NS];
   bit waiting_q[5][NS];
-  bit over_guard;
+  bit waiting_now[5][NS];
+  bit msg_go;
+  bit start_one;
+  bit any_due;
+  bit served_due;
+
+  assign msg_go = sched_go && sched_cls == OE_CLS_MSG;
+  assign start_one = frm_queued && frm_queued_cls == OE_CLS_MSG;
+
+  always_comb begin
+    for (int kind = 0; kind < 5; kind++) begin
+      for (int sess = 0; sess < NS; sess++) begin
+        waiting_now[kind][sess] = req_now[kind][sess] && !served_q[kind][sess] &&
+            !(sched_ctl_sent && sched_kind == kind && sched_sess == 4'(sess));
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     for (int kind = 0; kind < 5; kind++) begin
@@ -223,24 +294,52 @@ module sptr_oe_txsched_checker #(
           waited[kind][sess]    <= 0;
           waiting_q[kind][sess] <= 1'b0;
         end else begin
-          waiting_q[kind][sess] <= req_now[kind][sess] && !served_q[kind][sess] &&
-              !(sched_ctl_sent && sched_kind == kind && sched_sess == 4'(sess));
-          if (!waiting_q[kind][sess]) waited[kind][sess] <= 0;
-          else if (sched_go && sched_cls == OE_CLS_MSG && !sched_spec)
-            waited[kind][sess] <= waited[kind][sess] + 1;
+          waiting_q[kind][sess] <= waiting_now[kind][sess];
+          if (!waiting_now[kind][sess]) waited[kind][sess] <= 0;
+          else
+            waited[kind][sess] <= (waiting_q[kind][sess] ? waited[kind][sess] : int'(start_one)) +
+                int'(msg_go);
         end
       end
     end
   end
 
   always_comb begin
-    over_guard = 1'b0;
+    any_due = 1'b0;
     for (int kind = 0; kind < 5; kind++)
-    for (int sess = 0; sess < NS; sess++) if (waited[kind][sess] > GUARD) over_guard = 1'b1;
+    for (int sess = 0; sess < NS; sess++)
+    if (waiting_q[kind][sess] && req_now[kind][sess] && waited[kind][sess] >= GUARD) any_due = 1'b1;
   end
 
+  // The count the served request had when its go was decided, which no go has changed since.
+  int served_count;
+  assign served_count = waited[sched_kind][sched_sess[SESS_AW-1:0]];
+
   a_ctl_guard :
-  assert property (!over_guard);
+  assert property (msg_go && !sched_spec |-> !$past(any_due));
+  a_ctl_due_served :
+  assert property (sched_ctl_sent && $past(any_due) |-> served_count >= GUARD);
+  // A due candidate dropped by ctl costs one decision, and the next candidate is due and live.
+  a_ctl_due_pend_short :
+  assert property (ctl_due_pend && !sched_go && !sched_res |=> !ctl_due_pend);
+
+  // NOTHING ELSE HOLDS
+  // A head free to leave is handed over or resolved unless a due frame holds the choice.
+  a_free_head_leaves :
+  assert property (head_go |=> sched_go || sched_res || $past(
+      any_due || rtx_due || rtx_due_wait || host_due || host_due_wait
+  ));
+  // A frame that is not due never goes ahead of a message that is free to leave.
+  a_not_due_after_free_head :
+  assert property (sched_go && sched_cls != OE_CLS_MSG && $past(
+      head_go
+  ) |-> (sched_cls == OE_CLS_CTL && $past(
+      any_due
+  )) || (sched_cls == OE_CLS_RTX && $past(
+      rtx_due
+  )) || (sched_cls == OE_CLS_HOST && $past(
+      host_due
+  )));
 
   // INCARNATIONS
   // A stale head never leaves as a frame. Accepted at intake, and with no drop or wrong tag
