@@ -14,6 +14,9 @@ module sptr_oe_rtx #(
 
     input wire [          (4<<SESS_AW)-1:0] ctl_state,
     input wire [         (32<<SESS_AW)-1:0] ctl_snd_una,
+    input wire                              ctl_una_wr_valid,
+    input wire [                       3:0] ctl_una_wr_sess,
+    input wire [                      31:0] ctl_una_wr,
     input wire [((DESC_AW+1)<<SESS_AW)-1:0] frm_res_count,
     input wire [((DESC_AW+1)<<SESS_AW)-1:0] rcl_head,
     input wire [    (SBUF_AW<<SESS_AW)-1:0] rcl_whead,
@@ -34,11 +37,16 @@ module sptr_oe_rtx #(
     output reg  [       15:0] rtx_sum,
     input  wire               rtx_take,
 
+    input wire       sched_go,
+    input wire [1:0] sched_cls,
+    input wire       frm_queued,
+    input wire [1:0] frm_queued_cls,
     input wire       frm_rtx_done,
     input wire [3:0] frm_rtx_done_sess,
 
     output wire [       (1<<SESS_AW)-1:0] rtx_hold,
-    output reg                            rtx_more,       // a walk or a waiting request
+    output wire                           rtx_due,
+    output reg                            rtx_due_wait,
     output wire [                    2:0] rtx_pin_valid,
     output wire [3*(SESS_AW+DESC_AW)-1:0] rtx_pin_addr,
 
@@ -85,14 +93,17 @@ module sptr_oe_rtx #(
   reg  [       31:0] walk_limit_q;
   reg                walk_one_q;
   reg                load_q;  // pointers are taken from the reclaimer in this cycle
+  reg                first_q;  // the first read of this turn is not yet decided
   reg  [  CNT_W-1:0] rd_ptr_q;
   reg  [SBUF_AW-1:0] word_ptr_q;
   reg  [       31:0] una_q;
   reg                offer_q;
   reg  [SESS_AW-1:0] offer_sess_q;
+  reg  [  CNT_W-1:0] offer_ptr_q;
   reg  [SESS_AW-1:0] shown_sess_q;  // session of the offer as txsched saw it last cycle
   reg                shown_q;  // an offer was shown last cycle
-  reg                withdrawn_q;  // and snd_una passed it then
+  reg                yield_q;  // a due session waits behind a walk that is not due
+  reg                offer_last_q;  // the offer ends at or beyond the limit
   wire [SESS_AW-1:0] req_sess;
   wire               req_hit_walk;
   wire               walk_closed;
@@ -126,17 +137,15 @@ module sptr_oe_rtx #(
   wire             c_stop;
   wire             flush;
   wire             walk_done;
+  wire             walk_end;
+  wire             take_end;
+  wire             yield;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     31:0] c_gap;  // only its sign is the comparison
   wire [     31:0] d_gap;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A one-segment walk whose offer was withdrawn in the cycle txsched took it has sent its
-  // segment, so it ends there rather than offer the next one too.
-  wire             late_take;
-
-  assign late_take = rtx_take && withdrawn_q && walk_q && walk_one_q;
-  assign flush = req_hit_walk || walk_closed || late_take;
+  assign flush = req_hit_walk || walk_closed;
 
   // The segment is wholly acknowledged when snd_una is at or past its end, modulo 2^32.
   assign c_gap = una_q - c_end_q;
@@ -147,14 +156,29 @@ module sptr_oe_rtx #(
   assign c_last = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked && !c_before_q;
   assign c_stop = c_bad || c_offer || c_last;
 
-  assign issue = walk_q && !load_q && !offer_q && !c_stop && !flush &&
+  assign issue = walk_q && !load_q && !offer_q && !c_stop && !flush && !yield &&
       rd_ptr_q != res_arr[walk_sess_q];
   assign rtx_fate_rd = issue;
   assign rtx_fate_addr = {walk_sess_q, rd_ptr_q[DESC_AW-1:0]};
 
   // The walk is over when every resolved descriptor has been decided and nothing is offered.
-  assign walk_done = walk_q && !load_q && !offer_q && !d_q && !c_q && !issue &&
+  assign walk_done = walk_q && !load_q && !offer_q && !d_q && !c_q &&
       rd_ptr_q == res_arr[walk_sess_q];
+
+  // Yield
+  // A walk that is not due steps aside for a due session as it does after a take, unless it
+  // restarts or ends in this cycle. Its place is the oldest segment not yet decided, so the
+  // offer it withdraws or the read it drops is read again when it resumes.
+  wire               take_park;
+  wire               park;
+  wire [  CNT_W-1:0] yield_ptr;
+  wire [SBUF_AW-1:0] yield_word;
+
+  assign take_end = rtx_take && offer_q;
+  assign walk_end = walk_closed || c_bad || c_last || walk_done || take_end;
+  assign yield = yield_q && walk_q && !req_hit_walk && !walk_end;
+  assign take_park = take_end && !walk_one_q && !offer_last_q && !flush;
+  assign park = take_park || yield;
 
   // Fate word
   wire [31:0] fate_seq;
@@ -184,9 +208,18 @@ module sptr_oe_rtx #(
       c_q <= 1'b0;
     end else begin
       d_q <= issue;
-      c_q <= d_q && !c_stop && !flush;
+      c_q <= d_q && !c_stop && !flush && !yield;
     end
   end
+
+  // SND_UNA
+  // Session control's write register is taken a cycle ahead of the session flops, so una_q and
+  // the offer's flag below hold snd_una as the session shows it in their own cycle. An ACK then
+  // stops a hand-over decided in the cycle it takes effect.
+  wire [31:0] una_next;
+
+  assign una_next = (ctl_una_wr_valid && ctl_una_wr_sess[SESS_AW-1:0] == walk_sess_q) ?
+      ctl_una_wr : una_arr[walk_sess_q];
 
   always @(posedge clk) begin
     d_ptr_q    <= rd_ptr_q;
@@ -200,7 +233,7 @@ module sptr_oe_rtx #(
     c_len_q    <= fate_len;
     c_sum_q    <= fate_sum;
     c_words_q  <= fate_len[9:4] + {5'd0, fate_len[3:0] != 4'd0};
-    una_q      <= una_arr[walk_sess_q];
+    una_q      <= una_next;
   end
 
   // Word arithmetic
@@ -210,7 +243,11 @@ module sptr_oe_rtx #(
   wire [SBUF_AW-1:0] word_after;
 
   assign c_words_wide = {{SBUF_AW{1'b0}}, c_words_q};
-  assign word_after   = word_ptr_q + c_words_wide[SBUF_AW-1:0];
+  assign word_after = word_ptr_q + c_words_wide[SBUF_AW-1:0];
+
+  assign yield_ptr = offer_q ? offer_ptr_q : c_pass ? c_ptr_q + CNT_ONE : c_q ? c_ptr_q :
+      d_q ? d_ptr_q : rd_ptr_q;
+  assign yield_word = offer_q ? rtx_start : c_pass ? word_after : word_ptr_q;
 
   // REQUESTS
   // One request waits per session. A newer one replaces it, and one for the session being
@@ -218,26 +255,34 @@ module sptr_oe_rtx #(
   // steps aside: its place is kept and the session waits again behind the others, so that
   // every session with an expiry gets its first segment out in turn.
   reg     [     NS-1:0] pend_q;
+  wire    [     NS-1:0] pend_next;
   reg     [     NS-1:0] resume_q;
   reg     [  CNT_W-1:0] resume_ptr_q                                                      [0:NS-1];
   reg     [SBUF_AW-1:0] resume_word_q                                                     [0:NS-1];
-  wire                  park;
   reg     [       31:0] pend_limit_q                                                      [0:NS-1];
   reg     [     NS-1:0] pend_one_q;
   reg     [SESS_AW-1:0] turn_q;  // the session after the last one started
   reg     [SESS_AW-1:0] scan_q;  // the next waiting session from turn_q on
   reg                   scan_hit;
+  wire    [     NS-1:0] due;
+  wire    [     NS-1:0] live;
+  wire    [     NS-1:0] live_due;
+  wire    [     NS-1:0] scan_mask;
   integer               step;
   wire                  start;
   wire                  start_req;  // the request arriving now is for the session started
 
-  // A rotating priority pick, so a session that stepped aside comes after every other waiting
-  // one.
+  // A rotating priority pick over the due sessions if there are any, else over all waiting
+  // ones, so a session that stepped aside comes after every other waiting one of its kind.
+  assign live = pend_q & ~closed;
+  assign live_due = live & due;
+  assign scan_mask = (live_due != {NS{1'b0}}) ? live_due : live;
+
   always @(*) begin
     scan_hit = 1'b0;
     scan_q   = turn_q;
     for (step = NS - 1; step >= 0; step = step - 1) begin
-      if (pend_q[turn_q+step[SESS_AW-1:0]] && !closed[turn_q+step[SESS_AW-1:0]]) begin
+      if (scan_mask[turn_q+step[SESS_AW-1:0]]) begin
         scan_hit = 1'b1;
         scan_q   = turn_q + step[SESS_AW-1:0];
       end
@@ -254,8 +299,7 @@ module sptr_oe_rtx #(
   wire walk_keep;
 
   assign start_keep = ctl_rtx_one && !pend_one_q[scan_q];
-  assign walk_keep = ctl_rtx_one && !walk_one_q;
-  assign park = rtx_take && offer_q && !walk_one_q && !flush;
+  assign walk_keep  = ctl_rtx_one && !walk_one_q;
 
   // The reclaimer may pass a parked walk once its retransmissions have reached T. Everything it
   // freed was acknowledged, dead or of an earlier incarnation, so such a walk goes on from the
@@ -274,10 +318,12 @@ module sptr_oe_rtx #(
       wire start_here;
       wire park_here;
 
-      assign req_here   = ctl_rtx_valid && req_sess == SESS_ID && !req_hit_walk;
-      assign keep_here  = ctl_rtx_one && pend_q[sess_index] && !pend_one_q[sess_index];
+      assign req_here = ctl_rtx_valid && req_sess == SESS_ID && !req_hit_walk;
+      assign keep_here = ctl_rtx_one && pend_q[sess_index] && !pend_one_q[sess_index];
       assign start_here = start && scan_q == SESS_ID;
-      assign park_here  = park && walk_sess_q == SESS_ID;
+      assign park_here = park && walk_sess_q == SESS_ID;
+      assign pend_next[sess_index] = (closed[sess_index] || start_here) ? 1'b0 :
+          (req_here || park_here) ? 1'b1 : pend_q[sess_index];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -285,20 +331,16 @@ module sptr_oe_rtx #(
           pend_one_q[sess_index] <= 1'b0;
           resume_q[sess_index]   <= 1'b0;
         end else begin
-          if (closed[sess_index] || start_here) begin
-            pend_q[sess_index]   <= 1'b0;
-            resume_q[sess_index] <= 1'b0;
-          end else if (req_here) begin
-            pend_q[sess_index]   <= 1'b1;
+          pend_q[sess_index] <= pend_next[sess_index];
+          if (closed[sess_index] || start_here || req_here) begin
             resume_q[sess_index] <= 1'b0;
           end else if (park_here) begin
-            pend_q[sess_index]   <= 1'b1;
-            resume_q[sess_index] <= 1'b1;
+            resume_q[sess_index] <= !load_q;
           end
           if (req_here && !keep_here) begin
             pend_one_q[sess_index] <= ctl_rtx_one;
           end else if (park_here) begin
-            pend_one_q[sess_index] <= 1'b0;
+            pend_one_q[sess_index] <= walk_one_q;
           end
         end
       end
@@ -309,9 +351,54 @@ module sptr_oe_rtx #(
         end else if (park_here) begin
           pend_limit_q[sess_index] <= walk_limit_q;
         end
-        if (park_here) begin
+        if (take_park && walk_sess_q == SESS_ID) begin
           resume_ptr_q[sess_index]  <= rd_ptr_q;
           resume_word_q[sess_index] <= word_ptr_q;
+        end else if (park_here) begin
+          resume_ptr_q[sess_index]  <= yield_ptr;
+          resume_word_q[sess_index] <= yield_word;
+        end
+      end
+    end
+  endgenerate
+
+  // STARVATION COUNTS
+  // A session counts the message and control gos while it is owed a retransmission: from its
+  // request while the request waits, the walk is parked or walked, and the session is open.
+  // The count starts at one when such a frame was handed over and had not started. The
+  // registered count already holds the go of the cycle before, which txsched relies on.
+  localparam [3:0] GUARD = OE_GUARD_FRAMES;
+
+  wire          higher_go;
+  wire          queued_higher;
+  wire [NS-1:0] owed;
+  wire [NS-1:0] due_next;
+  reg  [   3:0] starve_q      [0:NS-1];
+
+  assign higher_go = sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL);
+  assign queued_higher = frm_queued &&
+      (frm_queued_cls == OE_CLS_MSG || frm_queued_cls == OE_CLS_CTL);
+
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_starve
+      localparam [SESS_AW-1:0] SESS_ID = sess_index;
+      wire       begin_here;
+      wire [3:0] starve_next;
+
+      assign owed[sess_index] = (pend_q[sess_index] || (walk_q && walk_sess_q == SESS_ID)) &&
+          !closed[sess_index];
+      assign begin_here = ctl_rtx_valid && req_sess == SESS_ID && !closed[sess_index];
+      assign starve_next = owed[sess_index] ?
+          ((starve_q[sess_index] == GUARD) ? GUARD : starve_q[sess_index] + {3'd0, higher_go}) :
+          begin_here ? {3'd0, queued_higher} + {3'd0, higher_go} : 4'd0;
+      assign due[sess_index] = starve_q[sess_index] == GUARD;
+      assign due_next[sess_index] = starve_next == GUARD;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          starve_q[sess_index] <= 4'd0;
+        end else begin
+          starve_q[sess_index] <= starve_next;
         end
       end
     end
@@ -349,7 +436,7 @@ module sptr_oe_rtx #(
         walk_one_q   <= ctl_rtx_one;
       end
       load_q <= 1'b1;
-    end else if (walk_closed || late_take || c_bad || c_last || walk_done || (rtx_take && offer_q)) begin
+    end else if (walk_end || yield) begin
       walk_q <= 1'b0;
       load_q <= 1'b0;
     end else if (load_q) begin
@@ -370,39 +457,75 @@ module sptr_oe_rtx #(
     end
   end
 
-  // OFFER
-  // The offer stays unchanged while it is shown. A take or a restart removes it for at least
-  // a cycle, so txsched never sees two offers back to back. An offer that snd_una has passed
-  // meanwhile is withdrawn the same way, and the walk goes on behind it.
-  reg  [31:0] offer_end_q;
-  wire        offer_acked;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] offer_gap;  // only its sign is the comparison
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A turn starts at each start, and its first read is decided by the first segment stage C
+  // keeps. A restart before that leaves the turn undecided.
+  wire walk_next;
+  wire first_next;
 
-  assign offer_gap   = una_q - offer_end_q;
-  assign offer_acked = offer_q && !offer_gap[31];
+  assign walk_next  = start || (walk_q && (req_hit_walk || !(walk_end || yield)));
+  assign first_next = start || (walk_next && first_q && !(c_q && !flush && !yield));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_q <= 1'b0;
-    end else if (flush || rtx_take || offer_acked) begin
-      offer_q <= 1'b0;
-    end else if (c_offer) begin
-      offer_q <= 1'b1;
+      first_q <= 1'b0;
+    end else begin
+      first_q <= first_next;
     end
   end
 
-  always @(posedge clk) begin
-    if (c_offer) begin
-      offer_end_q <= c_end_q;
+  // OFFER
+  // The offer stays unchanged while it is shown. A take or a restart removes it for at least
+  // a cycle, so txsched never sees two offers back to back. An offer that snd_una has passed
+  // is hidden in that same cycle and withdrawn in the next, and the walk goes on behind it.
+  // No take can follow the withdrawal, so its descriptor needs no pin beyond shown_q.
+  reg  [31:0] offer_end_q;
+  reg         offer_past_q;  // snd_una is at or past the offer's end in this cycle
+  wire        offer_acked;
+  wire        offer_load;
+  wire        offer_next;
+  wire [31:0] end_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] past_gap;  // only its sign is the comparison
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign offer_acked = offer_q && offer_past_q;
+  assign offer_load  = c_offer && !flush && !yield;
+  assign offer_next  = (flush || rtx_take || offer_acked || yield) ? 1'b0 : offer_q || c_offer;
+
+  // The flag is registered from next cycle's snd_una. Stage C holds nothing while an offer is
+  // shown, so a cycle without one takes stage C's end, whether or not it is loaded, and the
+  // decision of stage C stays out of the compare.
+  assign end_next    = offer_q ? offer_end_q : c_end_q;
+  assign past_gap    = una_next - end_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q      <= 1'b0;
+      offer_past_q <= 1'b0;
+    end else begin
+      offer_q      <= offer_next;
+      offer_past_q <= !past_gap[31];
     end
+  end
+
+  // Later segments start at or beyond the end of this one, so a walk whose offer reaches the
+  // limit ends at its take instead of parking for a turn that would only read past it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] last_gap;  // only its sign is the comparison
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign last_gap = c_end_q - walk_limit_q;
+
+  always @(posedge clk) begin
+    offer_end_q <= end_next;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_sess_q <= {SESS_AW{1'b0}};
       offer_sess_q <= {SESS_AW{1'b0}};
+      offer_ptr_q  <= {CNT_W{1'b0}};
+      offer_last_q <= 1'b0;
       rtx_len      <= {OE_LEN_W{1'b0}};
       rtx_desc     <= {DESC_AW{1'b0}};
       rtx_start    <= {SBUF_AW{1'b0}};
@@ -410,8 +533,10 @@ module sptr_oe_rtx #(
       rtx_sum      <= 16'd0;
     end else begin
       shown_sess_q <= offer_sess_q;
-      if (c_offer) begin
+      if (offer_load) begin
         offer_sess_q <= walk_sess_q;
+        offer_ptr_q  <= c_ptr_q;
+        offer_last_q <= !last_gap[31];
         rtx_len      <= c_len_q;
         rtx_desc     <= c_ptr_q[DESC_AW-1:0];
         rtx_start    <= word_ptr_q;
@@ -421,15 +546,70 @@ module sptr_oe_rtx #(
     end
   end
 
-  assign rtx_valid = offer_q && !closed[offer_sess_q];
+  // An offer of a walk that is about to step aside is hidden from its first cycle, so that
+  // txsched cannot take it as it is withdrawn.
+  assign rtx_valid = offer_q && !offer_past_q && !closed[offer_sess_q] && !yield_q;
   assign rtx_sess  = sess_port(offer_sess_q);
+  assign rtx_due   = rtx_valid && due[offer_sess_q];
 
-  // The scheduler keeps its starvation count for the class across the gaps between offers.
+  // HOLD BUDGET
+  // A hand-over arms the hold of the next due turn: an RTX take, or a message or control go
+  // that makes a session due. The turn that starts next claims the budget, so turns that
+  // follow one another without a hand-over get none, and restarts of a walk cannot stretch it.
+  // A walk whose own session becomes due claims the go that made it due.
+  localparam [3:0] HOLD_CYCLES = 4'd8;
+
+  reg  [   3:0] arm_left_q;  // cycles left of a hand-over that no turn has claimed
+  reg  [   3:0] turn_left_q;  // cycles left of the hand-over the walk claimed
+  wire [NS-1:0] due_rise;
+  wire          arm;
+  wire          claim_go;
+  wire [   3:0] arm_left_less;
+  wire [   3:0] turn_left_less;
+  wire [   3:0] arm_left_next;
+  wire [   3:0] turn_left_next;
+
+  assign due_rise = due_next & ~due;
+  assign arm = rtx_take || due_rise != {NS{1'b0}};
+  assign claim_go = start || (walk_q && due_rise[walk_sess_q]);
+  assign arm_left_less = (arm_left_q == 4'd0) ? 4'd0 : arm_left_q - 4'd1;
+  assign turn_left_less = (turn_left_q == 4'd0) ? 4'd0 : turn_left_q - 4'd1;
+  assign arm_left_next = arm ? HOLD_CYCLES : start ? 4'd0 : arm_left_less;
+  assign turn_left_next = (arm && claim_go) ? HOLD_CYCLES : start ? arm_left_less : turn_left_less;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rtx_more <= 1'b0;
+      arm_left_q  <= 4'd0;
+      turn_left_q <= 4'd0;
     end else begin
-      rtx_more <= walk_q || (pend_q & ~closed) != {NS{1'b0}};
+      arm_left_q  <= arm_left_next;
+      turn_left_q <= turn_left_next;
+    end
+  end
+
+  // DUE WAIT
+  // Both flags are registered from the next state, so they hold in the first cycle in which a
+  // session is due: a higher go makes it due, and txsched decides nothing in the cycle of a go.
+  // rtx_due_wait needs no offer term, because a walk that is not due hides its offer and a due
+  // walk offers only once its first read is decided.
+  wire [SESS_AW-1:0] walk_sess_next;
+  wire               walk_due_next;
+  wire               pend_due_next;
+  wire               yield_next;
+
+  assign walk_sess_next = start ? scan_q : walk_sess_q;
+  assign walk_due_next = walk_next && due_next[walk_sess_next];
+  assign pend_due_next = (pend_next & due_next) != {NS{1'b0}};
+  assign yield_next = walk_next && !walk_due_next && pend_due_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_q      <= 1'b0;
+      rtx_due_wait <= 1'b0;
+    end else begin
+      yield_q <= yield_next;
+      rtx_due_wait <= (walk_due_next && first_next && turn_left_next != 4'd0) ||
+          (pend_due_next && !walk_due_next && arm_left_next != 4'd0);
     end
   end
 
@@ -484,14 +664,12 @@ module sptr_oe_rtx #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_q     <= 1'b0;
-      withdrawn_q <= 1'b0;
       shown_pin_q <= {PIN_W{1'b0}};
       pin_count_q <= 2'd0;
       pin_old_q   <= {PIN_W{1'b0}};
       pin_new_q   <= {PIN_W{1'b0}};
     end else begin
       shown_q     <= offer_q;
-      withdrawn_q <= offer_acked && !flush && !rtx_take;
       shown_pin_q <= offer_pin;
       pin_count_q <= pin_count_q + {1'b0, pin_push} - {1'b0, pin_pop};
       if (pin_pop) begin

@@ -7,9 +7,11 @@ module sptr_oe_rtx_checker #(
     input logic clk,
     input logic rst_n,
 
-    input logic                    ctl_rtx_valid,
-    input logic [(1<<SESS_AW)-1:0] closed,
-    input logic [(1<<SESS_AW)-1:0] rtx_hold,
+    input logic                     ctl_rtx_valid,
+    input logic [              3:0] ctl_rtx_sess,
+    input logic [ (1<<SESS_AW)-1:0] closed,
+    input logic [(32<<SESS_AW)-1:0] ctl_snd_una,
+    input logic [ (1<<SESS_AW)-1:0] rtx_hold,
 
     input logic                       rtx_fate_rd,
     input logic [SESS_AW+DESC_AW-1:0] rtx_fate_addr,
@@ -23,6 +25,14 @@ module sptr_oe_rtx_checker #(
     input logic [       15:0] rtx_sum,
     input logic               rtx_take,
     input logic               rtx_perr_valid,
+    input logic               rtx_due,
+    input logic               rtx_due_wait,
+
+    input logic       sched_go,
+    input logic [1:0] sched_cls,
+    input logic       sched_spec,
+    input logic       frm_queued,
+    input logic [1:0] frm_queued_cls,
 
     input logic               walk_q,
     input logic [SESS_AW-1:0] walk_sess_q,
@@ -30,10 +40,14 @@ module sptr_oe_rtx_checker #(
     input logic               walk_one_q,
     input logic               load_q,
     input logic               offer_q,
+    input logic               offer_past_q,
     input logic [  DESC_AW:0] rd_ptr_q,
     input logic [  DESC_AW:0] head_now,
     input logic [  DESC_AW:0] res_now,
     input logic               walk_pend,
+    input logic               first_q,
+    input logic               c_q,
+    input logic [ (1<<SESS_AW)-1:0] pend_q,
 
     input logic [ 2*(1<<SESS_AW)-1:0] flight_q,
     input logic                       frm_rtx_done,
@@ -79,6 +93,24 @@ module sptr_oe_rtx_checker #(
   a_offer_below_limit :
   assert property (offer_q && walk_q && !load_q |-> limit_gap[31]);
 
+  // ACKNOWLEDGED OFFERS
+  // An ACK takes effect on snd_una by 8 cycles after its last beat, and the go comes a cycle
+  // after the decision. So no go may carry a segment that snd_una of its session covered in
+  // the cycle of the decision, and the walker's flag compares the offer with snd_una of its
+  // own cycle.
+  logic [31:0] offer_end;
+  logic [31:0] offer_una;
+  logic [31:0] una_gap;
+  assign offer_end = rtx_seq + 32'(rtx_len);
+  assign offer_una = ctl_snd_una[32*rtx_sess[SESS_AW-1:0]+:32];
+  assign una_gap   = offer_una - offer_end;
+  a_take_not_acked :
+  assert property (rtx_take |-> $past(una_gap[31]));
+  a_offer_past_exact :
+  assert property (offer_q |-> offer_past_q == !una_gap[31]);
+  a_no_take_after_ack :
+  assert property (offer_q && offer_past_q |=> !rtx_take);
+
   // WALK
   // The reclaimer is held for the whole walk, the walk reads only resolved descriptors of its
   // own ring, and at most one request waits per session.
@@ -104,8 +136,217 @@ module sptr_oe_rtx_checker #(
   a_perr_ends_walk :
   assert property (rtx_perr_valid |-> !walk_q);
 
-  // FRAMES BETWEEN GO AND T
+  // STARVATION COUNTS
+  // Every count here is kept apart from the walker's own. seen_q counts the higher gos a
+  // session owed a retransmission has seen since it began to wait, leaving out the kinds the
+  // launch order allows: a speculative message, and a go picked while no hold may run for a
+  // due session, either because a due walk passes over segments after the first read of its
+  // turn or because that turn's hold has run out or was never armed. total_q counts every
+  // higher go since the wait began and tells which sessions are due.
+  logic higher_go;
+  logic queued_higher;
+  logic counted_go;
+  logic [NS-1:0] owed;
+  logic [NS-1:0] begin_wait;
+  logic [NS-1:0] due_chk;
+  logic [NS-1:0] due_rise;
+  logic walk_due;
+  logic pend_due;
+  logic pend_due_any;
+  logic due_waits;
+  logic due_waits_any;
+  logic hold_may;
+  logic pass_window;
+  logic free_window;
+  logic free_window_q;
+  logic [4:0] seen_q[NS];
+  logic [4:0] total_q[NS];
+
+  assign higher_go = sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL);
+  assign queued_higher = frm_queued &&
+      (frm_queued_cls == OE_CLS_MSG || frm_queued_cls == OE_CLS_CTL);
+  assign counted_go = higher_go && !(sched_cls == OE_CLS_MSG && sched_spec) && !free_window_q;
+  assign walk_due = walk_q && due_chk[walk_sess_q];
+  assign pend_due = (pend_q & due_chk & ~closed) != '0;
+  assign pend_due_any = (pend_q & due_chk) != '0;
+  assign pass_window = walk_due && !first_q && !rtx_valid;
+  assign free_window = pass_window || (due_waits && !hold_may);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_window_q <= 1'b0;
+    else free_window_q <= free_window;
+  end
+
   genvar sess_index;
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index++) begin : g_starve
+      assign owed[sess_index] = (pend_q[sess_index] || walk_q && walk_sess_q == sess_index) &&
+          !closed[sess_index];
+      assign begin_wait[sess_index] = !owed[sess_index] && ctl_rtx_valid &&
+          ctl_rtx_sess[SESS_AW-1:0] == sess_index && !closed[sess_index];
+      assign due_chk[sess_index] = total_q[sess_index] >= 5'(OE_GUARD_FRAMES);
+      assign due_rise[sess_index] = owed[sess_index] && higher_go &&
+          total_q[sess_index] == 5'(OE_GUARD_FRAMES - 1);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_q[sess_index]  <= '0;
+          total_q[sess_index] <= '0;
+        end else if (begin_wait[sess_index]) begin
+          seen_q[sess_index]  <= 5'(queued_higher) + 5'(counted_go);
+          total_q[sess_index] <= 5'(queued_higher) + 5'(higher_go);
+        end else if (!owed[sess_index]) begin
+          seen_q[sess_index]  <= '0;
+          total_q[sess_index] <= '0;
+        end else begin
+          if (counted_go && seen_q[sess_index] != 5'd31)
+            seen_q[sess_index] <= seen_q[sess_index] + 5'd1;
+          if (higher_go && total_q[sess_index] != 5'd31)
+            total_q[sess_index] <= total_q[sess_index] + 5'd1;
+        end
+      end
+
+      // No ninth counted go while the session waits.
+      a_starve_bound :
+      assert property (counted_go && owed[sess_index] |-> seen_q[sess_index] < 5'(OE_GUARD_FRAMES));
+    end
+  endgenerate
+
+  // The offer's due flag counts every go up to the cycle before.
+  a_due_offer :
+  assert property (rtx_valid |-> rtx_due == due_chk[rtx_sess[SESS_AW-1:0]]);
+  a_due_only_offer :
+  assert property (rtx_due |-> rtx_valid);
+
+  // HOLD OF A DUE TURN
+  // A hand-over arms a hold: an RTX take, or a higher go that brings an owed session to 8. The
+  // next turn to start claims it, and a hand-over in the start cycle counts both for that turn
+  // and for the one after. A walk whose own session becomes due claims that go. The hold may
+  // run while the hand-over behind it is at most 8 cycles old: for a due walk until its first
+  // read is decided, and for a due session that waits with no due walk on.
+  localparam int unsigned HOLD_MAX = 8;
+  longint unsigned cycle_q;
+  longint unsigned spare_cyc_q;  // cycle of the hand-over no turn has claimed
+  longint unsigned turn_cyc_q;  // cycle of the hand-over the walk on claimed
+  longint unsigned turn_cyc_now;
+  logic            walk_was_q;
+  logic            arm_was_q;
+  logic            spare_q;
+  logic            spare_now;
+  logic            turn_q;
+  logic            turn_now;
+  logic            started;
+  logic            arm_chk;
+  logic            walk_hold_may;
+  logic            pend_hold_may;
+
+  assign started = walk_q && !walk_was_q;
+  assign arm_chk = rtx_take || due_rise != '0;
+  assign turn_now = started ? spare_q : turn_q;
+  assign turn_cyc_now = started ? spare_cyc_q : turn_cyc_q;
+  assign spare_now = spare_q && !(started && !arm_was_q);
+  assign walk_hold_may = turn_now && (cycle_q - turn_cyc_now <= HOLD_MAX);
+  assign pend_hold_may = spare_now && (cycle_q - spare_cyc_q <= HOLD_MAX);
+
+  assign due_waits = (walk_due && first_q) || (pend_due && !walk_due);
+  assign due_waits_any = (walk_due && first_q) || (pend_due_any && !walk_due);
+  assign hold_may = walk_due ? first_q && walk_hold_may : pend_hold_may;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q     <= '0;
+      walk_was_q  <= 1'b0;
+      arm_was_q   <= 1'b0;
+      spare_q     <= 1'b0;
+      spare_cyc_q <= '0;
+      turn_q      <= 1'b0;
+      turn_cyc_q  <= '0;
+    end else begin
+      cycle_q    <= cycle_q + 1;
+      walk_was_q <= walk_q;
+      arm_was_q  <= arm_chk;
+      if (arm_chk) begin
+        spare_q     <= 1'b1;
+        spare_cyc_q <= cycle_q;
+      end else begin
+        spare_q <= spare_now;
+      end
+      if (walk_q && due_rise[walk_sess_q]) begin
+        turn_q     <= 1'b1;
+        turn_cyc_q <= cycle_q;
+      end else begin
+        turn_q     <= turn_now;
+        turn_cyc_q <= turn_cyc_now;
+      end
+    end
+  end
+
+  // rtx_due_wait is exactly the hold: up while a due session waits and its hold may run.
+  a_due_shown :
+  assert property (due_waits && hold_may |-> rtx_due_wait);
+  a_due_wait_cause :
+  assert property (rtx_due_wait |-> due_waits_any && hold_may);
+  a_due_wait_no_offer :
+  assert property (rtx_due_wait |-> !rtx_valid);
+
+  // Two bounds that need none of the model above: rtx_due_wait is low from the 9th cycle after
+  // the last RTX take or higher go, and a turn that started with no hand-over since the turn
+  // before holds nothing until one comes.
+  logic [4:0] since_q;
+  logic       handover;
+  logic       handover_q;
+  logic       handover_seen_q;
+  logic       handover_seen_now;
+  logic       turn_handover_q;
+  logic       turn_handover_now;
+
+  assign handover = rtx_take || higher_go;
+  assign handover_seen_now = started ? handover_q : handover_seen_q;
+  assign turn_handover_now = started ? handover_seen_q : turn_handover_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_q         <= 5'd31;
+      handover_q      <= 1'b0;
+      handover_seen_q <= 1'b0;
+      turn_handover_q <= 1'b0;
+    end else begin
+      since_q         <= handover ? 5'd1 : since_q + 5'(since_q != 5'd31);
+      handover_q      <= handover;
+      handover_seen_q <= handover_seen_now || handover;
+      turn_handover_q <= turn_handover_now;
+    end
+  end
+
+  a_due_wait_bounded :
+  assert property (rtx_due_wait |-> since_q <= 5'(HOLD_MAX));
+  a_due_wait_after_handover :
+  assert property (rtx_due_wait |-> handover_seen_now || (walk_q && turn_handover_now));
+
+  // YIELD
+  // No offer of a session that is not due is shown or taken while a due session waits.
+  a_not_due_hidden :
+  assert property (pend_due && walk_q && !walk_due |-> !rtx_valid);
+  a_take_not_due :
+  assert property (rtx_take && !$past(rtx_due) |-> !$past(pend_due || walk_due && first_q));
+
+  // A turn's first read is open from the start of the walk until a read of it reaches stage C
+  // without a restart.
+  logic turn_open_q;
+  logic req_hit_walk;
+
+  assign req_hit_walk = ctl_rtx_valid && walk_q && ctl_rtx_sess[SESS_AW-1:0] == walk_sess_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_open_q <= 1'b0;
+    else if (!walk_q) turn_open_q <= 1'b1;
+    else if (c_q && !req_hit_walk) turn_open_q <= 1'b0;
+  end
+
+  a_first_read :
+  assert property (walk_q |-> first_q == turn_open_q);
+
+  // FRAMES BETWEEN GO AND T
   generate
     for (sess_index = 0; sess_index < NS; sess_index++) begin : g_flight
       logic up;
