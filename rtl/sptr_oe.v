@@ -131,6 +131,9 @@ module sptr_oe #(
   wire [             NS-1:0] ctl_not_closed;
   wire [             NS-1:0] ctl_closed_next;
   wire [          NS*32-1:0] ctl_snd_una;
+  wire                       ctl_una_wr_valid;
+  wire [                3:0] ctl_una_wr_sess;
+  wire [               31:0] ctl_una_wr;
   wire [          NS*16-1:0] ctl_snd_wnd;
   wire [          NS*16-1:0] ctl_peer_mss;
   wire [          NS*32-1:0] ctl_rcv_nxt;
@@ -161,7 +164,6 @@ module sptr_oe #(
   wire [             NS-1:0] rcl_drain;
   wire [ (DESC_AW+1)*NS-1:0] rcl_drain_end;
   wire [             NS-1:0] rtx_hold;
-  wire                       rtx_more;
   wire [                2:0] rtx_pin_valid;
   wire [      RTX_PIN_W-1:0] rtx_pin_addr;
 
@@ -177,6 +179,8 @@ module sptr_oe #(
   wire [        SBUF_AW-1:0] rtx_start;
   wire [               31:0] rtx_seq;
   wire [               15:0] rtx_sum;
+  wire                       rtx_due;
+  wire                       rtx_due_wait;
   wire                       rtx_take;
   // Parity reports of the fate reads, for the parity merge and the session resets.
   wire                       rcl_perr_valid;
@@ -246,6 +250,9 @@ module sptr_oe #(
   wire                       frm_fate_valid;
   wire                       frm_fate_commit;
   wire                       frm_sts_room;
+  wire                       frm_queued;
+  wire [                1:0] frm_queued_cls;
+  wire                       frm_withdrawn;
   wire [          NS*32-1:0] frm_snd_nxt;
   wire                       frm_sent;
   wire [                3:0] frm_sent_sess;
@@ -322,6 +329,8 @@ module sptr_oe #(
   wire                       hrx_ev_valid;
   wire                       host_valid;
   wire [               10:0] host_bytes;
+  wire                       host_due;
+  wire                       host_due_wait;
   wire                       htx_valid;
   wire [               63:0] htx_data;
   wire [                7:0] htx_keep;
@@ -426,8 +435,12 @@ module sptr_oe #(
       .s_host_tlast  (s_host_tlast),
       .host_valid    (host_valid),
       .host_bytes    (host_bytes),
+      .host_due      (host_due),
+      .host_due_wait (host_due_wait),
       .sched_go      (sched_go),
       .sched_cls     (sched_cls),
+      .frm_queued    (frm_queued),
+      .frm_queued_cls(frm_queued_cls),
       .htx_valid     (htx_valid),
       .htx_data      (htx_data),
       .htx_keep      (htx_keep),
@@ -651,11 +664,17 @@ module sptr_oe #(
       .rtx_start        (rtx_start),
       .rtx_seq          (rtx_seq),
       .rtx_sum          (rtx_sum),
-      .rtx_more         (rtx_more),
+      .rtx_due          (rtx_due),
+      .rtx_due_wait     (rtx_due_wait),
       .rtx_take         (rtx_take),
       .host_valid       (host_valid),
       .host_bytes       (host_bytes),
+      .host_due         (host_due),
+      .host_due_wait    (host_due_wait),
       .frm_ready        (frm_ready),
+      .frm_queued       (frm_queued),
+      .frm_queued_cls   (frm_queued_cls),
+      .frm_withdrawn    (frm_withdrawn),
       .frm_msg_open     (frm_msg_open),
       .frm_fate_valid   (frm_fate_valid),
       .frm_fate_commit  (frm_fate_commit),
@@ -705,6 +724,9 @@ module sptr_oe #(
       .frm_fate_valid   (frm_fate_valid),
       .frm_fate_commit  (frm_fate_commit),
       .frm_sts_room     (frm_sts_room),
+      .frm_queued       (frm_queued),
+      .frm_queued_cls   (frm_queued_cls),
+      .frm_withdrawn    (frm_withdrawn),
       .frm_snd_nxt      (frm_snd_nxt),
       .vrd_valid        (vrd_valid),
       .vrd_send         (vrd_send),
@@ -913,16 +935,28 @@ module sptr_oe #(
       .frm_snd_nxt      (frm_snd_nxt),
       .frm_ack_take     (frm_ack_take),
       .frm_ack_sess     (frm_ack_sess),
+      .frm_fate_valid   (frm_fate_valid),
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
+      .frm_cnt_rtx      (frm_cnt_rtx),
+      .frm_cnt_rtx_sess (frm_cnt_rtx_sess),
+      .frm_rtx_perr     (frm_rtx_perr),
+      .frm_rtx_perr_sess(frm_rtx_perr_sess),
       .rtx_take         (rtx_take),
       .rtx_sess         (rtx_sess),
+      .sched_go         (sched_go),
+      .sched_cls        (sched_cls),
+      .sched_kind       (sched_kind),
+      .sched_sess       (sched_sess),
       .ctl_state        (ctl_state),
       .ctl_data_ok      (ctl_data_ok),
       .ctl_send_ok      (ctl_send_ok),
       .ctl_not_closed   (ctl_not_closed),
       .ctl_closed_next  (ctl_closed_next),
       .ctl_snd_una      (ctl_snd_una),
+      .ctl_una_wr_valid (ctl_una_wr_valid),
+      .ctl_una_wr_sess  (ctl_una_wr_sess),
+      .ctl_una_wr       (ctl_una_wr),
       .ctl_snd_wnd      (ctl_snd_wnd),
       .ctl_peer_mss     (ctl_peer_mss),
       .ctl_rcv_nxt      (ctl_rcv_nxt),
@@ -990,6 +1024,9 @@ module sptr_oe #(
       .ctl_rtx_one      (ctl_rtx_one),
       .ctl_state        (ctl_state),
       .ctl_snd_una      (ctl_snd_una),
+      .ctl_una_wr_valid (ctl_una_wr_valid),
+      .ctl_una_wr_sess  (ctl_una_wr_sess),
+      .ctl_una_wr       (ctl_una_wr),
       .frm_res_count    (frm_res_count),
       .rcl_head         (rcl_head),
       .rcl_whead        (rcl_whead),
@@ -1006,11 +1043,16 @@ module sptr_oe #(
       .rtx_start        (rtx_start),
       .rtx_seq          (rtx_seq),
       .rtx_sum          (rtx_sum),
+      .rtx_due          (rtx_due),
+      .rtx_due_wait     (rtx_due_wait),
       .rtx_take         (rtx_take),
+      .sched_go         (sched_go),
+      .sched_cls        (sched_cls),
+      .frm_queued       (frm_queued),
+      .frm_queued_cls   (frm_queued_cls),
       .frm_rtx_done     (frm_rtx_done),
       .frm_rtx_done_sess(frm_rtx_done_sess),
       .rtx_hold         (rtx_hold),
-      .rtx_more         (rtx_more),
       .rtx_pin_valid    (rtx_pin_valid),
       .rtx_pin_addr     (rtx_pin_addr),
       .rtx_perr_valid   (rtx_perr_valid),
