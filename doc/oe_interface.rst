@@ -292,9 +292,8 @@ There are three exceptions to the count:
   it holds nothing back, and the frames of higher classes handed over meanwhile are not counted
   for any retransmission.
 
-While
-``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken and
-queued, and those that resolve without a frame still resolve. A message resolved without a
+While ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken
+and queued, and those that resolve without a frame still resolve. A message resolved without a
 frame is not counted as a frame, and it holds the choice of the next frame for 2 cycles, so a
 run of such messages at the head holds back every frame until it ends.
 

@@ -62,6 +62,9 @@ module                  instantiated in   job
 ``sptr_oe_ctl_rule``    ``sptr_oe_ctl``   stage-2 rules
 ``sptr_oe_ctl_tmr``     ``sptr_oe_ctl``   tick prescaler, RTT estimate, RTO, deadlines,
                                           expiry scan
+``sptr_oe_ctl_ack``     ``sptr_oe_ctl``   age of the ACK number of the frame on the wire
+                                          and of the commit on its way, holds of the ACK
+                                          requests
 ``sptr_oe_ctl_rcl``     ``sptr_oe``       descriptor reclaimer, head and word head per
                                           session
 ``sptr_oe_rtx``         ``sptr_oe``       retransmission walker, one waiting request per
@@ -259,6 +262,11 @@ frame behind it:
   ``DROP_HOST_FULL`` or ``CNT_HOST_TX_DROP``), and frames written after the drop are
   unaffected.
 
+On the transmit side the length word comes back one cycle after its read, and the drop takes
+the frames behind the tail in that cycle. These are the frames whose last beat was taken two
+cycles or more before. A frame whose last beat was taken in the cycle before the drop is not
+behind the tail yet, so it is kept and offered after the frames that were offered already.
+
 hostrx delays rx's beats by two cycles, so that a frame's last beat meets ``rx_host_end``. A
 frame is written at the tail as it arrives, word by word while each word fits beside the words
 held, and is kept only when ``rx_host_commit`` comes and every word fitted. A frame that did
@@ -278,13 +286,34 @@ hosttx reads lengths ahead of the words, one read in flight, so that the next fr
 while the one before it streams. A length goes into a queue of four frames for the word reader
 and into one of two offer registers: ``host_valid`` with ``host_bytes``, and the frame behind
 it. ``host_valid`` falls in the cycle after the HOST go and rises again in the next cycle with
-the frame behind it, and the scheduler keeps its starvation count for the class across that
-gap. On an
+the frame behind it. On an
 empty FIFO a frame is offered four cycles after its last beat is taken. The word reader runs
 ahead into at most one frame that has not been launched, so the first words of a frame are
 queued by its go. ``htx_valid`` is high while a launched frame has a word in the queue, and
 because the reader refills a word per cycle, a launched frame has a beat in every cycle from
 its first to its last.
+
+hosttx also keeps the starvation count of every frame that waits (see Transmit scheduling).
+A frame waits from the cycle after its last beat is taken until its go, and a frame dropped
+as too long or in a dropped run never waits. Frames leave in order, so a frame's count is
+the number of gos of other classes since it began to wait, and we need no counter per frame.
+For each of the last 8 such gos a register holds how many of the frames still waiting had
+begun to wait before that go:
+
+* on a go of another class the registers shift by one, and the newest takes the number of
+  frames waiting in that cycle;
+* on a HOST go every nonzero register loses the frame that left;
+* on a dropped run every register is clamped to the frames still offered. The frames waiting
+  in that cycle are the offered ones (at most one once the go is counted, and the oldest)
+  followed by the dropped ones, so the clamp leaves each register exact. A frame whose last
+  beat was taken in the cycle before begins to wait in the drop's cycle and is added after
+  the clamp;
+* a frame that begins to wait while ``frm_queued`` shows a frame of another class adds one to
+  the newest register, because that frame's go is the newest.
+
+The frame at the head is due when the oldest register is nonzero. ``host_due`` and
+``host_due_wait`` are registered from the next values of the registers and of ``host_valid``,
+so each counts the go of the cycle before.
 
 Transmit scheduling
 -------------------
@@ -294,32 +323,55 @@ in a cycle in which either is high, so it gives at most one go or resolution eve
 cycles. The choice, in order:
 
 #. a resolution of the head without a frame;
-#. a host, retransmission or control frame whose starvation count has reached 8, the lowest
-   class first;
+#. a due host, retransmission or control frame, the lowest class first;
 #. the head message;
 #. a control frame, then a retransmission, then a host frame.
 
+Every frame of a lower class counts the frames of higher classes given their go while it
+waits, up to 8, and a frame whose count is 8 is due. A count starts at one when the framer
+holds a frame of a higher class that has not offered its first beat as the wait begins
+(``frm_queued`` and ``frm_queued_cls``), because that frame leaves after the wait began. Each
+count sits with the unit that holds the frame:
+
+* control: txsched keeps a 4-bit count per request bit, five kinds for each session. A request
+  waits from the cycle it rises until its go and counts message gos. Its count clears while
+  the request is low or masked, so a request that falls and rises again starts afresh.
+* retransmission: the walker counts per session and shows ``rtx_due`` with its offer (see
+  Retransmission walker).
+* host: hosttx counts per frame (see Host FIFOs) and shows ``host_due`` with its offer.
+
+Because txsched decides nothing in the cycle of its go, each due flag it reads already counts
+the go of the cycle before, so no ninth frame of a higher class can slip in.
+
 Control requests are scanned lowest session first, and RST, SYN, FIN, ACK and probe within a
-session. The pick is registered for one cycle and checked again against the live request. A
-request is masked from its go until ctl drops it, so it is never served twice.
+session, and the first due request is taken before the first live one. The pick is registered
+for one cycle and checked again against the live request. A request is masked from its go
+until ctl drops it, so it is never served twice. The due mask of the scan counts the go of its
+own cycle, so the candidate registered in the cycle of a go is already the right one for the
+decision after it.
 
-Each class has a starvation count, which counts the frames of higher classes given their go
-while the class waits. The control count goes up by one for each message go, the
-retransmission count for each message or control go, and the host count for every other go,
-saturating at 8. A class waits while it has a frame to send, offered or not:
+A due frame holds back every other go until it can start. Messages handed over back to back
+would otherwise keep the wire busy for good, and a long retransmission or host frame would
+never leave. This holds too for a due frame too long to queue behind the wire (see the second
+rule of Wire time), which waits until ``wire_left`` is 3 or less, and for one that does not
+fit the head's guard, which waits for the head. Among due frames the lowest class goes first.
+Its frame is not of a higher class for the others, so each of them still sees at most 8
+frames of higher classes before it. A speculative head free to leave still goes before any due
+frame, because its launch cycle is exact.
 
-* control: a request was live in the previous cycle (``ctl_cand_q``);
-* retransmission: the walker shows an offer, or has a walk or a request (``rtx_more``);
-* host: hosttx shows an offer, or it is the cycle after a HOST go, before hosttx offers the
-  frame behind it.
+A due frame without an offer ready holds the choice only for the short time its offer takes
+to show:
 
-A go of the class leaves its count as it is, because every frame of the class still waiting
-has seen the same frames leave, and the count clears only in a cycle in which the class has
-nothing waiting. So the count belongs to the frame of the class that has waited longest, and
-no waiting frame sees more than 8 frames of higher classes given their go ahead of it, except
-for a speculative head free to leave (below). A class at 8 that waits without an offer ready (a
-walk between offers, the two cycles between host frames, a control pick being formed) holds
-back every other go until its offer shows or it stops waiting.
+* ``host_due_wait``, in the cycle after a HOST go when the frame behind it is due;
+* ``rtx_due_wait``, while a due session waits for its turn or the first read of its turn is
+  not yet decided, at most through the 8th cycle after the RTX take or MSG or CTL go that
+  armed the hold;
+* the first cycle of a due ``rtx_valid`` or ``host_valid`` offer, before its wire time is
+  formed;
+* one decision after ctl drops the due control candidate, until the scan registers the next
+  due request.
+
+A class with no due frame holds nothing back.
 
 Retransmissions come from the walker as one offer at a time (``rtx_valid`` and its fields),
 and host frames from hosttx (``host_valid``, ``host_bytes``). Their wire time is formed from a
@@ -328,17 +380,6 @@ drop their offer for at least the cycle after its go. ``rtx_take`` is the go of 
 itself. That go carries the offer's session, length, descriptor, first word and sum on the
 ``sched_*`` fields and its sequence number on ``sched_seq``, which is zero for the other
 classes.
-
-A starvation count that starts while a frame is already in the framer and not yet on the wire
-starts at one, because that frame leaves after the wait began. A starved class whose frame
-fits the head's guard is due, and holds back every other go until it can start (for a frame
-too long to queue behind the wire, see the second rule of Wire time, until ``wire_left`` is 3
-or less). Messages handed over back to back would otherwise keep the wire busy for good, and a
-long retransmission or host frame would never leave. Among due classes the lowest goes first:
-its frame is not of a higher class for the others, so each of them still sees at most eight
-frames of higher classes before it.
-A speculative head free to leave still goes before any due class, because its launch cycle
-is exact and a due class that fitted its guard has had its turn while it waited.
 
 The head is resolved without a frame with its intake outcome when it was refused, with
 DROPPED or PAIRING when its verdict is known and drops or carries another tag, and otherwise,
@@ -361,7 +402,10 @@ with ``B`` the header of 54 bytes plus the length for a message or retransmissio
 control frame and ``host_bytes`` for a host frame. The product is registered and the rounding
 is done where the time is used. ``wire_left`` counts the cycles until the MAC can take the first
 beat of another frame. It is loaded at each go with ``max(wire_left, 2)`` plus the frame's wire
-time less one, and counts down. The count is exact while the MAC keeps to MAC_RATE.
+time less one, and counts down. A frame that the framer withdraws before its first beat
+(``frm_withdrawn``) never uses the wire. It is always the latest go, so txsched keeps the wire
+time of every go and takes it off again in the cycle of the withdrawal, which leaves the count
+where it would stand without that go. The count is exact while the MAC keeps to MAC_RATE.
 
 Three rules use it:
 
@@ -440,15 +484,30 @@ write phase before. A word that fails parity in a byte of the segment marks its 
 bytes past the segment's end are not checked. A retransmission is built like a message from
 ``sched_start``, ``sched_len`` and ``sched_sum``, with the flags ACK and PSH.
 
-A control frame is sent only in the incarnation it was chosen for: an RST while its session
-is CLOSED, every other kind while it is not. A slot remembers whether its session has crossed
-that line since the go, from ``ctl_closed_next`` (CLOSED as the session flops will hold it in
-the next cycle, so a write landing in the cycle of the first beat's load counts). A control
-frame found so before its first beat is loaded is dropped from its slot unsent, once the
-payload fetch has passed the slot. No other go can have been taken behind it, so it also gives
-back its IP identification. txsched's wire-time count still holds the dropped frame, which
-only delays the next frame that waits for the wire. Message and retransmission frames are
-never dropped this way.
+A frame is sent only in the incarnation it was chosen for: an RST while its session is
+CLOSED, every other frame but a host frame while it is not. A slot remembers whether its
+session has stood on the other side of that line in any cycle from its go to the load of its
+first beat. At the go the flag is formed from ``ctl_closed_next`` (CLOSED as the session flops
+will hold it in the next cycle) and from a registered copy of it, which is the session in the
+go's own cycle that txsched's choice in the cycle before did not see. In every later cycle
+``ctl_closed_next`` can set it, so a write landing in the cycle of the first beat's load
+counts, and the flag stops changing once the first beat is loaded.
+
+A frame found so before its first beat is loaded is withdrawn unsent:
+
+* No beat of it is loaded and it takes no ACK number.
+* The payload fetch passes a flagged slot at its next read phase without further reads, and
+  the reads in flight land within two cycles. The slot is freed once the fetch has passed it,
+  at most four cycles after the frame is found at the head.
+* A go needs the head started, so no frame is behind a withdrawn one. Every word in the
+  payload queue is then its own and the queue is emptied as the slot is freed, and the frame
+  gives back its IP identification.
+* ``frm_withdrawn`` pulses with the drop, and txsched takes the withdrawn frame's wire time
+  off its count, so it delays no later frame.
+
+The cycle after the slot is freed stands for the withdrawn frame's ``T`` in the resolver and
+on every unit port. A withdrawal and a last beat are never loaded in one cycle, so the two
+``T`` never meet.
 
 A host frame takes a slot but has no header and reads no payload. It streams the ``htx_*``
 beats into the output register unchanged. Its first beat waits for ``htx_valid``, and from
@@ -473,17 +532,24 @@ is set with the last beat of a message or retransmission frame that does not com
 a host frame in which any beat had ``htx_perr``.
 
 The resolver registers the fate and acts on it in ``T``, or in the cycle of ``sched_res`` for
-a message without a frame:
+a message without a frame. A withdrawn message or retransmission takes the fate CLOSED, and
+a withdrawn control frame does not reach the resolver.
 
 * A message writes the status record, the fate RAM (messages with a descriptor) and the
   resolution count, takes the verdict of a speculative message, and pulses ``frm_cnt_*`` and,
-  for PAIRING and PARITY, ``frm_ev_*``.
-* A committed message and every control frame pulse ``frm_sent`` with ``frm_sent_end``.
+  for PAIRING and PARITY, ``frm_ev_*``. A message frame also raises ``frm_fate_valid``, with
+  ``frm_fate_commit`` for a commit.
+* A committed message and every control frame sent pulse ``frm_sent`` with ``frm_sent_end``.
   ``frm_snd_nxt`` takes ``seq + length`` at the end of ``T`` of a commit, ``seq + 1`` at the
   end of ``T`` of a first FIN and ``ISS + 1`` at the end of ``T`` of a SYN.
-* A retransmission pulses ``frm_rtx_done``, and then either ``frm_cnt_rtx`` or, when it read
-  a word that failed parity, ``frm_rtx_perr``. It writes no status record or fate and leaves
-  ``snd_nxt`` alone.
+* A retransmission pulses ``frm_rtx_done``, and with it ``frm_cnt_rtx`` when it was sent
+  whole, or ``frm_rtx_perr`` when it read a word that failed parity. It writes no status
+  record or fate and leaves ``snd_nxt`` alone.
+
+A withdrawn message therefore resolves as ``sched_res`` resolves a message with CLOSED, with
+its record, verdict take, counter pulse, fate and resolution count, and no commit or event.
+No other record is written in its ``T``, because the message frame is open until then and
+txsched resolves nothing while one is open.
 
 ``frm_cnt_host`` pulses in the cycle in which the MAC takes the last beat of a host frame, so
 CNT_HOST_TX never counts a frame whose end the MAC has not taken.
@@ -493,8 +559,9 @@ Session control
 
 ctl holds every session's TCP variables in flops and changes them through one
 read-modify-write pipeline. The stage-2 rules are the combinational module
-``sptr_oe_ctl_rule``, and the timer unit ``sptr_oe_ctl_tmr`` keeps the RTT estimate, RTO and
-the deadlines. The field positions are in ``sptr_oe_ctl_rec.vh``.
+``sptr_oe_ctl_rule``, the timer unit ``sptr_oe_ctl_tmr`` keeps the RTT estimate, RTO and
+the deadlines, and ``sptr_oe_ctl_ack`` follows the frames that answer owed ACKs. The field
+positions are in ``sptr_oe_ctl_rec.vh``.
 
 ================= ===== ===============================================================
 session field     bits  meaning
@@ -513,8 +580,8 @@ timer generation  4     advanced by every timer command of the session
 timing            1     an RTT measurement is on
 timing start      17    tick stamp of the timed frame's commit
 timing end        32    ``frm_sent_end`` of the timed frame
-Karn              1     a retransmission of the session reached ``T`` since the
-                        measurement began (a flop beside the record)
+Karn              1     a retransmission of the session was offered on the wire since
+                        the measurement began (a flop beside the record)
 RTX open          2     retransmissions between their go and ``T`` (beside the record)
 close pending     1     close taken, the FIN waits for the launch queue
 FIN sent          1     the first FIN since the open has been committed
@@ -548,20 +615,23 @@ stage 1 reads an event issued two cycles earlier from the write register. Segmen
 held off or reordered, and they arrive at least 7 cycles apart because a segment frame has at
 least 7 beats.
 
-Commits wait in a one-entry holding register with ``frm_sent_end``. A commit whose
-``frm_sent`` comes one cycle before a segment of its session is processed after that segment,
-which changes nothing because the frame carried the older ``rcv_nxt`` and took it before the
-segment owed anything. Commands wait in csr, and ``cmd_ready`` is the arbiter's grant. A
-command taken in cycle ``c`` shows from ``c + 3``. A ``sess_rst`` pulse sets a pending flag of
-its session, and the lowest pending session issues as a command with the internal code 0. The
-ACK field of a segment is judged against ``frm_snd_nxt`` as sampled in stage 1 at ``t + 4``.
+A commit is the ``frm_sent`` of a message or control frame, or the ``frm_cnt_rtx`` of a
+retransmission that left sent, whose ACK number ``frm_sent_ack`` shows in that cycle too. A
+retransmission that read a bad word or was withdrawn has no commit. Commits wait in a one-entry
+holding register with ``frm_sent_end``. A commit that comes one cycle before a segment of its
+session is processed after that segment, which changes nothing because the frame carried the
+older ``rcv_nxt`` and took it before the segment owed anything. Commands wait in csr, and
+``cmd_ready`` is the arbiter's grant. A command taken in cycle ``c`` shows from ``c + 3``. A
+``sess_rst`` pulse sets a pending flag of its session, and the lowest pending session issues as
+a command with the internal code 0. The ACK field of a segment is judged against
+``frm_snd_nxt`` as sampled in stage 1 at ``t + 4``.
 
-The arbiter also follows the age of each frame's ACK number. Frames take their ACK numbers one
-at a time, so one flag is set at ``frm_ack_take`` for the frame on the wire and cleared by any
-write of its session that owes an ACK (a segment whose rules owe one at once or delayed),
-including a write landing in the cycle of the take itself. At ``frm_sent`` the flag moves to
-the holding register, which is cleared the same way until its commit issues, and a write
-landing in the issue cycle counts too, because stage 1 reads it. Stage 2 gets the flag as
+``sptr_oe_ctl_ack`` follows the age of each frame's ACK number. Frames take their ACK numbers
+one at a time, so one flag is set at ``frm_ack_take`` for the frame on the wire and cleared by
+any write of its session that owes an ACK (a segment whose rules owe one at once or delayed),
+including a write landing in the cycle of the take itself. At the commit the flag moves to a
+copy beside the holding register, which is cleared the same way until its commit issues, and a
+write landing in the issue cycle counts too, because stage 1 reads it. Stage 2 gets the flag as
 ``p2_fresh``.
 
 The segment stage forms ``seq + len``, ``seq + 1``, ``seq + len + 1`` and registers the
@@ -617,12 +687,12 @@ Commits.
   FIN sent and moves ESTABLISHED to FIN_WAIT_1 or CLOSE_WAIT to LAST_ACK, and every FIN clears
   the close and FIN-again flags and starts a stopped timer. A FIN sent again drops the
   measurement. An RST clears the RST request, a probe the probe request.
-* Every commit but the SYN clears an owed ACK when the frame carried the current ``rcv_nxt``
-  and took it after the last segment that owed an ACK was written (``p2_fresh``). A frame
-  already on the wire when an ACK became owed at once carries the same ``rcv_nxt`` but does not
-  answer the segment, so it leaves the ACK owed. When the frame carried an older ``rcv_nxt``,
-  or took it too early, while the request was up, the request falls for at least one cycle
-  and rises again, so the scheduler's mask clears and the ACK is sent anew.
+* A retransmission changes nothing but the owed ACK.
+* Every commit but the SYN, a retransmission's included, clears an owed ACK when the frame
+  carried the current ``rcv_nxt`` and took it after the last segment that owed an ACK was
+  written (``p2_fresh``). A frame already on the wire when an ACK became owed at once carries
+  the same ``rcv_nxt`` but does not answer the segment, so it leaves the ACK owed. A frame that
+  ends unsent has no commit and answers nothing.
 
 Commands.
 
@@ -653,27 +723,67 @@ until its commit or the next open.
 
 Karn's rule is applied to the frames that are actually sent again, not to the expiry or the
 third duplicate that asks for them, because a walk can wait thousands of cycles for the wire
-and may find everything acknowledged by then. Retransmissions do not pass through the
-pipeline, so ``frm_rtx_done`` sets the session's Karn flag at their ``T``, and the next
-message commit that starts a measurement clears it in stage 2. A retransmission reaching
-``T`` in that same cycle left after the commit, and the flag stays set for it. A commit
-reaches stage 2 at most 6 cycles after its ``frm_sent``, and the next frame reaches ``T`` 7
-cycles after it at the earliest, so a flag set before stage 2 always belongs to an earlier
-frame. Two bits per session also count the retransmissions between their go (``rtx_take``
-with ``rtx_sess``) and ``T``, and an ACK read in stage 1 while one is open gives no sample,
-because that frame is already leaving.
+and may find everything acknowledged by then. A retransmission that read a bad word and ended
+with a bad FCS has no commit, so the ``T`` of every one that was offered (``frm_cnt_rtx`` or
+``frm_rtx_perr``) sets the session's Karn flag directly, and the next message commit that
+starts a measurement clears it in stage 2. A retransmission withdrawn before its first beat
+never left and sets nothing. A retransmission reaching ``T`` in the cycle of that stage 2 left
+after the commit, and the flag stays set for it. A commit reaches stage 2 at most 6 cycles
+after its ``T``, and the next frame reaches ``T`` 7 cycles after it at the earliest, so a flag
+set before stage 2 always belongs to an earlier frame. Two bits per session also count the
+retransmissions between their go (``rtx_take`` with ``rtx_sess``) and ``T`` (``frm_rtx_done``,
+withdrawn ones included), and an ACK read in stage 1 while one is open gives no sample, because
+that frame is already leaving.
 
 Deadlines of owed ACKs are 16-bit cycle stamps compared for equality. A delayed ACK gets a
 deadline ``ACK_DELAY`` cycles (2 at least) after its stage 2, and a later segment leaves a
 deadline that is already set alone. An ACK owed at once gets a deadline two cycles after stage
-2. ``ctl_req_ack`` rises in the cycle after the deadline, so at ``t + 8`` for an ACK owed at
-once.
+2, unless its request is already up. A passed deadline sets a due flag, and ``ctl_req_ack``
+rises in the cycle after the deadline, so at ``t + 8`` for an ACK owed at once, unless a hold
+keeps it down (see Requests). A new deadline never clears the due flag, because a deadline met
+after stage 1 read the flag has already raised the request. The flag is cleared only with the
+owed ACK.
 
 Every kept frame gets one delivery command in segment order, with ``dlv_len`` zero when its
 bytes are not taken. ``dlv_from`` is ``seg_data`` plus the bytes already below ``rcv_nxt``.
 
 Requests
 ~~~~~~~~
+
+txsched masks a request from its go until it falls, so every rise of ``ctl_req_ack`` is
+served by a new pure ACK. The request is the owed ACK with its deadline passed, unless
+``sptr_oe_ctl_ack`` holds it for a frame that answers it. There are two holds:
+
+* A pure ACK of the session, from its go (``sched_go`` of class CTL, kind ACK) until its
+  commit lands. It takes its ACK number at its first beat, so it answers every ACK owed before
+  that beat, even one owed after a frame ahead of it answered the first. The request falls in
+  the cycle after the go, which also clears txsched's mask. If an ACK became owed after the
+  take, the commit is stale and leaves the ACK owed, and the request rises as the commit lands,
+  by ``T + 8``. A pure ACK withdrawn unsent has no commit, and its hold ends when its session
+  shows CLOSED.
+* A message, control or retransmission frame of the session whose ACK number is fresh (as
+  ``p2_fresh`` above), from its first beat until its commit lands, whether the request was up
+  or down at that beat. The frame carries every ACK owed, so a deadline that passes meanwhile
+  raises nothing and the commit clears the ACK. A write that owes a newer ACK ends the hold. A
+  frame that reaches ``T`` unsent ends it at ``T``, and the request then rises in the next
+  cycle if the deadline has passed. That is a message frame with ``frm_fate_valid`` and no
+  ``frm_sent`` (LATE, DROPPED or PARITY) or a retransmission with ``frm_rtx_done`` and no
+  ``frm_cnt_rtx`` (a bad word).
+
+The frame hold starts in the cycle of ``frm_ack_take`` itself. It is formed combinationally
+from the take and the write register for that cycle, and from the registered entry after it.
+The framer accepts a second go from the cycle its head offers the first beat, and txsched
+picks in that cycle from the live request, so a request still up there would give a pure ACK
+its go in the next cycle, behind a frame that already answers the ACK. A request that was up at
+the take falls in that cycle. If the frame then ends unsent, the request rises again after its
+``T`` and its starvation count starts afresh, which is where the wait begins in the interface
+specification (Launch order).
+
+The first beat and ``T`` of one frame come before the first beat of the next, so one entry
+follows the frame on the wire, and its commit is followed through the holding register, stage 2
+and the write register. The pure-ACK hold is a flag per session, set by the go and cleared when
+a pure-ACK commit of the session lands. A second pure ACK of the session cannot go while the
+first holds the request.
 
 ``ctl_req_rst`` and ``ctl_req_probe`` are their flags. ``ctl_req_fin`` is up while close is
 pending and ``txin_busy`` of the session is low, and while the FIN is owed again and no walk
@@ -786,11 +896,82 @@ A request for the session being walked restarts that walk from the reclaimer's h
 one-segment request that meets an expiry's request or walk of its session keeps that limit and
 only restarts the walk from the head, whose first segment is the oldest unacknowledged one,
 so a third duplicate ACK never cuts an expiry's walk short. Whenever
-no walk is on, a rotating priority pick starts the first waiting session that is not CLOSED,
-counting from the session after the last one started. One walk reads at a time, and after
+no walk is on, a rotating priority pick starts a waiting session that is not CLOSED, counting
+from the session after the last one started. It takes the first due session (see below) if
+there is one, and otherwise the first waiting one. One walk reads at a time, and after
 each offer taken it steps aside: its read and word pointers are kept, and the session waits
 again behind the others. So every session with an expiry gets its first segment out in turn,
 rather than after every other session's whole walk.
+
+Each session has a starvation count of 4 bits. A session is owed a retransmission while its
+request waits, its walk is parked or on, and it is not CLOSED. A request that finds the
+session not owed starts the count at one when ``frm_queued`` shows a message or control frame
+handed over and not started, and at zero otherwise. While the session is owed, every
+``sched_go`` of class MSG or CTL adds one, up to 8, and the count clears in the first cycle in
+which it is not owed. A take does not clear it, because the rest of the walk has waited as
+long. A go in the request's own cycle is counted as well. A session is due at 8. The
+registered count already holds the go of the cycle before, which is what txsched needs,
+because it decides nothing in the cycle of a go.
+
+A walk of a session that is not due steps aside as soon as a due session waits. It parks as
+after a take, but its kept place is the oldest segment not yet decided: the offered one, the
+one in stage C unless that one is passed over, the one in stage D, or the read pointer. That
+segment is read again when the walk resumes. A restart or an end in the same cycle goes
+first, and a walk whose request is restarted steps aside in the next cycle. We hide the
+offer of such a walk from ``rtx_valid`` from the first cycle the yield is pending, so that
+txsched cannot take an offer as it is withdrawn. The flag behind this (``yield_q``) is
+registered from the next state, so it is up in the first cycle a session is due. Because a
+session only becomes due through a go, and txsched decides nothing in that cycle, no take of
+a walk that is not due can meet its yield.
+
+``rtx_due`` is high with ``rtx_valid`` when the offer's session is due. ``rtx_due_wait`` is
+the hold of a due turn. It is registered from the next state and is high while a due session
+waits and the walk on, if any, is not due, or while a due walk has not decided the first read
+of its turn, in both cases only while the hand-over behind the turn leaves it time. It is
+never high while an offer is shown.
+
+A hand-over arms the hold. It is either an RTX take or a go of class MSG or CTL that brings a
+session to 8, and it gives the next due turn the cycles up to and including the 8th after it.
+Two 4-bit down counters keep this time. ``arm_left_q`` holds what is left of the latest
+hand-over that no turn has claimed, and it covers a due session that waits for its turn. A
+start claims it into ``turn_left_q``, which covers the first read of the walk on. A walk
+whose own session becomes due claims the go that made it due, and a hand-over in the cycle of
+a start counts both for the turn that starts and for the next one. So ``rtx_due_wait`` is
+low from the 9th cycle after the last RTX take or higher go, whatever the walk does, and:
+
+* a turn that starts after a hand-over holds the other classes until its first read is
+  decided, with the times in the table below;
+* a turn that follows the one before without a hand-over between them, because that turn's
+  first read ended its walk or it had nothing to read, finds the time claimed and holds
+  nothing;
+* requests for the walked session that restart the walk before its first read is decided
+  (each adds up to 4 cycles) cannot stretch the hold past the 8th cycle, and the walk then
+  goes on without one.
+
+Once a due walk has decided its first read and passes over acknowledged segments, neither
+flag is up, so that walk holds nothing back, and another due session waits behind it without
+a hold until the walk offers, parks or ends. The specification leaves the frames handed over
+while no hold runs for a due session out of every retransmission's count. The walker counts
+them all the same, so a session that waits meanwhile can be due before the specification's
+count reaches 8. The times from the cycle a session becomes due are:
+
+=============================================================== =====
+step                                                            cycle
+=============================================================== =====
+a go of class MSG or CTL brings the count to 8                  −1
+``yield_q`` and ``rtx_due_wait`` are high, the walk steps aside 0
+the due session starts                                          1
+its pointers are loaded (a resumed walk skips this)             2
+its first read is issued                                        3
+the fate word is in stage D                                     4
+the first read is decided                                       5
+=============================================================== =====
+
+So the first read of a due turn is decided 6 cycles after the go that made the session due,
+or 5 cycles after the take that freed the walker, and its offer shows in the cycle after.
+The time can run out before the decision after restarts, or when a turn starts late in its
+time, for example when it claims a go that made its session due while another due walk read
+on and that walk ended a few cycles later.
 
 A new walk loads its read pointer from ``rcl_head`` and its word pointer from ``rcl_whead`` in
 the cycle after it starts. The two change together, so the pair is consistent in any cycle. A
@@ -800,9 +981,10 @@ so the walk then loads from the head instead, before the ring can wrap onto the 
 stopped. The walk reads one descriptor per cycle while the pointer is short of
 ``frm_res_count``. The fate word comes back
 in the next cycle, where the segment's end and the comparison of its sequence number with the
-limit are formed, and is decided in the cycle after that against ``snd_una`` (registered from
-the session view). A descriptor is of an earlier incarnation while ``rcl_drain`` is high and it
-lies below ``rcl_drain_end`` by 1 to 2\ :sup:`DESC_AW`, which is formed with the fate word:
+limit are formed, and is decided in the cycle after that against ``snd_una`` as the session
+shows it in that cycle. A descriptor is of an earlier incarnation while ``rcl_drain`` is high
+and it lies below ``rcl_drain_end`` by 1 to 2\ :sup:`DESC_AW`, which is formed with the fate
+word:
 
 =================================================== ==============================================
 fate                                                action
@@ -816,12 +998,26 @@ sent and starting at or beyond the limit            the walk ends
 
 An offer or an end discards the read behind it, and the read pointer goes back to the
 descriptor after the offered one. At ``rtx_take`` the walk steps aside as above, or ends when
-the request had the one-segment flag. It also ends when the pointer reaches
+the request had the one-segment flag or the segment taken ends at or beyond the limit, since
+every later segment starts beyond it. It also ends when the pointer reaches
 ``frm_res_count`` with no read in flight, and is abandoned when the session becomes CLOSED.
 Passing over costs one cycle per descriptor, and an offer shows three cycles after its read.
-An offer that ``snd_una`` passes before its go is withdrawn, and the walk goes on behind it.
-When txsched took the offer in the cycle it was withdrawn, the segment is sent all the same,
-and a one-segment walk ends there.
+
+The walker's view of ``snd_una`` is registered one cycle ahead. ctl's write register lands in
+the session flops at the end of its cycle, and ctl passes it on as ``ctl_una_wr_valid``,
+``ctl_una_wr_sess`` and ``ctl_una_wr``. When it writes the walked session, ``una_q`` is
+registered from ``ctl_una_wr``, and otherwise from ``ctl_snd_una``, so from the cycle after a
+walk starts it equals ``ctl_snd_una`` of the walked session. ``offer_past_q`` is registered the
+same way from the offer's end (stage C's end in a cycle without an offer, since an offer can
+only load from there) and is high while ``snd_una`` is at or past that end. ``rtx_valid`` is low in every such cycle, and the
+offer is withdrawn in the next one while the walk goes on behind it. txsched decides a go one
+cycle before it, and an ACK whose last beat is at ``t`` shows on ``snd_una`` by ``t + 8``. So a
+go from ``t + 9`` on never carries a segment that the ACK covered, which is the hand-over rule
+of the specification's Retransmission section. A go before that may still carry it. No take can
+follow a withdrawal, so the pins of the offered descriptor and of the one shown in the cycle
+before are enough. We take ctl's write register rather than compare ``ctl_snd_una`` in the
+cycle of the decision, because that compare would put a 16:1 multiplexer and a 32-bit
+subtraction in front of txsched's pick.
 
 ``rtx_hold`` goes to ctl, which raises a FIN owed again only once it falls. It is high for a
 session while its request waits or its walk is parked, while it is walked, and while one of its
@@ -1035,8 +1231,8 @@ signal                width                   from → to     meaning
 ctl session view
 ~~~~~~~~~~~~~~~~
 
-Every output but ``ctl_closed_next`` comes straight from the session flops and shows a
-segment from ``t + 7``.
+Every output but ``ctl_closed_next`` and ``ctl_una_wr_*`` comes straight from the session
+flops and shows a segment from ``t + 7``.
 
 ====================== ============ ================ =============================================
 signal                 width        to               meaning
@@ -1052,10 +1248,15 @@ signal                 width        to               meaning
 ``ctl_state``          NS × 4       csr              state code
 ``ctl_snd_una``        NS × 32      txsched, txfrm,
                                     csr, reclaimer
+``ctl_una_wr_valid``   1            walker           ctl's write lands in the session flops in
+                                                     this cycle
+``ctl_una_wr_sess``    4            walker           its session
+``ctl_una_wr``         32           walker           the written record's ``snd_una``
 ``ctl_snd_wnd``        NS × 16      txsched, csr     the peer's window
 ``ctl_peer_mss``       NS × 16      txsched, csr
 ``ctl_rcv_nxt``        NS × 32      txfrm, csr       ACK number for frames
-``ctl_req_ack``        NS           txsched          an ACK is owed and its deadline has passed
+``ctl_req_ack``        NS           txsched          an ACK is owed, its deadline has passed,
+                                                     and no frame that answers it holds it
 ``ctl_req_syn``        NS           txsched          SYN request raised and the session in
                                                      SYN_SENT
 ``ctl_req_fin``        NS           txsched          FIN owed (see Requests)
@@ -1099,7 +1300,9 @@ signal                width                  from → to      meaning
 ``rtx_due_wait``      1                      rtx → txsched  registered: a session with a count of 8
                                                             waits for its turn, or its turn has
                                                             started and its first read is not yet
-                                                            decided; low while an offer is shown
+                                                            decided, and the hand-over that armed
+                                                            the hold is at most 8 cycles old; low
+                                                            while an offer is shown
 ``rtx_pin_valid``     3                      rtx → rcl      the descriptors the reclaimer must keep
 ``rtx_pin_addr``      3 × (SESS_AW +         rtx → rcl      their ``{session, descriptor}`` addresses
                       DESC_AW)
@@ -1160,6 +1363,8 @@ signal                 width    direction     meaning
 ``frm_queued``         1        from txfrm    a frame handed over has not offered its first
                                               beat (at most one such frame is held)
 ``frm_queued_cls``     2        from txfrm    its class
+``frm_withdrawn``      1        from txfrm    the head frame, not started, is withdrawn in this
+                                              cycle; it is always the latest go
 ``frm_snd_nxt``        NS × 32  from txfrm    ``snd_nxt`` per session, from ``T + 1``
 ====================== ======== ============= ====================================================
 
@@ -1171,25 +1376,44 @@ offered frame has a starvation count of 8, counting every go up to the cycle bef
 ``host_due_wait`` (1, registered: the frame behind a HOST go has a count of 8 and is not yet
 offered), and takes ``frm_queued`` and ``frm_queued_cls`` for its counts.
 
-txfrm to ctl: commits
-~~~~~~~~~~~~~~~~~~~~~
+txfrm and txsched to ctl: commits and goes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-====================== ======== ==============================================================
-signal                 width    meaning
-====================== ======== ==============================================================
-``frm_sent``           1        in ``T`` of every committed message frame and of every control
-                                frame, SYN included, never of a retransmission or host frame
-``frm_sent_sess``      4
-``frm_sent_cls``       2        MSG or CTL
-``frm_sent_kind``      3        control kind, for CTL only
-``frm_sent_ack``       32       the ACK number the frame carried
-``frm_sent_end``       32       the sequence number after the frame: ``seq + length`` of a
-                                message, ``seq + 1`` of a first FIN, ``ISS + 1`` of a SYN,
-                                otherwise the session's ``frm_snd_nxt``
-``frm_ack_take``       1        in the cycle the first beat of any frame but a host frame is
-                                offered, when the frame takes ``ctl_rcv_nxt``
-``frm_ack_sess``       4        its session
-====================== ======== ==============================================================
+====================== ======== ======== =====================================================
+signal                 width    from     meaning
+====================== ======== ======== =====================================================
+``frm_sent``           1        txfrm    in ``T`` of every committed message frame and of every
+                                         control frame, SYN included, never of a
+                                         retransmission or host frame
+``frm_sent_sess``      4        txfrm
+``frm_sent_cls``       2        txfrm    MSG or CTL
+``frm_sent_kind``      3        txfrm    control kind, for CTL only
+``frm_sent_ack``       32       txfrm    the ACK number the frame carried, in ``T`` of every
+                                         frame, retransmissions included
+``frm_sent_end``       32       txfrm    the sequence number after the frame: ``seq + length``
+                                         of a message, ``seq + 1`` of a first FIN, ``ISS + 1``
+                                         of a SYN, otherwise the session's ``frm_snd_nxt``
+``frm_ack_take``       1        txfrm    in the cycle the first beat of any frame but a host
+                                         frame is offered, when the frame takes
+                                         ``ctl_rcv_nxt``
+``frm_ack_sess``       4        txfrm    its session
+``frm_fate_valid``     1        txfrm    in ``T`` of a message frame, sent or not
+``frm_cnt_rtx``        1        txfrm    in ``T`` of a retransmission sent whole, with
+                                         ``frm_cnt_rtx_sess`` (4)
+``frm_rtx_perr``       1        txfrm    in ``T`` of a retransmission that read a bad word,
+                                         with ``frm_rtx_perr_sess`` (4)
+``frm_rtx_done``       1        txfrm    at ``T`` of every retransmission, withdrawn ones
+                                         included, with ``frm_rtx_done_sess`` (4)
+``sched_go``           1        txsched  every go
+``sched_cls``          2        txsched  its class
+``sched_kind``         3        txsched  its control kind
+``sched_sess``         4        txsched  its session
+====================== ======== ======== =====================================================
+
+ctl takes ``frm_sent`` and ``frm_cnt_rtx`` alike as commits. They never come in one cycle and
+are at least 7 cycles apart, because each is the ``T`` of a frame of at least 7 beats. ctl
+also takes ``rtx_take`` and ``rtx_sess`` from txsched for the retransmissions between their go
+and ``T``.
 
 txfrm to the top: parity
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1288,8 +1512,8 @@ txsched relies on txfrm:
   shows the commit from ``T + 1``. Were it later, the committed length would be counted twice
   and a message could be refused with WINDOW wrongly.
 * ``frm_ready`` and ``frm_sts_room`` count a go from the cycle after it.
-* ``vrd_take`` comes in ``T`` for a message frame and in the cycle of ``sched_res`` for a
-  message without a frame.
+* ``vrd_take`` comes in ``T`` for a message frame, withdrawn or not, and in the cycle of
+  ``sched_res`` for a message without a frame.
 * At most two message frames are open, and they resolve in launch order. txsched keeps its
   own list of them and ORs ``frm_msg_open`` in.
 * ``sched_go`` in cycle ``G`` gives a first beat at ``G + 2`` when no frame is held, and in
@@ -1307,19 +1531,24 @@ txfrm relies on txsched and txin:
 txfrm relies on hosttx: after the first beat of a host frame is taken, ``htx_valid`` is high
 in every cycle until the last beat is taken.
 
-txfrm relies on ctl for ``ctl_closed_next``: a control request is up only in a state that its
-kind belongs to, an RST in CLOSED and every other kind outside it, so a control frame that
-finds its session on the other side was overtaken by a close or an open.
+txfrm relies on ctl, txsched and the walker for the incarnation of a frame: a control request
+is up only in a state that its kind belongs to, an RST in CLOSED and every other kind outside
+it, a message goes only in ESTABLISHED or CLOSE_WAIT, and an offer of the walker shows only
+while its session is not CLOSED, each as the session flops stand in the cycle before the go.
+So a frame that finds its session on the other side from its go on was overtaken by a close
+or an open.
 
 txsched relies on the walker and hosttx: an offer keeps its fields while it is shown, and is
 withdrawn for at least the cycle after its go. ``rtx_due`` and ``host_due`` count the go given
 in the cycle before, so the decision after a go sees it. ``rtx_due_wait`` and
 ``host_due_wait`` rise in the cycle after the go that leaves a due frame without an offer, and
-each stays high for a bounded time: the walker's first read of a turn is decided within 8
-cycles of the go, and hosttx offers the frame behind a HOST go two cycles after the go.
+each stays high for a bounded time: the walker drops ``rtx_due_wait`` by the 9th cycle after
+the last RTX take or go of class MSG or CTL, and hosttx offers the frame behind a HOST go two
+cycles after the go.
 
 The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
-aborted frames included, in go order, and on the reclaimer to keep every pinned descriptor.
+aborted and withdrawn frames included, in go order, because it holds the reclaimer off the
+session until then. It relies on the reclaimer to keep every pinned descriptor.
 
 The reclaimer relies on txin: while the session's free descriptor count is full, its word
 tail is the first word of the next descriptor.
@@ -1331,14 +1560,12 @@ txin relies on ctl for the stale flag: after the first beat of a message it acce
 session shows a later open only once ``ctl_not_closed`` has been low for at least one cycle,
 because an open is taken only in CLOSED and the session flops hold each write for a cycle.
 
-The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
-aborted frames included, because it holds the reclaimer off the session until then.
-
 ctl relies on txfrm and rx:
 
-* ``frm_sent`` comes for every committed message frame and every control frame, SYN
-  included, and two pulses are at least 7 cycles apart, because ctl's holding register has
-  one entry.
+* ``frm_sent`` comes for every committed message frame and every control frame sent, SYN
+  included, and ``frm_cnt_rtx`` for every retransmission sent whole. No two of these pulses
+  are less than 7 cycles apart, because ctl's holding register has one entry, and
+  ``frm_sent_ack`` holds a retransmission's ACK number in the cycle of its ``frm_cnt_rtx``.
 * ``frm_ack_take`` of a frame comes after the ``frm_sent`` of the frame before it and before
   its own, because frames take their ACK numbers in wire order.
 * Segment events are at least 7 cycles apart.
