@@ -127,6 +127,10 @@ typedef struct {
     uint64_t prev_lo;       /* earliest expiry of the timer an ACK restarted or stopped */
     uint64_t prev_until;    /* that expiry could still come before the ACK took effect */
     int prev_sampled;       /* that ACK gave an RTT sample, which sets RTO after the expiry */
+    int prev_sample_doubt;  /* that sample may not have been taken */
+    int resend_stopped;     /* a resend seen while an ACK had stopped the timer */
+    int prev_owed;          /* the walk of a counted expiry that an ACK overtook may still come */
+    uint64_t prev_owed_since;
     int rto_lo;
     int rto_hi;
     double srtt_lo, srtt_hi, var_lo, var_hi;
@@ -142,6 +146,10 @@ typedef struct {
     uint32_t owed_limit;
     uint64_t owed_since;
     int timing_doubt;       /* the timed segment may have been sent again */
+    int alt;                /* timing read with an ACK and a commit in the other order: 1 none, 2 */
+    uint32_t alt_end;
+    uint64_t alt_start;
+    uint64_t timing_ended;  /* last beat of the ACK that ended the last measurement */
     uint64_t rst_since;     /* a retry reset owes its RST from here */
     uint64_t parity_from;   /* a parity error made then may reset the session from here */
     int rx_parity;          /* its next m_rx packet carries a parity error */
@@ -152,7 +160,8 @@ typedef struct {
     int fast_allowed;
     uint32_t fast_end;      /* end of the segment last taken as a fast retransmission */
     uint64_t fast_launch;
-    uint64_t fast_grace;    /* an ACK advanced snd_una: a fast retransmission may start until */
+    int fast_expiry;        /* that frame may have begun the walk of an expiry, counted at most */
+    uint64_t fast_grace;    /* an ACK advanced snd_una: a fast retransmission may be handed over until */
     uint32_t rtx_end;       /* end of the last data segment sent again */
     int walk_known;         /* the walk began with a frame known to start it */
     int saved;              /* estimates before a sample that the frame on m_mac may void */
@@ -204,6 +213,7 @@ typedef struct {
     int frame_outcome;
     int parity;             /* its send buffer word fails parity when read */
     int stuck;              /* its descriptor failed parity: its words are never freed */
+    uint64_t closed_by;     /* its session reached CLOSED before its frame was seen, or NEVER */
     uint32_t seq;
 
     int resolved;
@@ -211,6 +221,7 @@ typedef struct {
     uint64_t record_cycle;
     uint64_t acked_cycle;   /* first ACK covering the segment arrived */
     uint64_t maybe_acked;   /* first ACK that may have covered it, in a segment kept or not */
+    uint64_t rtx_hold;      /* last beat of its latest resend */
 } message_t;
 
 typedef struct {
@@ -329,6 +340,9 @@ static struct {
     uint8_t tx_frame[OE_FRAME_MAX + 16];
     int tx_length;
     uint64_t tx_offered_first;
+    uint64_t tx_before_first;   /* first beat of the frame before */
+    int tx_before_bytes;
+    int tx_last_bytes;          /* of the last frame ended on m_mac */
     int tx_overflow;
     uint8_t other_frame[OE_FRAME_MAX + 16];
     int other_length;
@@ -586,9 +600,18 @@ void sptr_oe_set_host_fifo(int host_aw)
     oe.host_words = 1 << (host_aw < 1 ? 1 : host_aw > 16 ? 16 : host_aw);
 }
 
-/* The session leaves for CLOSED: its timers stop */
+/* The session leaves for CLOSED: its timers stop, and a frame of a message still waiting may
+   start only until the change has taken effect */
 static void close_session(session_t *s)
 {
+    int index = (int)(s - oe.session), i;
+
+    for (i = oe.record_next; i < oe.message_count; i++) {
+        message_t *m = &oe.messages[i];
+
+        if (m->session == index && !m->resolved && !m->has_frame && m->closed_by == NEVER)
+            m->closed_by = oe.cycle;
+    }
     s->closed_at = oe.cycle;
     s->timer = TM_OFF;
     s->time_wait = 0;
@@ -596,6 +619,8 @@ static void close_session(session_t *s)
     s->fast_allowed = 0;
     s->fast_due = NEVER;
     s->timing = 0;
+    s->alt = 0;
+    s->prev_owed = 0;
 }
 
 static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
@@ -803,6 +828,7 @@ static void timer_reset(session_t *s)
     s->rto_lo = s->rto_hi = oe.rto_init;
     s->have_srtt = 0;
     s->timing = 0;
+    s->alt = 0;
     s->retries_lo = s->retries_hi = 0;
     s->timer_lost = 0;
     s->walk = 0;
@@ -812,6 +838,9 @@ static void timer_reset(session_t *s)
     s->time_wait = 0;
     s->prev_lo = NEVER;
     s->prev_until = 0;
+    s->prev_owed = 0;
+    s->prev_sample_doubt = 0;
+    s->resend_stopped = 0;
     s->owed = 0;
     s->timing_doubt = 0;
     s->rst_since = NEVER;
@@ -879,11 +908,13 @@ static void rtt_union(double *lo, double *hi, double other_lo, double other_hi)
     *hi = other_hi > *hi ? other_hi : *hi;
 }
 
-static void rtt_sample(session_t *s, uint64_t cycle, int doubt)
+/* The timed commit is known to lie between first and last, which differ when the order of an
+   ACK and a commit left two frames that may be the timed one */
+static void rtt_sample(session_t *s, uint64_t cycle, uint64_t first, uint64_t last, int doubt)
 {
     double t = (double)tick();
-    double elapsed_lo = (double)cycle + 1.0 - (double)(s->timed_start + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
-    double elapsed_hi = (double)(cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) - (double)s->timed_start +
+    double elapsed_lo = (double)cycle + 1.0 - (double)(last + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
+    double elapsed_hi = (double)(cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) - (double)first +
                         (double)oe.sessions;
     double r_lo = elapsed_lo > 0 ? floor(elapsed_lo / t) : 0.0;
     double r_hi = ceil(elapsed_hi / t) + 1.0;
@@ -944,8 +975,9 @@ static void double_rto(session_t *s)
 static int expiry(int index, session_t *s, uint64_t launch, const char *what, int reset)
 {
     uint64_t lo = expiry_lo(s), hi = expiry_hi(s);
-    int limit = retry_limit(), before_ack = 0;
+    int limit = retry_limit(), before_ack = 0, stopped = s->resend_stopped;
 
+    s->resend_stopped = 0;
     if (s->timer_lost) {
         s->retries_lo = 0;
         s->retries_hi = limit;
@@ -959,6 +991,7 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
         /* The frame of an expiry already counted; a later expiry may have come too */
         s->owed = 0;
         s->timing = 0;
+        s->alt = 0;
         s->timing_doubt = 0;
         if (launch >= lo) {
             s->retries_hi++;
@@ -967,16 +1000,27 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
         }
         return 1;
     }
-    if (launch < lo) {
-        /* The timer may have expired just before an ACK restarted or stopped it */
+    if (s->prev_owed && !reset) {
+        /* The walk of an expiry already counted, which an ACK overtook. The timer that the ACK
+           restarted or stopped may have expired again before, so that expiry stays possible. */
+        s->prev_owed = 0;
+        s->timing = 0;
+        s->alt = 0;
+        s->timing_doubt = 0;
+        if (s->timer == TM_DATA && launch >= lo) {
+            s->retries_hi++;
+            s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
+            if ((hi < launch ? hi : launch) > s->start_hi)
+                s->start_hi = hi < launch ? hi : launch;
+        }
+        return 1;
+    }
+    if (launch < lo || stopped) {
+        /* The timer may have expired just before an ACK restarted or stopped it. A resend while
+           the ACK has stopped it shows that it did, however late the resend leaves. */
         if (s->prev_lo != NEVER && launch >= s->prev_lo && s->prev_lo <= s->prev_until) {
             before_ack = 1;
-            /* The walk of an expiry already counted, which the ACK overtook */
-            if (s->prev_lo == 0) {
-                s->prev_lo = NEVER;
-                return 1;
-            }
-        } else {
+        } else if (launch < lo) {
             oe_error("session %d: %s launched at %llu, before its %s timer could expire at %llu "
                      "(RTO %d to %d ticks)", index, what, (unsigned long long)launch,
                      timer_name(s->timer), (unsigned long long)lo, s->rto_lo, s->rto_hi);
@@ -990,9 +1034,17 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
         oe_error("session %d: %s on expiry %d, where RETRY_MAX %d asks for %s", index, what,
                  s->retries_lo + 1, oe.retry_max,
                  s->timer == TM_SYN ? "OPEN_FAILED and no SYN" : "an RST");
-    /* An expiry just before an ACK that gave a sample: the sample sets RTO after the doubling */
-    if (!(before_ack && s->prev_sampled))
+    /* An expiry just before an ACK that gave a sample: the sample sets RTO after the doubling.
+       Where the sample may not have been taken, the doubled RTO from before the ACK stays. */
+    if (before_ack && s->prev_sampled) {
+        if (s->prev_sample_doubt) {
+            int doubled = s->saved_rto_hi * 2 > oe.rto_max ? oe.rto_max : s->saved_rto_hi * 2;
+
+            s->rto_hi = doubled > s->rto_hi ? doubled : s->rto_hi;
+        }
+    } else {
         double_rto(s);
+    }
     s->prev_lo = NEVER;
     s->owed = 0;
     if (before_ack) {
@@ -1018,7 +1070,37 @@ static void timer_on_commit(session_t *s, uint64_t t, uint32_t end, int timed)
         s->timing = 1;
         s->timed_end = end;
         s->timed_start = t;
+        /* The ACK that ended the last measurement takes effect by its t + 8 and this commit from
+           T + 1, so it may come first and find the measurement still on: then the next commit
+           is the timed one */
+        s->alt = s->timing_ended && t < s->timing_ended + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] ? 1 : 0;
+    } else if (timed && s->alt == 1) {
+        s->alt = 2;
+        s->alt_end = end;
+        s->alt_start = t;
     }
+}
+
+/* An ACK at t that ended every measurement, with a commit at T from t - 7 on processed before
+   it: the engine may have taken the ACK first and timed that commit */
+static void timed_by_order(session_t *s, uint32_t ack, uint64_t t, uint64_t ended_start)
+{
+    int k, found = -1;
+
+    for (k = s->segment_count - 1; k >= 0; k--) {
+        const message_t *c = &oe.messages[s->segments[k].message];
+
+        if (c->deadline_beat + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] <= t || c->deadline_beat <= ended_start)
+            break;
+        found = k;
+    }
+    if (found < 0 || SEQ_LE(s->segments[found].seq + (uint32_t)s->segments[found].length, ack))
+        return;
+    s->timing = 1;
+    s->timed_end = s->segments[found].seq + (uint32_t)s->segments[found].length;
+    s->timed_start = oe.messages[s->segments[found].message].deadline_beat;
+    s->timing_doubt = 0;
+    s->alt = 1;
 }
 
 /* The probe timer runs while the window is zero with nothing in flight */
@@ -1037,15 +1119,34 @@ static void probe_timer(session_t *s, uint64_t cycle)
 static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
 {
     uint64_t late = cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
+    int primary = s->timing && SEQ_LE(s->timed_end, ack);
+    int other = s->alt == 2 && SEQ_LE(s->alt_end, ack);
 
     if (s->timer == TM_DATA && !s->timer_lost) {
-        s->prev_lo = s->owed ? 0 : expiry_lo(s);
-        s->prev_until = s->owed || oe.room_doubt ? NEVER : late;
+        if (s->owed) {
+            s->prev_owed = 1;
+            s->prev_owed_since = cycle;
+        }
+        s->prev_lo = expiry_lo(s);
+        s->prev_until = oe.room_doubt ? NEVER : late;
     }
     s->owed = 0;
     s->prev_sampled = 0;
-    if (s->timing && SEQ_LE(s->timed_end, ack)) {
+    s->prev_sample_doubt = 0;
+    if (primary || other) {
+        uint64_t first = primary ? s->timed_start : s->alt_start;
+        uint64_t last = other ? s->alt_start : s->timed_start;
+        uint64_t ended = s->timed_start;
+        /* A reading of the order in which the measurement runs on gives no sample */
+        int none = s->timing_doubt || oe.room_doubt || !primary || s->alt == 1 || (s->alt == 2 && !other);
+
+        if (first > last) {
+            uint64_t swap = first;
+            first = last;
+            last = swap;
+        }
         s->prev_sampled = 1;
+        s->prev_sample_doubt = none;
         /* A frame still on m_mac may be a retransmission that Karn's rule counts before this
            ACK, and an expiry whose walk has not left may or may not have dropped the
            measurement */
@@ -1062,18 +1163,23 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
             s->saved_rto_hi = s->rto_hi;
             s->saved_have = s->have_srtt;
         }
-        rtt_sample(s, cycle, s->timing_doubt || oe.room_doubt);
-        s->timing = 0;
-        s->timing_doubt = 0;
+        rtt_sample(s, cycle, first, last, none);
+        if (primary && s->alt == 2 && !other) {
+            s->timed_end = s->alt_end;
+            s->timed_start = s->alt_start;
+            s->timing_doubt = 0;
+            s->alt = 1;
+        } else if (primary) {
+            s->timing = 0;
+            s->timing_doubt = 0;
+            s->alt = 0;
+            s->timing_ended = cycle;
+            timed_by_order(s, ack, cycle, ended);
+        } else {
+            s->alt = 1;
+        }
     } else if (s->dropped && SEQ_LE(s->dropped_end, ack) && cycle < s->dropped_at) {
-        uint32_t end = s->timed_end;
-        uint64_t start = s->timed_start;
-
-        s->timed_end = s->dropped_end;
-        s->timed_start = s->dropped_start;
-        rtt_sample(s, cycle, 1);
-        s->timed_end = end;
-        s->timed_start = start;
+        rtt_sample(s, cycle, s->dropped_start, s->dropped_start, 1);
     }
     if (s->dropped && SEQ_LE(s->dropped_end, ack))
         s->dropped = 0;
@@ -1169,6 +1275,9 @@ static void advance(uint64_t cycle)
             s->owed = 0;
             s->timer_lost = 1;
         }
+        /* A walk that an ACK overtook may find everything acknowledged and send nothing */
+        if (s->prev_owed && cycle > sat_add(s->prev_owed_since > quiet ? s->prev_owed_since : quiet, late_window))
+            s->prev_owed = 0;
         if (s->rst_owed && s->rst_since != NEVER &&
             cycle > sat_add(s->rst_since > quiet ? s->rst_since : quiet, late_window) && (oe.control & 1)) {
             oe_error("session %d: no RST by cycle %llu after the retries ran out by %llu", i,
@@ -1225,11 +1334,35 @@ static int free_bounds(const message_t *m, uint64_t *early, uint64_t *late)
             *early = m->maybe_acked + 1;
         if (m->acked_cycle != NEVER)
             *late = m->acked_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
+        /* Acknowledged while it was being resent: freeable once the resend's last beat has been
+           offered */
+        if (m->rtx_hold && m->maybe_acked != NEVER && m->maybe_acked <= m->rtx_hold) {
+            if (*early < m->rtx_hold)
+                *early = m->rtx_hold;
+            if (*late < m->rtx_hold + 1)
+                *late = m->rtx_hold + 1;
+        }
     } else if (m->skipped || m->resolved) {
         *early = m->first + 1;
         *late = m->resolved ? m->record_cycle + 1 : NEVER;
     }
     return 0;
+}
+
+/* A sent segment acknowledged at t stays held until the last beat of a resend handed over by
+   t + 8. Such a resend not seen yet on m_mac starts after a frame whose first beat was offered
+   by t + 11; the hand-over may be a frame earlier. */
+static int resend_unseen(const session_t *s, const message_t *m, uint64_t cycle)
+{
+    uint64_t t = m->acked_cycle != NEVER ? m->acked_cycle : m->maybe_acked;
+    uint64_t before = oe.tx_length > 0 ? oe.tx_before_first : oe.tx_offered_first;
+    int cause = s->walk || s->owed || s->prev_owed || s->fast_allowed > 0 || s->timer_lost ||
+                (s->prev_lo != NEVER && s->prev_lo <= s->prev_until) ||
+                (s->timer == TM_DATA && expiry_lo(s) <= cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]);
+
+    if (!m->has_frame || m->aborted || t == NEVER || t > cycle || !cause)
+        return 0;
+    return before <= t + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] + 3;
 }
 
 /* Words and descriptors held at cycle, at most and at least. At most: space is freed in ring
@@ -1255,6 +1388,8 @@ static void held_at(session_t *s, uint64_t cycle, int *words_max, int *words_min
             }
             continue;
         }
+        if (resend_unseen(s, m, cycle))
+            late = NEVER;
         chain = sat_add(late > chain ? late : chain, step);
         if (chain > cycle) {
             *words_max += m->words;
@@ -1273,6 +1408,8 @@ static void held_at(session_t *s, uint64_t cycle, int *words_max, int *words_min
         uint64_t early, late;
 
         if (free_bounds(m, &early, &late) ? late > cycle : sat_add(late, step) > cycle)
+            break;
+        if (resend_unseen(s, m, cycle))
             break;
         s->held_first++;
     }
@@ -1343,6 +1480,7 @@ void sptr_oe_app_beat(uint64_t data, int keep, int last, uint32_t tuser, uint64_
         m->spec_index = m->spec ? oe.spec_count++ : -1;
         m->acked_cycle = NEVER;
         m->maybe_acked = NEVER;
+        m->closed_by = NEVER;
         m->outcome = -1;
         m->frame_outcome = -1;
         m->intake = ACCEPT;
@@ -1632,6 +1770,15 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
                  earlier ? s->rst_old_seq : s->snd_nxt);
     if (s->fin_sent && !earlier)
         oe_error("message %d: frame after the session's FIN", (int)(m - oe.messages));
+    /* A frame that had not started when its session reached CLOSED was withdrawn then, by
+       a command or by a segment */
+    if (m->closed_by != NEVER &&
+        launch > m->closed_by + (uint64_t)(oe.windows[SPTR_OE_WIN_COMMAND] > oe.windows[SPTR_OE_WIN_CTL]
+                                               ? oe.windows[SPTR_OE_WIN_COMMAND]
+                                               : oe.windows[SPTR_OE_WIN_CTL]))
+        oe_error("message %d: frame offered at %llu, its session reached CLOSED by %llu",
+                 (int)(m - oe.messages), (unsigned long long)launch,
+                 (unsigned long long)m->closed_by);
     if (earlier && launch > s->open_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_COMMAND])
         oe_error("message %d: frame offered at %llu on the session opened again at %llu after "
                  "it was taken", (int)(m - oe.messages), (unsigned long long)launch,
@@ -1649,19 +1796,34 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     return SPTR_OE_TX_MESSAGE;
 }
 
+/* Earliest hand-over of the frame on m_mac whose first beat was offered at launch: 3 cycles
+   before its first beat, or while the frame before it was on the wire. That frame's wire time
+   is allowed 8 cycles of slack for where the engine's count of the wire starts. */
+static uint64_t handover_earliest(uint64_t launch)
+{
+    uint64_t earliest = launch > 3 ? launch - 3 : 0;
+    int bytes = oe.tx_before_bytes > 60 ? oe.tx_before_bytes : 60;
+    uint64_t wire = ((uint64_t)(bytes + 24) * (uint64_t)oe.mac_rate + 65535) / 65536;
+
+    if (oe.tx_before_first < launch && earliest <= oe.tx_before_first + wire + 8)
+        earliest = oe.tx_before_first > 3 ? oe.tx_before_first - 3 : 0;
+    return earliest;
+}
+
 /* Which cause sends a data segment again: the next segment of a walk, the oldest
    unacknowledged one on an expiry, or on the third duplicate ACK */
 static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, uint64_t launch,
                              uint64_t end)
 {
-    int first, last, k, oldest = 0, was;
-    uint64_t since;
+    int first, last, latest, k, oldest = 0, was;
+    uint64_t handover = handover_earliest(launch);
 
     /* Karn's rule drops the measurement at the frame's last beat; an ACK that arrived before
        then but is judged only now still gives its sample */
-    /* The ACK came between the frame's go (up to 16 cycles before its first beat) and its
-       last beat */
-    if (s->saved && launch <= s->saved_at + 16 &&
+    /* The ACK came between the frame's go (up to 16 cycles before its first beat, or from its
+       hand-over) and its last beat */
+    if (s->saved &&
+        (launch <= s->saved_at + 16 || handover <= s->saved_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) &&
         s->saved_at <= end + (uint64_t)oe.windows[SPTR_OE_WIN_CTL]) {
         double lo, hi;
 
@@ -1681,6 +1843,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         }
         s->rto_lo = s->saved_rto_lo < s->rto_lo ? s->saved_rto_lo : s->rto_lo;
         s->rto_hi = s->saved_rto_hi > s->rto_hi ? s->saved_rto_hi : s->rto_hi;
+        s->prev_sample_doubt = 1;
     }
     s->saved = 0;
     if (s->timing) {
@@ -1690,6 +1853,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         s->dropped_at = end;
     }
     s->timing = 0;
+    s->alt = 0;
     if (s->now.state == S_CLOSED) {
         const snapshot_t *closed = &s->history[s->history_count - 1];
         uint64_t by = closed->sure > closed->cycle ? closed->sure : closed->cycle;
@@ -1699,29 +1863,23 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
                      index, seq, (unsigned long long)launch);
         return;
     }
-    /* The oldest segment as it stood at any cycle the expiry may have come: an ACK after the
-       expiry does not stop the walk before the reclaimer has freed the segment */
-    since = launch > s->start_lo ? launch - s->start_lo : 0;
-    in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL] + (int)(since < 1000000 ? since : 1000000), &first, &last);
+    /* The oldest segment as the hand-over saw it: an ACK counts there only from 9 cycles after
+       its last beat, and the hand-over may come while the frame before is on the wire */
+    in_force(s, handover, oe.windows[SPTR_OE_WIN_CTL] + 1, &first, &latest);
+    in_force(s, launch, oe.windows[SPTR_OE_WIN_CTL], &latest, &last);
     for (k = first; k <= last; k++)
         if (SEQ_LE(seq, s->history[k].snd_una) && SEQ_LT(s->history[k].snd_una, seq + (uint32_t)length))
             oldest = 1;
-    /* A segment acknowledged long enough before the launch has been reclaimed, and a reclaimed
-       segment is not resent. Reclaim takes up to 2^SESS_AW + 8 cycles per descriptor, in ring
-       order from the first one the same ACK covered. */
+    /* A segment whose ACK counted at the hand-over is not resent */
     for (k = 0; k < s->segment_count; k++) {
         const message_t *m = &oe.messages[s->segments[k].message];
-        int rank = 0, j;
 
         if (s->segments[k].seq != seq || m->acked_cycle == NEVER)
             continue;
-        for (j = k - 1; j >= 0 && oe.messages[s->segments[j].message].acked_cycle == m->acked_cycle; j--)
-            rank++;
-        if (launch > m->acked_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] +
-                         (uint64_t)(rank + 1) * (uint64_t)oe.windows[SPTR_OE_WIN_RECLAIM])
-            oe_error("session %d: retransmission at %u launched at %llu, its segment acknowledged at "
-                     "%llu and reclaimed by then", index, seq, (unsigned long long)launch,
-                     (unsigned long long)m->acked_cycle);
+        if (m->acked_cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] < handover)
+            oe_error("session %d: retransmission at %u launched at %llu, handed over from %llu, its "
+                     "segment acknowledged at %llu", index, seq, (unsigned long long)launch,
+                     (unsigned long long)handover, (unsigned long long)m->acked_cycle);
         break;
     }
 
@@ -1750,16 +1908,24 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         if (s->owed_walk && SEQ_LT(s->walk_end, s->owed_limit))
             s->walk_end = s->owed_limit;
         s->owed_walk = 0;
+        /* So may the walk that a frame taken as a fast retransmission began */
+        if (s->fast_expiry && s->fast_launch && seq == s->fast_end) {
+            if (SEQ_LT(s->walk_end, s->snd_nxt - (uint32_t)s->fin_sent))
+                s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
+            s->fast_launch = 0;
+        }
         /* The oldest segment may as well begin the walk of an expiry that came just before an
            ACK restarted the timer */
-        if (oldest && s->prev_lo != NEVER && launch >= s->prev_lo && s->prev_lo <= s->prev_until)
+        if (oldest && (s->prev_owed || (s->prev_lo != NEVER && launch >= s->prev_lo &&
+                                        s->prev_lo <= s->prev_until)))
             s->walk_known = 0;
         s->walk_next = seq + (uint32_t)length;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
         return;
     }
-    if (!oldest && !pending_for(index) && !s->walk && seq == s->fast_end && s->fast_launch) {
-        /* The segment taken as a fast retransmission began a walk of an expiry */
+    if (!oldest && !pending_for(index) && seq == s->fast_end && s->fast_launch) {
+        /* The segment taken as a fast retransmission began a walk of an expiry, which replaces
+           any older walk whose segments were acknowledged before it could send them */
         s->fast_allowed++;
         s->timer = TM_DATA;
         if (expiry(index, s, s->fast_launch, "retransmission", 0)) {
@@ -1786,19 +1952,36 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
                  seq, s->now.snd_una, s->walk ? s->walk_next : s->now.snd_una);
         return;
     }
-    if (s->fast_allowed > 0 && s->fast_grace && launch > s->fast_grace) {
+    /* A fast retransmission owed before an ACK advanced snd_una is still sent when its
+       hand-over came before that ACK counted, 9 cycles after the ACK's last beat */
+    if (s->fast_allowed > 0 && s->fast_grace && handover > s->fast_grace) {
         s->fast_allowed = 0;
         s->fast_grace = 0;
     }
+    /* A fast retransmission owed while the timer may just have expired: the frame may be
+       either, so it is taken as the fast one with the expiry counted at most. A walk that
+       follows it from its end shows the expiry (below). */
     if (s->fast_allowed > 0 && !(s->owed && s->timer == TM_DATA) &&
-        (s->timer != TM_DATA || launch < expiry_lo(s))) {
+        (s->timer != TM_DATA || launch <= expiry_hi(s))) {
+        s->fast_expiry = s->timer == TM_DATA && !s->timer_lost && launch >= expiry_lo(s);
+        if (s->fast_expiry) {
+            uint64_t hi = expiry_hi(s);
+
+            s->retries_hi++;
+            s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
+            if (launch < hi)
+                hi = launch;
+            if (hi > s->start_hi)
+                s->start_hi = hi;
+        }
         s->fast_allowed--;
         s->fast_due = NEVER;
         s->fast_end = seq + (uint32_t)length;
         s->fast_launch = launch;
         return;
     }
-    if (s->timer != TM_DATA && s->fast_allowed == 0 && !(s->prev_lo != NEVER && launch >= s->prev_lo)) {
+    if (s->timer != TM_DATA && s->fast_allowed == 0 && !s->prev_owed &&
+        !(s->prev_lo != NEVER && launch >= s->prev_lo)) {
         oe_error("session %d: retransmission at %u launched at %llu with no timer running and no "
                  "third duplicate ACK", index, seq, (unsigned long long)launch);
         return;
@@ -1806,6 +1989,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
     /* A timer that an ACK stopped after this frame was launched stays stopped */
     was = s->timer;
     s->timer = TM_DATA;
+    s->resend_stopped = was != TM_DATA;
     if (expiry(index, s, launch, "retransmission", 0)) {
         s->walk_next = seq + (uint32_t)length;
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
@@ -1818,7 +2002,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
 }
 
 static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *payload, int length,
-                          uint64_t launch)
+                          uint64_t launch, uint64_t offered_last)
 {
     session_t *s = &oe.session[index];
     int i;
@@ -1831,6 +2015,8 @@ static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pa
                 oe_error("session %d: retransmission at %u differs from the segment first sent",
                          index, hdr->seq);
             oe.retransmits[index]++;
+            if (offered_last > oe.messages[seg->message].rtx_hold)
+                oe.messages[seg->message].rtx_hold = offered_last;
             retransmit_cause(index, s, hdr->seq, length, launch, oe.cycle);
             s->rtx_end = hdr->seq + (uint32_t)length;
             return SPTR_OE_TX_RETRANSMIT;
@@ -1863,7 +2049,18 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
                 parity_reset(index, s, launch, cycle);
             return SPTR_OE_TX_RETRANSMIT;
         }
-        return retransmission(index, hdr, payload, length, launch);
+        /* A resend that started before the latest open belongs to the incarnation before it,
+           whose segments the open cleared; it runs to its end and is counted, but it must have
+           started before that incarnation reached CLOSED */
+        if (s->closed_at != NEVER && launch < s->open_cycle) {
+            if (launch > s->closed_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL])
+                oe_error("session %d: retransmission at %u offered at %llu, the session reached "
+                         "CLOSED by %llu", index, hdr->seq, (unsigned long long)launch,
+                         (unsigned long long)s->closed_at);
+            oe.retransmits[index]++;
+            return SPTR_OE_TX_RETRANSMIT;
+        }
+        return retransmission(index, hdr, payload, length, launch, offered_last);
     }
     if (bad_fcs)
         oe_error("session %d: control frame aborted (flags 0x%02x)", index, flags);
@@ -1976,8 +2173,11 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
 
     advance(cycle);
     oe.tx_busy_cycle = cycle;
-    if (oe.tx_length == 0 && !oe.tx_overflow)
+    if (oe.tx_length == 0 && !oe.tx_overflow) {
+        oe.tx_before_first = oe.tx_offered_first;
+        oe.tx_before_bytes = oe.tx_last_bytes;
         oe.tx_offered_first = offered;
+    }
     for (i = 0; i < 8; i++) {
         if (!((keep >> i) & 1))
             continue;
@@ -1991,6 +2191,7 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
 
     length = oe.tx_length;
     frame_bytes = length;
+    oe.tx_last_bytes = frame_bytes;
     oe.tx_length = 0;
     if (oe.tx_overflow) {
         oe.tx_overflow = 0;
@@ -2028,7 +2229,7 @@ int sptr_oe_mac_tx_beat(uint64_t data, int keep, int last, int bad_fcs, uint64_t
     kind = session_frame(index, &hdr, oe.tx_frame + offset, length, bad_fcs,
                          oe.tx_offered_first, offered, cycle);
     for (i = 0; i < OE_MAX_SESSIONS; i++)
-        if (cycle > oe.session[i].saved_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] + 64)
+        if (cycle > oe.session[i].saved_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] + 64 + 2 * OE_FRAME_MAX / 8)
             oe.session[i].saved = 0;
     if (bad_fcs)
         count_ip_id(1, 0);
