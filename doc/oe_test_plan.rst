@@ -67,10 +67,13 @@ adds:
   no earlier than the cycle after it became freeable (its frame's ``T`` when aborted, the
   venue segment whose ACK covers it when SENT, its first beat otherwise) and no later than
   2\ :sup:`SESS_AW` + 8 cycles after that and after the message before it, with its status
-  record bounding a resolution without a frame. A message of an earlier incarnation is
-  freeable once it is resolved and the session has been closed, even when its frame ends
-  after the open. A message refused with SPACE while every
-  earlier one could be free, or accepted while they could not, fails. Tests with receive
+  record bounding a resolution without a frame. A SENT segment whose ACK came before the
+  last beat of a resend of it is freeable only from that last beat. A message of an earlier
+  incarnation is freeable once it is resolved and the session has been closed, even when its
+  frame ends after the open. A message refused with SPACE while every
+  earlier one could be free, or accepted while they could not, fails. A refusal that fails
+  only if no resend of a segment is still to come is judged again once the frame after the
+  latest hand-over such a resend could have has ended, and one still open at the end fails. Tests with receive
   drops (backpressure, rx_overflow, rx_mac_error, enables) skip this check, because a dropped
   segment's ACK is not taken.
 * every frame's headers and checksums, checked by the model's decoder and again by the
@@ -573,12 +576,16 @@ builds.
        ACK may see at most 8 message frames offered between 8 cycles after its segment's last
        beat (the latest cycle at which the segment takes effect) and its own first beat, and
        one more that may already have been handed to the framer when it became owed. Then
-       transmit is disabled while sessions 0 and 1 each hold a lost segment past the expiry of
-       ``RTO_INIT`` (40 ticks) and a segment beyond ``rcv_nxt``, two ``s_host`` frames are
-       taken whole and 24 messages queue. From the write that enables transmit, every control,
-       retransmission and host frame may see at most 8 frames of higher classes before it (and
-       one handed over before), and two of each class must leave. The log shows the classes
-       in the order they left.
+       transmit is disabled while sessions 0 and 1 each hold a segment whose ACK the venue lost
+       past the expiry of ``RTO_INIT`` (100 ticks), sessions 2 and 3 each take a segment beyond
+       ``rcv_nxt``, two ``s_host`` frames are taken whole and 24 messages for sessions 0 and 1
+       queue. The duplicate ACKs are owed on sessions that send nothing else, because a resend
+       that takes its ACK number after an ACK became owed carries it. The venue holds its
+       ACKs on sessions 0 and 1 for 1,000 cycles, so the resends still have their segments to
+       send. From the write that enables transmit, every control, retransmission and host
+       frame may see at most 8 frames of higher classes before it (and one handed over
+       before), and two of each class must leave. The log shows the classes in the order they
+       left.
      -
    * - expiry_meets_ack
      - Ticks of 10 cycles, with ``RTO_INIT``, ``RTO_MIN`` and ``RTO_MAX`` all 30 ticks. Four
@@ -616,6 +623,157 @@ builds.
        log gives the delays measured for each kind. Fails unless every kind reached every
        cycle of the sweep and every lead. Run at 4 and at 16 sessions.
      -
+   * - incarnation_on_wire
+     - Session 0 (A, with venue data so that its ``rcv_nxt`` is not zero) has a frame waiting
+       behind the 500-byte message frame of session 1 (B): a 26-byte plain message, a
+       speculative one with its send verdict accepted before the close, one whose verdict
+       comes after its record, or the resend of a lost segment owed by the venue's third
+       duplicate ACK. A reaches CLOSED by an abort written, or by the venue's RST at
+       ``rcv_nxt`` arriving, from 70 cycles (20 for the resend and the late verdict) before
+       the cycle after B's last beat is taken to 3 cycles (6) after it, and is either opened
+       again as soon as it is CLOSED or left CLOSED. Every frame of A's earlier incarnation
+       must carry its ``rcv_nxt`` and start no later than 8 cycles after the close, and every
+       later frame of A must be the new SYN (ACK number zero) or lie in the new sequence
+       space. A message without a frame must resolve CLOSED, one with a frame SENT (LATE when
+       its verdict comes after). Left CLOSED after an abort, A sends exactly one RST, at
+       ``snd_nxt`` with the earlier ``rcv_nxt``. After an open no RST of the earlier
+       incarnation may start more than 8 cycles after the write, and after a peer RST none at
+       all. The identification of every frame follows the one before by one. The model must
+       owe no verdict, and the next incarnation must take a whole descriptor ring that fills
+       the send buffer, every second message speculative, all SENT. Fails unless every
+       variant on every path both lost its frame and started it (right behind B, except the
+       message without its verdict), and unless an open was written before A's frame could
+       start. The sweep stops at the first failing case (``+inc_all`` runs on). Run at 4
+       sessions with small buffers and at full size.
+     -
+   * - ack_once
+     - Session 0 (in ESTABLISHED) takes an ACK 1,000 beyond ``snd_nxt``, an ACK at the end of
+       the 200-byte message frame on the wire (the venue has not yet received the frame), a
+       segment 1,000 bytes beyond ``rcv_nxt``, an RST 100 inside the window and its last 16
+       bytes again, and session 1 (in CLOSE_WAIT) the venue's FIN again, each with its last
+       beat swept a cycle at a time from 10 cycles before the message frame's first beat to
+       10 after its ``T`` (8 before ``T`` for the ACK at the frame's end), once with a MAC
+       that keeps to ``MAC_RATE`` and once with one that is always ready. At most one pure
+       ACK of the session may follow the segment within 200 cycles of the later of its last
+       beat and the end of the message frame's wire time, with ``rcv_nxt`` and the
+       ``snd_nxt`` of its place on the wire. When the message frame started before the
+       segment's last beat, exactly one must come, offered at most 12 cycles after that later
+       cycle. The ACK at the frame's end owes an answer when the model counts it dropped. Fails
+       unless each sweep answered both behind the message frame (offered by ``T + 3``) and
+       after its commit, and reached every offset. Run at 4 sessions with small buffers and
+       at full size.
+     -
+   * - starve_joiners
+     - Timers in one-cycle ticks with ``RTO_INIT``, ``RTO_MIN`` and ``RTO_MAX`` all 1,000.
+       Plain 200-byte messages of sessions 0 and 1 in turn keep the launch queue full
+       throughout, and three sources of waiting frames follow one another. First, the other
+       sessions in turn each take a segment beyond ``rcv_nxt`` every 12 cycles for 2,400
+       cycles. A segment whose last beat comes at ``t`` is owed from ``t + 1`` to ``t + 8``,
+       and each duplicate ACK is matched to the segments that only it can answer. A segment
+       that came after the session's previous pure ACK took its ACK number is owed again, and
+       its wait is taken to begin from ``T + 1`` to ``T + 8`` of that pure ACK, or of the
+       segment when that is later. The log gives how many duplicate ACKs were owed again.
+       Second,
+       each of those sessions runs four rounds in which the venue loses a 100-byte message
+       and the expiry resends it. The resend's wait starts from ``T + RTO`` to
+       ``T + RTO + 17`` plus 2\ :sup:`SESS_AW` cycles. Third, four ``s_host`` frames arrive at once
+       and one more every 60 cycles for 2,400 cycles, each waiting from the cycle after its
+       last beat. Every such frame may see at most 8 frames of higher classes offered after
+       the latest cycle its wait can have begun. One that leaves while the head message was
+       free to leave by the first beat of the frame before it must have seen 8 counted from
+       the earliest such cycle. While the head is free every frame is offered once the MAC
+       can take it (8 cycles later in the retransmission part, for a due walk's first read).
+       Between two message frames at most one control frame or resend per session may leave.
+       The log gives the most frames seen, the fewest seen by a frame that went ahead of a
+       free message, and the longest hold of the message stream. Run at 8 and 16 sessions.
+     -
+   * - starve_no_hold
+     - Timers in one-cycle ticks with ``RTO_INIT``, ``RTO_MIN`` and ``RTO_MAX`` all 60.
+       Plain messages of sessions 0, 1 and 2 arrive for 20,000 cycles with at most 2 idle
+       cycles before each. A third of them go to session 2, which the venue acknowledges at
+       once. Sessions 0 and 1 mix one-beat messages with 280-byte ones, and their venues
+       acknowledge after a delay drawn from 60 to 200 cycles every 100 cycles. Their expiry
+       walks therefore now resend and now find everything acknowledged. While the head
+       message is free to leave, every frame must be offered at most 8 cycles after the MAC
+       can take its first beat. A message refused with SPACE, which the model and the space
+       check judge, is passed over, and it may hold the next first beat until 5 cycles after
+       its record (2 cycles of choice and 3 to the first beat). Any outcome other than SENT
+       and SPACE fails. The log gives the held frames by cycles held, the resends, the walks
+       that the ports show found everything acknowledged, and the SPACE refusals. Fails
+       unless there is at least one resend and one such walk. Run at 4 and 16 sessions.
+     -
+   * - withdraw_wire
+     - Session 1 (A) has a plain 512-byte message queued behind the 512-byte message frame of
+       session 0 (B). Behind A wait a 24-byte speculative message of session 3 whose send
+       verdict is accepted at once, a duplicate ACK owed by session 2 to a segment beyond
+       ``rcv_nxt`` that arrives while B is on the wire, and a 120-byte ``s_host`` frame taken
+       whole while B is on the wire. A is aborted, with the write swept a cycle at a time from
+       8 cycles before A's last beat is accepted to 14 cycles before B's wire time ends, so that
+       A is at first still queued and later waits in the framer. The four waiting frames must
+       be the next four on ``m_mac``, A's RST before session 2's ACK and the host frame last.
+       The first must be offered by the cycle B's wire time ends, and each of the others by
+       the cycle the MAC can take it after the frame before. A must resolve CLOSED without a
+       frame, B and the speculative message SENT, the RST must carry A's ``snd_nxt`` and
+       ``rcv_nxt``, and every session frame must take the identification after the one before
+       it. A is opened again after each round. The log gives the orders seen and the longest
+       delay. Fails unless some abort came after A was free to leave. Run at 4 sessions with
+       small buffers and at full size.
+     -
+   * - ack_once_more
+     - Two parts on session 0. First, ``ACK_DELAY`` is 40 and one byte of venue data owes a
+       delayed ACK. A 512-byte message frame of the session (wire time 91 cycles) starts 2 to
+       52 cycles after the byte's last beat ``t``, every offset from 8 to 41 reached. A plain
+       frame offered from ``t + 8`` to ``t + 41`` must carry the new ``rcv_nxt``, and no pure
+       ACK may follow it, although the deadline passes while the frame is on the wire. A
+       speculative frame whose verdict comes after its record (LATE, aborted) is swept every 3
+       offsets and may be followed by at most one pure ACK. Every pure ACK carries
+       ``rcv_nxt``. Second, ``ACK_DELAY`` is 30 and the MAC holds the last beat of every frame
+       3 to 6 cycles past its pace. A 200-byte message frame of the session is on the wire,
+       alone or followed by a 60-byte frame of session 1. A first segment arrives during the
+       frame and a second near the ``T`` of the frame right ahead of the pure ACK, each an
+       ACK 1,000 beyond ``snd_nxt``, a segment 1,000 bytes beyond ``rcv_nxt`` or one in-order
+       byte. When the first pure ACK is offered after ``t2 + 8`` of the second segment it must
+       be the only one, when it is offered by ``t2`` exactly two must come, and in between one
+       or two. Each carries the ``snd_nxt`` of its place and ``rcv_nxt``, less an in-order byte
+       not yet counted. Status records wait while a frame is on ``m_mac`` in this part. The
+       log gives, per hold, the rounds that owed exactly one pure ACK and those with it right
+       behind the held frame. Fails unless each hold had such a round. Run at 4 sessions with
+       small buffers and at full size.
+     -
+   * - rtx_ack_race
+     - Timers in one-cycle ticks, ``RTO`` 1,200. Session 0 sends a message that the venue
+       holds unacknowledged and fillers behind it that are lost, so that the expiry walks with
+       the send buffer full but for 512 bytes. The venue's ACK of the message alone is placed a
+       cycle at a time around the walk's hand-over, on an idle wire, behind a message frame of
+       session 1 or 2 planned 40 cycles after the due cycle, and behind a run of messages
+       refused with STATE that holds the choice. A fourth kind makes the venue hold a message
+       back, so that three window updates are duplicate ACKs while a 512-byte message frame of
+       the session is on the wire (``SPEC_DELAY`` 8), and its ACK follows that frame while a
+       run of 0 to 14 refused messages holds the fast retransmission's hand-over. A resend of
+       the acknowledged segment fails when the ACK's last beat came 9 or more cycles before the
+       earliest cycle its hand-over can have had: the first beat less 3 when the first beat
+       came 3 or more cycles after the MAC could take it and after the frame before ended,
+       otherwise the first beat of the frame before. The walk's first resend must be the
+       message whenever it was offered by the ACK's last beat. Where nothing was resent, a
+       512-byte message offered 8 + 2\ :sup:`SESS_AW` + 8 cycles after the ACK must not be
+       refused with SPACE. The log gives, per kind, the ACK offsets from the pinned hand-over
+       and from the run's last record. Fails unless the idle and held rounds had ACKs surely
+       counted, the held and fast runs reached every offset from their run's end, the fast
+       rounds had both outcomes and a space probe was judged. Run at 4 sessions with small
+       buffers and at full size.
+     -
+   * - rtx_carries_ack
+     - Timers in one-cycle ticks, ``RTO`` 300, ``ACK_DELAY`` 150. A lost 100-byte message of
+       session 0 is resent by its expiry, and a venue segment that owes an ACK lands from 40
+       cycles before to 12 after the resend's first beat: one byte of data (a delayed ACK) or
+       16 bytes beyond ``rcv_nxt`` (a duplicate ACK at once). A resend that took its ACK number
+       after the ACK became owed (it carries the new byte, or for the ACK at once it is offered
+       more than 8 cycles after the segment's last beat) answers it, so no pure ACK of the
+       session may follow the resend. A resend that took its number before (without the byte,
+       or offered by the segment's last beat) does not, and exactly one pure ACK must follow
+       the segment. Never more than one pure ACK, each with ``rcv_nxt``. Fails unless each kind
+       had rounds of both sorts. Run at 4 sessions with small buffers and at full size.
+     -
 
 Session control unit testbench
 ------------------------------
@@ -624,16 +782,21 @@ Session control (``sptr_oe_ctl``) has a testbench of its own in ``dv/oe/unit/ctl
 its rules and timers are hard to reach from the top. It is the ``oe_ctl`` suite of
 ``make test-sim`` (``dv/oe/unit/ctl/tests.list``, selected with ``ONLY=oe_ctl:NAME``). The
 bench stands in for rx, txin, the scheduler, the walker, the framer and csr. It drives
-segment events, commits (``frm_sent`` with ``frm_sent_end``, and ``frm_snd_nxt`` as the commits
-give it), commands, parity resets (``sess_rst``), ``txin_busy`` and the timer registers, and
-serves each raised control request once with a control frame that carries the current
-``rcv_nxt``. For each walk request it resends the session's unacknowledged segments below the
-limit (the oldest only for a fast retransmit), each taken with ``rtx_take`` and reaching its
-``T`` with ``frm_rtx_done`` 8 to 18 cycles later, at most two at a time and in take order,
-with ``rtx_hold`` up until the last ``T``. No take or ``T`` of a session falls within 6 cycles
-of a driven event of the session. Events of one session are driven at least two cycles apart and events of
-different sessions in consecutive cycles; segments and commits are at least seven cycles
-apart.
+segment events, commits (``frm_sent`` with ``frm_sent_ack`` and ``frm_sent_end``, and
+``frm_snd_nxt`` as the commits give it), the first beat of every frame (``frm_ack_take``),
+commands, parity resets (``sess_rst``), ``txin_busy`` and the timer registers. It serves each
+raised control request once with a go (``sched_go``) and a control frame that carries the
+current ``rcv_nxt``, and a frame takes its ACK number in the cycle before its commit unless a
+test sets the two apart. For each walk request it resends the session's unacknowledged
+segments below the limit (the oldest only for a fast retransmit), each taken with ``rtx_take``
+and reaching its ``T`` with ``frm_rtx_done`` 8 to 18 cycles later, or later while another
+frame holds the wire, at most two at a time and in take order, with ``rtx_hold`` up until the
+last ``T``. A retransmission leaves sent (``frm_cnt_rtx``) unless a test sets its fate to a
+bad word (``frm_rtx_perr``) or withdrawn. One that is offered takes the current ``rcv_nxt`` in
+the cycle before its ``T`` and shows it on ``frm_sent_ack`` at ``T``. No take or ``T`` of a
+session falls within 6 cycles of a driven event of the session. Events of one session are
+driven at least two cycles apart and events of different sessions in consecutive cycles.
+Segments are at least seven cycles apart, and so are frames, retransmissions included.
 
 A model in the bench, written from the Session control section, holds for every session the
 state, ``snd_una``, the peer window and MSS, ``rcv_nxt``, the owed ACK with its deadline, the
@@ -651,7 +814,11 @@ Checks in every run:
 * the session view of every quiet session (no event for 10 + 2\ :sup:`SESS_AW` cycles and no
   expiry due): state, ``snd_una``, ``rcv_nxt``, window, MSS, ``ctl_send_ok``,
   ``ctl_data_ok``, ``ctl_not_closed`` and the SYN, FIN, RST and probe requests
-* an owed ACK requested no earlier than its deadline and within 8 cycles after it
+* an owed ACK requested no earlier than its deadline and within 8 cycles after it, unless a
+  pure ACK handed over holds it
+* an owed ACK cleared by the commit of every frame but the SYN, a retransmission's included,
+  that carried the current ``rcv_nxt`` and took it at least 4 cycles after the segment that
+  owed the ACK
 * a served request low again within 15 cycles of its commit
 * every event, in order per session, and no other
 * every delivery command with its session's bytes, in segment order
@@ -671,7 +838,9 @@ Checks in every run:
 * Karn's rule at the ``T`` of a retransmission and at a FIN sent again, not at the expiry,
   and no sample from an ACK read while a retransmission of the session is between take and
   ``T``, each seen through the timing of the next expiry
-* the bound checkers of ctl and its arbiter and timer scan
+* the bound checkers of ctl and its arbiter and timer scan, among them that the ACK request
+  stays down from 8 cycles after the ``T`` of a frame that answers it (sent, with the current
+  ``rcv_nxt``, taken after the last write that owed an ACK) until a write owes a new one
 
 .. list-table::
    :header-rows: 1
@@ -748,6 +917,55 @@ Checks in every run:
        view must show FIN_WAIT_2 or CLOSED within the segment's bound. A third duplicate ACK
        during the walk of an expiry: the FIN sent again must wait for the end of the walk.
      -
+   * - rto_crossed
+     - ``RTO_MIN`` above ``RTO_MAX``: after a sample the next two expiries are timed by
+       ``RTO_MAX``.
+     -
+   * - karn_offered
+     - Four rounds of a timed segment that an expiry resends, the retransmission withdrawn,
+       sent with a bad word, withdrawn and sent, then a second segment and the ACK of the
+       first. After a withdrawn retransmission that ACK gives a sample, which the next expiry
+       shows, and after one that was offered it gives none.
+     -
+   * - ack_once
+     - One pure ACK per owed answer, with a stand-in that hands a pure ACK over whenever the
+       request is up and not masked. A message frame that took its ACK number before an ACK
+       owed at once, its stale commit processed after the pure ACK took its number: one pure
+       ACK, and no rise of the request between its go and its commit. An ACK owed at once
+       after a pure ACK took its number: the request must not rise before that stale commit
+       and must rise by 9 cycles after it, for a second pure ACK. A delayed ACK whose deadline
+       is met while a segment that owes an ACK at once is in stage 1: one pure ACK.
+     -
+   * - ack_held
+     - The holds of the ACK request. A pure ACK handed over behind a message frame that
+       answers the ACK, with a second ACK owed at once before the pure ACK's first beat: one
+       pure ACK. A delayed ACK whose deadline passes under a fresh message frame that
+       commits: no pure ACK and no rise. The same frame ending unsent: the request rises at
+       its ``T`` and not before, and one pure ACK goes. An ACK owed at once carried by a
+       message frame that took its number before the deadline: no pure ACK.
+     -
+   * - ack_answered
+     - Every kind of frame answers an owed ACK: a message, a retransmission, the first FIN, a
+       FIN sent again, a window probe and a pure ACK, each taking its ACK number after the
+       segment that owes the ACK and leaving sent, and an RST after an abort. Each but the
+       first FIN, the pure ACK and the RST is run twice: with a delayed ACK whose deadline
+       passes while the frame is on the wire (no rise of the request), and with an ACK owed
+       at once whose request is up at the frame's first beat while the stand-in holds its go
+       back until 8 cycles after ``T``. No pure ACK may follow in either case. A
+       retransmission with a bad word answers nothing: the request rises at its ``T`` and not
+       before. Fails against a session control whose retransmissions clear no owed ACK, and
+       its at-once parts also trip ``a_ack_down_under_carrier`` against a session control
+       whose frame hold needs the request down at the take.
+     -
+   * - ack_carried_up
+     - A frame of each kind (a message, a retransmission, the first FIN, a window probe, a FIN
+       sent again) is handed over before the ACK request rises and takes its ACK number in
+       the cycle a delayed ACK's request rises, or after the request of an ACK owed at once
+       has been up for some cycles. A stand-in keeps txsched's timing behind that frame. No
+       pure ACK may follow a frame that leaves sent. After a message or retransmission that
+       ends unsent, the pure ACK goes exactly 3 cycles after its ``T``. Fails against a
+       session control whose frame hold needs the request down at the take.
+     -
    * - proto
      - Random runs of every event on every session with short timers (``PRESCALE`` 0 to 3,
        ``RTO_INIT`` 20 to 60 ticks, ``RETRY_MAX`` 2 to 6, ``TIME_WAIT`` 10 to 40): opens,
@@ -755,8 +973,9 @@ Checks in every run:
        a busy launch queue, aborts, parity resets, commits within the peer's window, and
        every request served at random, at 2, 4, 8 and 16 sessions, so that expiries of every
        kind happen. An event is never driven within 20 cycles before an expiry window of its
-       session, so that their order is known. Fails unless opens, peer FINs, FINs, PEER_RST, challenges, aborts,
-       parity resets, data expiries, TIME_WAIT expiries and busy closes all occur.
+       session, so that their order is known. Fails unless opens, peer FINs, FINs, PEER_RST,
+       challenges, aborts, parity resets, data expiries, TIME_WAIT expiries and busy closes
+       all occur.
      -
 
 Not covered by the unit testbench:
@@ -779,6 +998,10 @@ Not covered by the unit testbench:
   commits is still sent, the ``RTO`` after SYN retries, and a walk on an expiry with only the
   FIN in flight.
 * The reclaimer, which has left session control, is not instantiated.
+* The stand-in framer offers every frame's first beat in the cycle before its ``T`` unless a
+  test sets them apart, so frames of realistic length on the wire are met only by the directed
+  ACK tests. A pure ACK handed over behind a frame that answers the ACK, after the frame's
+  first beat and before its commit lands, is still sent and is not checked.
 
 Targets
 -------
@@ -823,7 +1046,8 @@ No make target reads them yet, so a point that no test hits is seen only in the 
      - tests that hit it
    * - ``cp_outcome_*`` (10 bins)
      - a status record of each outcome
-     - all; CLOSED by abort_queued, reopen_incarnation and reopen_twice_queued
+     - all; CLOSED by abort_queued, reopen_incarnation, reopen_twice_queued and
+       incarnation_on_wire
    * - ``cp_verdict_at_T-3``, ``-2``, ``-1``
      - a speculative frame's verdict accepted that many cycles before ``T``
      - deadline_sweep
@@ -863,6 +1087,9 @@ No make target reads them yet, so a point that no test hits is seen only in the 
    * - ``c_space_refusal_certain``, ``c_space_room_certain``
      - the space check finds a message that must be refused, or one that must be accepted
      - e1_refused_spec, window, plain_spec_random, e2_dead_run and most others
+   * - ``c_space_judged_after_resends``
+     - a SPACE refusal waits for the resends that may still hold a segment before it
+     - not reached by any listed test
    * - ``c_mac_error_frame``
      - a venue frame with the MAC error flag
      - rx_mac_error
@@ -919,6 +1146,32 @@ Not covered
   frame after the wait began was handed to the framer before it. The lower side of the rule
   is not checked: a lower class that leaves before 8 frames of higher classes have left is
   not reported.
+* starve_joiners sees when a frame began to wait only within bounds: a duplicate ACK from 1 to
+  8 cycles after its segment's last beat (or after the ``T`` of the pure ACK before it, when
+  it is owed again), a resend over the expiry's window. No speculative message, walk over
+  acknowledged segments or due frame kept by the wire-time guard occurs in it, so the
+  exceptions to the count are not exercised. It counts from
+  the latest cycle for the upper bound and from the earliest for the lower one, so a frame
+  that went ahead of a free message having seen 8 frames from the earliest cycle but fewer
+  from its true start is not caught. The lower check takes the first beat of the frame
+  before as the earliest hand-over. Each walk resends one segment, so a later segment of a
+  walk with several, which waits from the same expiry, is not measured.
+* withdraw_wire sweeps the abort only up to 14 cycles before the frame on the wire ends,
+  because the session may reach CLOSED up to 8 cycles after the write and the next frame is
+  handed to the framer 3 cycles before its first beat. It cannot see whether A's frame was
+  handed to the framer, so an abort that meets a queued message counts as a round too.
+* ack_once_more takes an aborted frame as carrying no ACK, so at most one pure ACK may follow
+  it and none is required. The specification says that an owed ACK rides on any frame
+  offered within ``ACK_DELAY`` and is silent on aborted frames. The held part holds ``m_sts``
+  while a frame is on ``m_mac``, because the model must see a frame before the record that
+  its ``T`` writes. The pure ACK's first beat cannot be placed, so rounds whose first pure ACK
+  falls from ``t2 + 1`` to ``t2 + 8`` accept one or two.
+* starve_no_hold cannot see when a due walk's turn starts, so it allows 8 cycles to every
+  frame held while a message was free, not only to those held by a due walk's first read.
+  It finds walks that found everything acknowledged only where the ports prove one, so the
+  count it prints is a lower bound. The specification gives no delay from a resolution
+  without a frame to its status record, so the test takes the record cycle as the latest
+  resolution, which may allow such a message one cycle more of hold than it has.
 * expiry_meets_ack accepts either order when the ACK's last beat lands from 29 cycles before
   to 19 after the nominal due cycle, where the ports cannot tell whether the expiry was taken
   first. Its upper bound on a resend allows 32 cycles from each frame ahead to the next, a
@@ -951,4 +1204,27 @@ Not covered
   test. Both need a frame that a correct venue never sends (an ACK of a frame still on the
   wire, or a replayed older ACK). The venue's stray segments include an ACK beyond
   ``snd_nxt``, but ack_owed_on_wire places it 65,536 beyond, where the frame's commit does
-  not change the outcome.
+  not change the outcome. ack_once sends the ACK at the end of the frame on the wire only
+  while its last beat comes 8 or more cycles before ``T``, because the model judges an ACK
+  against ``snd_nxt`` as it stands when the segment arrives, not at ``t + 4``.
+* ack_once bounds the pure ACK from the later of the segment's last beat and the end of the
+  message frame's wire time, a reading of the ACK-at-once bound, which the specification
+  gives only for an idle MAC. When the message frame starts after the segment it may carry
+  the answer, and then no pure ACK is required.
+* rtx_ack_race takes the frame before a resend as on the wire from its first beat offered,
+  so a hand-over one cycle after that beat cannot be told from one in the same cycle. A
+  resend handed over at ``t + 9`` while the frame before had offered its first beat at
+  ``t + 8`` is therefore not reported. The busy rounds place the frame ahead by the plain
+  latency rule, and at 4 sessions the walk went ahead of it in every round, so only the
+  full-size run has busy rounds with the ACK surely counted. The space probe is sent only
+  where nothing was resent by its cycle, because a resend allowed by the rule keeps the
+  space until its last beat and the common space check and the model do not follow that.
+  The other direction of the rule (a segment acknowledged after the hand-over must be resent)
+  is checked only for the walk's first resend offered before the ACK's last beat.
+* rtx_carries_ack judges the ACK at once only by when the resend's first beat was offered,
+  because its ACK number does not change. A pure ACK that leaves ahead of the resend, as the
+  launch order allows, is not counted against it.
+* incarnation_on_wire takes a frame of the earlier incarnation as started in time when its
+  first beat is offered at most 8 cycles after the abort's write or the RST's last beat,
+  because the ports do not show the cycle in which the session reached CLOSED. The retry
+  reset and the parity reset, the other paths to CLOSED, are not swept.

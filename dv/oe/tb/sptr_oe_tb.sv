@@ -167,6 +167,8 @@ module sptr_oe_tb #(
   `include "sptr_oe_tests_session.svh"
   `include "sptr_oe_tests_stress.svh"
   `include "sptr_oe_tests_launch.svh"
+  `include "sptr_oe_tests_incarnation.svh"
+  `include "sptr_oe_tests_rtx.svh"
 
   // TEST DISPATCH
 
@@ -191,6 +193,8 @@ module sptr_oe_tb #(
     if (!found) run_session(test_name, found);
     if (!found) run_stress(test_name, found);
     if (!found) run_launch(test_name, found);
+    if (!found) run_incarnation(test_name, found);
+    if (!found) run_rtx(test_name, found);
     if (!found) begin
       $error("unknown test %s", test_name);
       n_err++;

@@ -29,6 +29,7 @@ class oe_msg;
   bit        frame_bad;
   int unsigned frame_seq;
   longint    acked_cyc;           // venue segment whose ACK first covers the committed frame
+  longint    rtx_t;               // last beat of its latest resend, first offered
   int        exp_outcome;         // from the frame and its verdict, -1 when unknown
 
   bit        has_rec;
@@ -47,6 +48,7 @@ class oe_msg;
     exp_outcome = -1;
     rec_cyc     = -1;
     acked_cyc   = -1;
+    rtx_t       = -1;
   endfunction
 
   function bit length_bad();
@@ -102,6 +104,7 @@ class oe_seg;
   int unsigned ack;
   int          window;
   int          length;            // payload bytes
+  int          ip_id;             // IP identification
   longint      offered;           // m_mac: first beat offered; s_mac: first beat
   longint      last;              // m_mac: T; s_mac: last beat
   bit          bad;               // m_mac: bad FCS; s_mac: MAC error flag
@@ -165,6 +168,7 @@ int          sts_pct;
 int          rx_mode;
 int          rx_pct;
 bit          mac_pace_off;      // every beat taken at once, for the first frames of a test only
+int          mac_last_hold;     // cycles the last beat of an IPv4 frame is held past its pace
 
 // MAC transmit side
 int unsigned tb_mac_rate;
@@ -177,6 +181,7 @@ int          mtx_beat;
 longint      mtx_wire_free;
 bit [7:0]    mtx_bytes[$];
 longint      mtx_last_end;      // cycle the last beat of the previous frame was taken
+longint      mtx_done_first;    // first beat offered of the last frame whose last beat was taken
 int          mtx_frames;
 int          mtx_class_count[8];
 longint      mtx_busy_cycles;
@@ -244,6 +249,8 @@ int unsigned rx_base[16];
 int unsigned venue_ack[16];    // last ACK number the venue sent
 oe_msg       unacked[$];        // committed message frames not yet covered by a venue ACK
 bit          space_check;       // no receive drop in the test, so every venue ACK is taken
+oe_msg       space_later[$];    // SPACE refusals judged once no resend can still hold a segment
+longint      space_later_ack[$];  // the latest ACK such a resend would have to follow
 longint      rxd_first_cyc;
 int          rx_room_checked;
 longint      arr_delivered;     // arrival index of the last packet delivered
@@ -613,18 +620,35 @@ endtask
 // Intake space from the ports. A message's words and descriptor are free no earlier than the
 // cycle after it became freeable (its frame's T when aborted, the venue ACK that covers it when
 // SENT, its first beat at best otherwise) and no later than 2^SESS_AW + 8 cycles after that
-// and after the message before it (its record bounds a resolution without a frame).
-task automatic check_space(oe_msg m);
-  longint low, high, freeable_low, freeable_high;
-  int words_certain, words_possible, desc_certain, desc_possible, needed;
+// and after the message before it (its record bounds a resolution without a frame). A SENT
+// segment that the venue acknowledged before the last beat of a resend of it becomes freeable
+// only at that last beat, because its words are still being read.
+
+// A resend of a segment acknowledged at ack is handed over by ack + 8 and is the next frame to
+// start after its hand-over, so once a frame that started after ack + 11 has ended, or the MAC
+// has been idle well past both, every such resend has been seen.
+function automatic bit resend_settled(longint ack);
+  if (mtx_done_first > ack + 11) return 1;
+  return tx_enabled && !mtx_in_frame && !mtx_holding && !m_mac_tvalid &&
+         cyc > ack + 11 + 64 && cyc > mtx_wire_free + 64;
+endfunction
+
+task automatic check_space(oe_msg m, bit recheck = 0);
+  longint low, high, high_seen, freeable_low, freeable_high, freeable_seen, open_ack;
+  int words_certain, words_possible, words_seen, desc_certain, desc_possible, desc_seen, needed;
+  bit refused_certain, room_possible, room_seen;
   if (m.stated < 1 || m.stated > OE_MSG_MAX || sess_known[m.session] != 1) return;
   if (m.outcome == OE_OUT_STATE || m.outcome == OE_OUT_LENGTH) return;
   low = 0;
   high = 0;
+  high_seen = 0;
+  open_ack = -1;
   words_certain = 0;
   words_possible = 0;
+  words_seen = 0;
   desc_certain = 0;
   desc_possible = 0;
+  desc_seen = 0;
   for (int i = 0; i < msgs.size() && msgs[i] != m; i++) begin
     oe_msg k;
     k = msgs[i];
@@ -642,6 +666,10 @@ task automatic check_space(oe_msg m);
     end else if (k.outcome == OE_OUT_SENT) begin
       freeable_low  = (k.acked_cyc >= 0) ? k.acked_cyc + 1 : longint'(1) << 60;
       freeable_high = (k.acked_cyc >= 0) ? k.acked_cyc + 8 : longint'(1) << 60;
+      if (k.acked_cyc >= 0 && k.rtx_t >= k.acked_cyc) begin
+        if (freeable_low < k.rtx_t) freeable_low = k.rtx_t;
+        if (freeable_high < k.rtx_t + 1) freeable_high = k.rtx_t + 1;
+      end
     end else if (k.framed) begin
       freeable_low  = k.frame_t;
       freeable_high = k.rec_cyc;
@@ -649,8 +677,18 @@ task automatic check_space(oe_msg m);
       freeable_low  = k.f_acc;
       freeable_high = k.rec_cyc;
     end
+
+    // the same, with a resend not seen yet taken to hold the segment still
+    freeable_seen = freeable_high;
+    if (k.f_acc >= sess_epoch[m.session] && k.outcome == OE_OUT_SENT && k.acked_cyc >= 0 &&
+        k.rtx_t < k.acked_cyc && !resend_settled(k.acked_cyc)) begin
+      freeable_high = longint'(1) << 60;
+      if (k.acked_cyc > open_ack) open_ack = k.acked_cyc;
+    end
+
     low  = (freeable_low + 1 > low) ? freeable_low + 1 : low;
     high = ((freeable_high > high) ? freeable_high : high) + (1 << SESS_AW) + 8;
+    high_seen = ((freeable_seen > high_seen) ? freeable_seen : high_seen) + (1 << SESS_AW) + 8;
     if (low > m.f_acc) begin
       words_certain += (k.payload.size() + 15) / 16;
       desc_certain++;
@@ -659,20 +697,55 @@ task automatic check_space(oe_msg m);
       words_possible += (k.payload.size() + 15) / 16;
       desc_possible++;
     end
+    if (high_seen > m.f_acc) begin
+      words_seen += (k.payload.size() + 15) / 16;
+      desc_seen++;
+    end
   end
   needed = (m.stated + 15) / 16;
-  if (words_certain + needed > (1 << SBUF_AW) || desc_certain >= (1 << DESC_AW))
-    cover_hit("c_space_refusal_certain");
-  if (words_possible + needed <= (1 << SBUF_AW) && desc_possible < (1 << DESC_AW))
-    cover_hit("c_space_room_certain");
-  if ((words_certain + needed > (1 << SBUF_AW) || desc_certain >= (1 << DESC_AW)) &&
-      m.outcome != OE_OUT_SPACE)
-    tb_fail($sformatf("message %0d on session %0d: %s with at least %0d words and %0d descriptors held, %0d words needed",
-                      m.id, m.session, outcome_name(m.outcome), words_certain, desc_certain, needed));
-  if (words_possible + needed <= (1 << SBUF_AW) && desc_possible < (1 << DESC_AW) &&
-      m.outcome == OE_OUT_SPACE)
+  refused_certain = words_certain + needed > (1 << SBUF_AW) || desc_certain >= (1 << DESC_AW);
+  room_possible = words_possible + needed <= (1 << SBUF_AW) && desc_possible < (1 << DESC_AW);
+  room_seen = words_seen + needed <= (1 << SBUF_AW) && desc_seen < (1 << DESC_AW);
+  if (!recheck) begin
+    if (refused_certain) cover_hit("c_space_refusal_certain");
+    if (room_possible) cover_hit("c_space_room_certain");
+    if (refused_certain && m.outcome != OE_OUT_SPACE)
+      tb_fail($sformatf("message %0d on session %0d: %s with at least %0d words and %0d descriptors held, %0d words needed",
+                        m.id, m.session, outcome_name(m.outcome), words_certain, desc_certain, needed));
+  end
+  if (m.outcome != OE_OUT_SPACE) return;
+  if (room_possible)
     tb_fail($sformatf("message %0d on session %0d: SPACE with at most %0d words and %0d descriptors held, %0d words needed",
                       m.id, m.session, words_possible, desc_possible, needed));
+  else if (room_seen) begin
+    // judged again once the resends that may still come are known
+    if (!recheck) cover_hit("c_space_judged_after_resends");
+    space_later.push_back(m);
+    space_later_ack.push_back(open_ack);
+  end
+endtask
+
+// SPACE refusals waiting for resends, judged again once every resend that could hold a
+// segment before them has been seen; at the end of a test nothing may be left waiting.
+task automatic space_later_step(bit final_call = 0);
+  int i;
+  i = 0;
+  while (i < space_later.size()) begin
+    oe_msg m;
+    if (!resend_settled(space_later_ack[i])) begin
+      if (final_call) begin
+        tb_fail($sformatf("message %0d on session %0d: SPACE left unjudged at the end, a resend may still hold a segment acknowledged at %0d",
+                          space_later[i].id, space_later[i].session, space_later_ack[i]));
+        space_later.delete(i);
+        space_later_ack.delete(i);
+      end else i++;
+      continue;
+    end
+    m = space_later[i];
+    space_later.delete(i);
+    space_later_ack.delete(i);
+    check_space(m, 1);
+  end
 endtask
 
 task automatic mon_sts();
@@ -790,6 +863,19 @@ task automatic check_headers(int s, int total);
                       sess_rcv_wnd[s]));
 endtask
 
+// A data frame that is no new message frame repeats a committed segment of the session; the
+// cycle of its last beat is kept with the segment's message for the space check.
+task automatic note_resend(int s, int unsigned seq, int length);
+  for (int i = msgs.size() - 1; i >= 0; i--) begin
+    oe_msg k;
+    k = msgs[i];
+    if (k.session != s || !k.framed || k.frame_bad || k.f_acc < sess_epoch[s]) continue;
+    if (k.frame_seq != seq || k.payload.size() != length) continue;
+    if (mtx_offer_cur > k.rtx_t) k.rtx_t = mtx_offer_cur;
+    return;
+  end
+endtask
+
 task automatic frame_done(int cls, bit bad);
   int total, doff, plen, poff, s, lport, rport;
   bit [7:0] flags;
@@ -826,6 +912,7 @@ task automatic frame_done(int cls, bit bad);
     g.ack     = {mtx_bytes[42], mtx_bytes[43], mtx_bytes[44], mtx_bytes[45]};
     g.window  = {mtx_bytes[48], mtx_bytes[49]};
     g.length  = plen;
+    g.ip_id   = {mtx_bytes[18], mtx_bytes[19]};
     g.offered = mtx_first_offer;
     g.last    = mtx_offer_cur;
     g.bad     = bad;
@@ -847,6 +934,7 @@ task automatic frame_done(int cls, bit bad);
     if (cls == TX_MESSAGE)
       tb_fail($sformatf("m_mac: message frame of session %0d at cycle %0d matches no message",
                         s, cyc));
+    else note_resend(s, {mtx_bytes[38], mtx_bytes[39], mtx_bytes[40], mtx_bytes[41]}, plen);
     return;
   end
   if (flags != ((1 << OE_TCP_ACK) | (1 << OE_TCP_PSH)))
@@ -981,6 +1069,7 @@ task automatic mon_mac_tx();
     mtx_wire_free = mtx_first_take + wire_cycles(mtx_bytes.size());
     if (b2b_check && mtx_last_end >= 0) b2b_samples++;
     mtx_last_end = cyc;
+    mtx_done_first = mtx_first_offer;
     if (cls < 0 || cls > 7) cls = 0;
     if (host_tx_match()) begin
       void'(shost_exp.pop_front());
@@ -1030,11 +1119,15 @@ endfunction
 // Ready of the next cycle: the wire must be free for a first beat, and inside a frame the
 // beats follow the byte credit.
 function automatic bit mac_ready_next();
-  longint next;
+  longint next, hold;
   next = cyc + 1;
   if (mac_pace_off) return 1;
   if (!mtx_in_frame) return next >= mtx_wire_free;
-  return next >= mtx_first_take + beat_pace(mtx_beat);
+  hold = 0;
+  if (mac_last_hold > 0 && mtx_bytes.size() >= 18 && {mtx_bytes[12], mtx_bytes[13]} == 16'h0800 &&
+      mtx_beat == (14 + {mtx_bytes[16], mtx_bytes[17]} + 7) / 8 - 1)
+    hold = mac_last_hold;
+  return next >= mtx_first_take + beat_pace(mtx_beat) + hold;
 endfunction
 
 // MAC RECEIVE SIDE
@@ -1529,6 +1622,9 @@ task automatic flush_tb_state();
   mtx_holding = 0;
   mtx_wire_free = 0;
   mtx_last_end = -1;
+  mtx_done_first = -1;
+  space_later.delete();
+  space_later_ack.delete();
   last_frame_session = -1;
   last_frame_t = -1;
   rxd_n = 0;
@@ -1667,6 +1763,7 @@ always @(posedge clk) begin
     mon_vrd();
     mon_mac_tx();
     mon_sts();
+    space_later_step();
     mon_rx();
     mon_host();
     mon_shost();

@@ -41,6 +41,7 @@ task automatic tb_init();
   sts_pct        = 0;
   rx_pct         = 0;
   mac_pace_off   = 0;
+  mac_last_hold  = 0;
   host_mode      = BP_READY;
   host_pct       = 0;
   hrx_parity_ok  = 0;
@@ -560,6 +561,7 @@ task automatic end_test();
   if (sts_idx != msgs.size())
     tb_fail($sformatf("%0d messages without a status record at the end", msgs.size() - sts_idx));
   venue_compare();
+  space_later_step(1);
   rx_room_check();
   if (rx_room_checked > 0)
     $display("receive room: %0d segments dropped for room, each checked against the words held",

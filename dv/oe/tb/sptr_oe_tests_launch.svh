@@ -187,20 +187,29 @@ endtask
 // next frame's first beat has not replaced it yet
 int     flog_cls[$];
 longint flog_offer[$];
+longint flog_free[$];   // cycle from which the MAC can take the next first beat
+int     flog_bytes[$];
+longint shost_done[$];  // last beat of every s_host frame taken, in order
 bit     flog_run;
 
 task automatic frame_log_monitor();
-  int frames, counts[8];
+  int frames, counts[8], taken;
   frames = mtx_frames;
+  taken = shost_taken;
   foreach (counts[i]) counts[i] = mtx_class_count[i];
   while (flog_run && rst_n) begin
     @(negedge clk);
+    if (shost_taken != taken && shost_exp.size() > 0)
+      shost_done.push_back(shost_exp[shost_exp.size()-1].last_cyc);
+    taken = shost_taken;
     if (mtx_frames != frames) begin
       int cls;
       cls = 0;
       foreach (counts[i]) if (mtx_class_count[i] != counts[i]) cls = i;
       flog_cls.push_back(cls);
       flog_offer.push_back(mtx_first_offer);
+      flog_free.push_back(mtx_wire_free);
+      flog_bytes.push_back(mtx_bytes.size());
       frames = mtx_frames;
       foreach (counts[i]) counts[i] = mtx_class_count[i];
     end
@@ -238,12 +247,12 @@ task automatic starve_note(int cls, int seen, string what);
     tb_fail($sformatf("%s: %0d frames of higher classes left ahead of it", what, seen));
 endtask
 
-// Messages of 300 bytes alternating between sessions 2 and 3, more than the launch queue
-// holds, so message frames leave back to back and none waits for its own session's commit
-task automatic message_stream(int count, output oe_msg list[$]);
+// Messages of 300 bytes alternating between sessions first and first + 1, more than the launch
+// queue holds, so message frames leave back to back and none waits for its own session's commit
+task automatic message_stream(int count, output oe_msg list[$], input int first = 2);
   for (int i = 0; i < count; i++) begin
     oe_msg m;
-    m = new_msg(2 + i % 2, 0, 300);
+    m = new_msg(first + i % 2, 0, 300);
     build_beats(m);
     send(m);
     list.push_back(m);
@@ -287,51 +296,68 @@ task automatic starve_control_round(int delay, int gap);
   launch_settle(6000, "control round");
 endtask
 
+localparam STARVE_VENUE_HOLD = 1000;  // venue ACK delay on the resending sessions, cycles
+localparam VC_LOST = 13;              // venue counter of frames lost by its impairments
+
 // Two retransmissions, two control frames and two s_host frames wait with transmit disabled
 // while messages queue; from the write that enables transmit, each may see at most 8 frames
 // of higher classes leave ahead of it.
+//
+// A resend carries an ACK owed before its first beat, so the duplicate ACKs are owed on
+// sessions 2 and 3, which send nothing else. Sessions 0 and 1 resend and take the messages.
+// The venue loses its ACK rather than the segment, so the messages arrive in order and draw
+// no duplicate ACKs, and it holds its ACKs until the resends are handed over, because an ACK
+// that came first would leave nothing to resend.
 task automatic starve_all_classes();
   oe_msg m, list[$];
   oe_seg stray;
-  int rmark[2], host_before, host_tx_before, rtx_before, acks_before[2];
+  int rmark[2], host_before, host_tx_before, rtx_before, acks_before[2], lost_before;
   int ctl_seen, rtx_seen, host_seen, counted;
   longint commit_last, enable, deadline;
   string order;
   commit_last = 0;
   for (int s = 0; s < 2; s++) begin
-    sptr_oe_v_drop_next(s, 0, 1);
+    lost_before = sptr_oe_v_count(s, VC_LOST);
+    sptr_oe_v_drop_next(s, 1, 1);
     send_one(s, 100, m);
-    expect_outcome(m, OE_OUT_SENT, "message whose frame is lost");
+    expect_outcome(m, OE_OUT_SENT, "message whose ACK is lost");
     if (m.frame_t > commit_last) commit_last = m.frame_t;
+    deadline = cyc + 400;
+    while (rst_n && cyc < deadline && sptr_oe_v_count(s, VC_LOST) == lost_before) @(posedge clk);
+    if (sptr_oe_v_count(s, VC_LOST) == lost_before)
+      tb_fail($sformatf("all classes: the venue's ACK on session %0d was not lost within 400 cycles",
+                        s));
+    sptr_oe_v_set_ack_delay(s, STARVE_VENUE_HOLD);
   end
   reg_wr(OE_REG_CONTROL, 1 << OE_CTRL_RX_EN);
   for (int s = 0; s < 2; s++) begin
     @(negedge clk);
     rmark[s] = rx_segs.size();
-    sptr_oe_v_send_stray(s, STRAY_DATA_AHEAD, 1000, cyc);
+    sptr_oe_v_send_stray(2 + s, STRAY_DATA_AHEAD, 1000, cyc);
   end
   host_before = shost_taken;
   shost_send(host_tx_frame(200));
   shost_send(host_tx_frame(320));
-  message_stream(24, list);
+  message_stream(24, list, 0);
   for (int s = 0; s < 2; s++)
-    venue_next_frame(s, rmark[s], 2000, "segment beyond rcv_nxt", stray);
+    venue_next_frame(2 + s, rmark[s], 2000, "segment beyond rcv_nxt", stray);
 
   // past the first expiry of both timers, and short of the second
   deadline = commit_last + tm_rto_init * SESS_TICK + late_slack();
   while (rst_n && (cyc < deadline || shost_taken < host_before + 2)) @(posedge clk);
   host_tx_before = host_tx_frames;
   rtx_before = mtx_class_count[TX_RETRANSMIT];
-  for (int s = 0; s < 2; s++) acks_before[s] = ack_frames[s];
+  for (int s = 0; s < 2; s++) acks_before[s] = ack_frames[2 + s];
   enable = cyc;
   reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
   wait_records();
   deadline = cyc + 20000;
   while (rst_n && cyc < deadline &&
          (host_tx_frames < host_tx_before + 2 || mtx_class_count[TX_RETRANSMIT] < rtx_before + 2 ||
-          ack_frames[0] == acks_before[0] || ack_frames[1] == acks_before[1]))
+          ack_frames[2] == acks_before[0] || ack_frames[3] == acks_before[1]))
     @(posedge clk);
   launch_settle(6000, "all classes");
+  for (int s = 0; s < 2; s++) sptr_oe_v_set_ack_delay(s, 0);
 
   ctl_seen = 0;
   rtx_seen = 0;
@@ -358,7 +384,7 @@ task automatic starve_all_classes();
 endtask
 
 task automatic t_starve_classes();
-  sess_setup(4, 40, 400);
+  sess_setup(4, 100, 400);
   foreach (starve_worst[i]) starve_worst[i] = 0;
   flog_run = 1;
   fork
@@ -890,6 +916,742 @@ task automatic t_ack_at_once();
   sess_finish("ack_at_once");
 endtask
 
+// A WAITING FRAME COUNTS ITS OWN WAIT
+
+localparam JOIN_MSG_BYTES = 200;    // the stream, sessions 0 and 1 in turn
+localparam JOIN_LOST_BYTES = 100;   // message a retransmission round loses
+localparam JOIN_WARM = 16;          // message frames before the first waiting frame
+localparam JOIN_STRAY_GAP = 12;     // cycles between segments beyond rcv_nxt
+localparam JOIN_SPAN = 2400;        // cycles the control and host sources run
+localparam JOIN_RTO = 1000;         // ticks of one cycle, so each round owes one resend
+localparam JOIN_ROUNDS = 4;         // retransmission rounds per session
+localparam JOIN_HOST_BURST = 4;     // s_host frames taken at once before the steady flow
+localparam JOIN_HOST_GAP = 60;
+localparam WALK_HOLD = 8;           // cycles a due walk's first read may hold every hand-over
+
+oe_msg  flog_msg[int];    // message of each message frame in the log
+oe_seg  flog_seg[int];    // session frame of each entry
+longint wait_early[int];  // earliest and latest cycle each lower-class frame began to wait
+longint wait_late[int];
+bit     join_feed;
+int     join_done;
+
+// Messages and session frames of the log, by index
+task automatic flog_index();
+  oe_msg by_start[longint];
+  oe_seg by_offer[longint];
+  foreach (msgs[i]) if (msgs[i].framed) by_start[msgs[i].frame_start] = msgs[i];
+  foreach (tx_segs[i]) by_offer[tx_segs[i].offered] = tx_segs[i];
+  flog_msg.delete();
+  flog_seg.delete();
+  foreach (flog_cls[i]) begin
+    if (by_offer.exists(flog_offer[i])) flog_seg[i] = by_offer[flog_offer[i]];
+    if (flog_cls[i] != TX_MESSAGE) continue;
+    if (by_start.exists(flog_offer[i])) flog_msg[i] = by_start[flog_offer[i]];
+    else tb_fail($sformatf("message frame offered at cycle %0d matches no message", flog_offer[i]));
+  end
+  wait_early.delete();
+  wait_late.delete();
+endtask
+
+// The head of the launch queue when the frame of log entry i was chosen: the first message,
+// in message order, neither offered nor resolved before it
+function automatic oe_msg head_at(int i, inout int pointer);
+  while (pointer < msgs.size() &&
+         (msgs[pointer].framed && msgs[pointer].frame_start < flog_offer[i] ||
+          !msgs[pointer].framed && msgs[pointer].has_rec &&
+          msgs[pointer].rec_cyc < flog_offer[i]))
+    pointer++;
+  return pointer < msgs.size() ? msgs[pointer] : null;
+endfunction
+
+// Cycle from which message m, the head at log entry i, is free to leave: its complete cycle,
+// and the T + 3 of the message frame before it when that frame is of the same session
+function automatic longint message_free(oe_msg m, int i);
+  longint free;
+  if (m == null || !m.complete) return longint'(1) << 60;
+  free = m.e_acc + OE_PLAIN_LAT;
+  for (int j = i - 1; j >= 0; j--)
+    if (flog_cls[j] == TX_MESSAGE) begin
+      if (flog_msg.exists(j) && flog_msg[j].session == m.session && flog_msg[j].frame_t + 3 > free)
+        free = flog_msg[j].frame_t + 3;
+      break;
+    end
+  return free;
+endfunction
+
+// Frames of classes above cls first offered after cycle start (or from it) and before stop
+function automatic int higher_offered(int cls, longint start, bit from_start, longint stop);
+  int n;
+  n = 0;
+  foreach (flog_cls[i])
+    if (flog_cls[i] >= TX_MESSAGE && flog_cls[i] < cls && flog_offer[i] < stop &&
+        (flog_offer[i] > start || from_start && flog_offer[i] == start))
+      n++;
+  return n;
+endfunction
+
+function automatic string flog_name(int i);
+  string name;
+  name = class_name(flog_cls[i]);
+  if (flog_seg.exists(i)) name = $sformatf("%s frame of session %0d", name, flog_seg[i].session);
+  else name = $sformatf("%s frame", name);
+  return $sformatf("%s offered at cycle %0d", name, flog_offer[i]);
+endfunction
+
+int     judge_worst;   // most frames of higher classes a lower-class frame saw
+int     judge_ahead;   // lower-class frames that went while a message was free to leave
+int     judge_fewest;  // fewest frames of higher classes one of them may have seen
+int     judge_waits;   // lower-class frames judged
+longint judge_late;    // longest first beat past the cycle the MAC could take a free message
+longint judge_hold;    // longest hold of the message stream
+int     judge_run;     // most lower-class frames between two message frames
+string  judge_order;   // first letters of the classes of the first frames judged
+int     judge_count[5];  // failures by check
+
+localparam JUDGE_REPORTED = 4;  // failures reported one by one, per check and source
+localparam J_LATE = 0;
+localparam J_NONE = 1;
+localparam J_SEEN = 2;
+localparam J_AHEAD = 3;
+localparam J_RUN = 4;
+
+function automatic string judge_check(int kind);
+  case (kind)
+    J_LATE: return "free frame not offered when the MAC could take it";
+    J_NONE: return "frame owed by nothing the test made";
+    J_SEEN: return "more than 8 frames of higher classes seen";
+    J_AHEAD: return "frame not due went ahead of a free message";
+    default: return "message stream held too long";
+  endcase
+endfunction
+
+task automatic judge_fail(int kind, string what);
+  judge_count[kind]++;
+  if (judge_count[kind] <= JUDGE_REPORTED) tb_fail(what);
+endtask
+
+// Every frame first offered from cycle from to cycle upto:
+// * a lower-class frame sees at most 8 frames of higher classes offered after the latest cycle
+//   its wait can have begun, counting the one that may have been handed over before;
+// * one that goes while the head message is free to leave (free by the first beat of the
+//   frame before it, the earliest hand-over) has seen 8 counted from the earliest such cycle;
+// * while the head message is free, each frame is offered by the cycle the MAC can take it,
+//   plus allowance;
+// * between two message frames at most run_limit lower-class frames leave, when it is not
+//   negative, and the stream is held at most by their wire times.
+task automatic join_judge(string what, longint from, longint upto, int allowance, int run_limit);
+  int pointer;
+  judge_worst = 0;
+  judge_ahead = 0;
+  judge_fewest = 1 << 30;
+  judge_waits = 0;
+  judge_late = 0;
+  judge_hold = 0;
+  judge_run = 0;
+  judge_order = "";
+  foreach (judge_count[k]) judge_count[k] = 0;
+  pointer = 0;
+  for (int i = 1; i < flog_cls.size(); i++) begin
+    int cls, seen, counted;
+    longint offer, free, can;
+    oe_msg head;
+    offer = flog_offer[i];
+    if (offer < from || offer > upto) continue;
+    cls = flog_cls[i];
+    if (judge_order.len() < 60) judge_order = {judge_order, class_name(cls).substr(0, 0)};
+    head = head_at(i, pointer);
+    free = message_free(head, i);
+
+    // back to back
+    if (free < offer) begin
+      can = free > flog_free[i-1] ? free : flog_free[i-1];
+      if (offer - can > judge_late) judge_late = offer - can;
+      if (offer > can + allowance)
+        judge_fail(J_LATE, $sformatf("%s: %s, %0d cycles after the MAC could take it (from %0d) with the message of session %0d free to leave from %0d",
+                          what, flog_name(i), offer - can, flog_free[i-1],
+                          head.session, free));
+    end
+
+    // its own wait
+    if (cls > TX_MESSAGE) begin
+      if (!wait_late.exists(i)) begin
+        judge_fail(J_NONE, $sformatf("%s: %s owed by nothing the test made", what, flog_name(i)));
+        continue;
+      end
+      judge_waits++;
+      seen = higher_offered(cls, wait_late[i], 0, offer);
+      if (seen > judge_worst) judge_worst = seen;
+      if (seen > LAUNCH_GUARD)
+        judge_fail(J_SEEN, $sformatf("%s: %s saw %0d frames of higher classes offered after cycle %0d, the latest its wait can have begun",
+                          what, flog_name(i), seen, wait_late[i]));
+      if (free <= flog_offer[i-1]) begin
+        counted = higher_offered(cls, wait_early[i], 1, offer);
+        judge_ahead++;
+        if (counted < judge_fewest) judge_fewest = counted;
+        if (counted < LAUNCH_GUARD)
+          judge_fail(J_AHEAD, $sformatf("%s: %s went ahead of the message of session %0d, free to leave from %0d, having seen at most %0d frames of higher classes since cycle %0d",
+                            what, flog_name(i), head.session, free, counted,
+                            wait_early[i]));
+      end
+    end
+
+    // hold of the message stream
+    if (cls == TX_MESSAGE) begin
+      int j, run;
+      longint start, busy;
+      j = i - 1;
+      while (j >= 0 && flog_cls[j] != TX_MESSAGE) j--;
+      if (j < 0 || flog_offer[j] < from) continue;
+      run = i - j - 1;
+      start = flog_free[j] > free ? flog_free[j] : free;
+      busy = 0;
+      for (int k = j + 1; k < i; k++) busy += wire_cycles(flog_bytes[k]) + allowance;
+      if (run > judge_run) judge_run = run;
+      if (offer - start > judge_hold) judge_hold = offer - start;
+      if (run_limit >= 0 && run > run_limit)
+        judge_fail(J_RUN, $sformatf("%s: %0d frames of lower classes between the message frames offered at %0d and %0d, at most %0d can be due",
+                          what, run, flog_offer[j], offer, run_limit));
+      if (offer - start > busy + allowance)
+        judge_fail(J_RUN, $sformatf("%s: message frame at %0d held %0d cycles from %0d behind %0d frames of %0d cycles on the wire",
+                          what, offer, offer - start, start, run, busy));
+    end
+  end
+  foreach (judge_count[k])
+    if (judge_count[k] > 0)
+      tb_fail($sformatf("%s: %0d times %s", what, judge_count[k], judge_check(k)));
+endtask
+
+// Plain messages of sessions 0 and 1 in turn, one or two waiting at s_app, so that the launch
+// queue stays full while join_feed is set
+task automatic join_feeder(int bytes);
+  int n;
+  n = 0;
+  while (join_feed && rst_n) begin
+    if (msgs.size() - drv_idx < 2) begin
+      oe_msg m;
+      m = new_msg(n % 2, 0, bytes);
+      build_beats(m);
+      send(m);
+      n++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// CONTROL FRAMES JOINING
+
+// Segments beyond rcv_nxt to sessions 2 to 2 + count - 1 in turn, one every 12 cycles
+task automatic join_strays(int count, int span);
+  longint stop;
+  int s;
+  stop = cyc + span;
+  s = 0;
+  while (rst_n && cyc < stop) begin
+    @(negedge clk);
+    sptr_oe_v_send_stray(2 + s, STRAY_DATA_AHEAD, 1000, cyc);
+    s = (s + 1) % count;
+    repeat (JOIN_STRAY_GAP - 1) @(posedge clk);
+  end
+endtask
+
+// Last ACK-carrying frame of session s offered before cycle limit_cycle, null when none
+function automatic oe_seg ack_frame_before(int s, longint limit_cycle);
+  oe_seg last;
+  last = null;
+  foreach (tx_segs[i])
+    if (tx_segs[i].session == s && tx_segs[i].flags[OE_TCP_ACK] && tx_segs[i].offered < limit_cycle)
+      last = tx_segs[i];
+  return last;
+endfunction
+
+function automatic longint ack_before(int s, longint limit_cycle);
+  oe_seg g;
+  g = ack_frame_before(s, limit_cycle);
+  return g == null ? -1 : g.offered;
+endfunction
+
+// The wait of each duplicate ACK. A segment whose last beat came at t is owed from a cycle o in
+// t + 1 to t + 8, and answered by the first ACK-carrying frame of its session offered from o.
+// ACK a follows the session's pure ACK offered at p with its T at q, so it answers only
+// segments with p <= t + 8 and t < a. Such a segment, when owed after p, is owed again, and its
+// wait begins at the later of o and the processing of that pure ACK's commit (q + 1 to q + 8).
+// So it begins from max(t, q) + 1 to max(t, q) + 8. ACK a surely answers the segments with
+// p <= t whose wait surely began before a, and its own wait is that of the first of them.
+int join_again;  // duplicate ACKs whose wait may begin at the commit of the pure ACK before it
+
+task automatic join_control_waits(int count, longint from, longint upto);
+  join_again = 0;
+  foreach (flog_cls[i]) begin
+    longint p, q, early, late_any, late_sure;
+    oe_seg prior;
+    int s;
+    if (flog_cls[i] != TX_CONTROL || flog_offer[i] < from || flog_offer[i] > upto ||
+        !flog_seg.exists(i))
+      continue;
+    s = flog_seg[i].session;
+    if (s < 2 || s >= 2 + count || flog_seg[i].flags != F_ACK) continue;
+    prior = ack_frame_before(s, flog_offer[i]);
+    p = prior == null ? -1 : prior.offered;
+    q = prior == null ? -1 : prior.last;
+    early = -1;
+    late_any = -1;
+    late_sure = -1;
+    foreach (rx_segs[k]) begin
+      oe_seg g;
+      longint start;
+      g = rx_segs[k];
+      if (g.session != s || g.length == 0 || g.last + 8 < p || g.last >= flog_offer[i]) continue;
+      start = g.last > q ? g.last : q;
+      if (early < 0) early = start + 1;
+      late_any = start + 8;
+      if (late_sure < 0 && g.last >= p && start + 8 < flog_offer[i]) late_sure = start + 8;
+    end
+    if (early < 0) continue;
+    if (early == q + 1) join_again++;
+    wait_early[i] = early;
+    wait_late[i] = late_sure >= 0 ? late_sure : late_any;
+  end
+endtask
+
+// Every segment beyond rcv_nxt answered by an ACK-carrying frame offered after its last beat
+task automatic join_control_answered(int count, longint from, longint limit);
+  longint deadline;
+  bit done;
+  deadline = cyc + limit;
+  done = 0;
+  while (rst_n && !done && cyc < deadline) begin
+    done = 1;
+    for (int s = 2; s < 2 + count; s++) begin
+      longint last;
+      last = -1;
+      foreach (rx_segs[k])
+        if (rx_segs[k].session == s && rx_segs[k].length > 0 && rx_segs[k].last >= from)
+          last = rx_segs[k].last;
+      if (last >= 0 && ack_before(s, longint'(1) << 60) <= last) done = 0;
+    end
+    if (!done) repeat (16) @(posedge clk);
+  end
+  if (!done) tb_fail($sformatf("joiners: a segment beyond rcv_nxt still unanswered %0d cycles after the last", limit));
+endtask
+
+// RETRANSMISSIONS JOINING
+
+oe_msg rtx_lost[$];     // message each round lost
+oe_seg rtx_resend[$];   // its resend
+
+// Rounds of session s: a message whose frame the venue loses, its resend after the expiry,
+// and the venue's ACK of it
+task automatic join_rtx_rounds(int s, int rounds, int delay);
+  repeat (delay) @(posedge clk);
+  for (int r = 0; r < rounds && rst_n; r++) begin
+    oe_msg m;
+    oe_seg g;
+    int index;
+    longint deadline;
+    sptr_oe_v_drop_next(s, 0, 1);
+    m = new_msg(s, 0, JOIN_LOST_BYTES);
+    build_beats(m);
+    send(m);
+    while (rst_n && !m.framed) @(posedge clk);
+    tx_wait(s, F_DATA, after_frame(m), JOIN_RTO + 6000, $sformatf("resend of session %0d", s), g,
+            index);
+    if (g == null) break;
+    rtx_lost.push_back(m);
+    rtx_resend.push_back(g);
+    deadline = cyc + 4000;
+    while (rst_n && cyc < deadline && venue_ack[s] != m.frame_seq + m.payload.size())
+      @(posedge clk);
+    if (venue_ack[s] != m.frame_seq + m.payload.size())
+      tb_fail($sformatf("session %0d: the resend at %h not acknowledged", s, m.frame_seq));
+    repeat ($urandom % 64) @(posedge clk);
+  end
+  join_done++;
+endtask
+
+// A resend waits from the expiry. The commit starts the timer from T + 1 to T + 8, it falls
+// due RTO one-cycle ticks later, and the expiry is taken within 2^SESS_AW + 8 cycles of that.
+task automatic join_rtx_waits();
+  foreach (rtx_resend[r])
+    foreach (flog_cls[i])
+      if (flog_offer[i] == rtx_resend[r].offered && flog_cls[i] == TX_RETRANSMIT) begin
+        wait_early[i] = rtx_lost[r].frame_t + JOIN_RTO;
+        wait_late[i] = rtx_lost[r].frame_t + 8 + JOIN_RTO + 1 + SESSIONS + 8;
+      end
+endtask
+
+// HOST FRAMES JOINING
+
+task automatic join_host(int span);
+  longint stop;
+  stop = cyc + span;
+  for (int k = 0; k < JOIN_HOST_BURST; k++) shost_send(host_tx_frame(64 + 40 * k));
+  while (rst_n && cyc < stop) begin
+    repeat (JOIN_HOST_GAP) @(posedge clk);
+    shost_send(host_tx_frame(64 + $urandom % 160));
+  end
+endtask
+
+// A host frame waits from the cycle after its last beat was taken on s_host; the k-th host
+// frame on m_mac is the k-th taken.
+task automatic join_host_waits();
+  int k;
+  k = 0;
+  foreach (flog_cls[i]) begin
+    if (flog_cls[i] != TX_OTHER) continue;
+    if (k < shost_done.size()) begin
+      wait_early[i] = shost_done[k] + 1;
+      wait_late[i] = shost_done[k] + 1;
+    end
+    k++;
+  end
+endtask
+
+// The window of a source closes once two more message frames have left, so that the judge
+// sees the message that its last frames went ahead of.
+task automatic join_close(output longint upto);
+  int frames;
+  longint deadline;
+  frames = mtx_class_count[TX_MESSAGE];
+  deadline = cyc + 6000;
+  while (rst_n && cyc < deadline && mtx_class_count[TX_MESSAGE] < frames + 2) @(posedge clk);
+  upto = cyc;
+endtask
+
+task automatic join_report(string what, int cls);
+  $display("%s: %0d %s frames, at most %0d frames of higher classes seen after the wait began (bound %0d); %0d went while a message was free, the fewest they can have seen %0d (at least %0d)",
+           what, judge_waits, class_name(cls), judge_worst, LAUNCH_GUARD, judge_ahead,
+           judge_ahead > 0 ? judge_fewest : 0, LAUNCH_GUARD);
+  $display("%s: message stream held at most %0d cycles, at most %0d frames of lower classes between two message frames, a free frame offered at most %0d cycles after the MAC could take it; frames in order %s",
+           what, judge_hold, judge_run, judge_late, judge_order);
+endtask
+
+task automatic t_starve_joiners();
+  int others, started;
+  longint from, upto;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  tm_rto_init = JOIN_RTO;
+  tm_rto_min = JOIN_RTO;
+  tm_rto_max = JOIN_RTO;
+  tm_retry_max = 8;
+  tm_time_wait = 50;
+  reg_wr(OE_REG_PRESCALE, 0);
+  reg_wr(OE_REG_RTO_INIT, JOIN_RTO);
+  reg_wr(OE_REG_RTO_MIN, JOIN_RTO);
+  reg_wr(OE_REG_RTO_MAX, JOIN_RTO);
+  reg_wr(OE_REG_RETRY_MAX, 8);
+  reg_wr(OE_REG_TIME_WAIT, 50);
+  reg_wr(OE_REG_ACK_DELAY, 2000);
+  open_sessions(SESSIONS);
+  ev_drain("after the open");
+  others = SESSIONS - 2;
+  flog_run = 1;
+  join_feed = 1;
+  fork
+    frame_log_monitor();
+    join_feeder(JOIN_MSG_BYTES);
+  join_none
+  while (rst_n && mtx_class_count[TX_MESSAGE] < JOIN_WARM) @(posedge clk);
+
+  // duplicate ACKs
+  from = cyc;
+  join_strays(others, JOIN_SPAN);
+  join_control_answered(others, from, 8000);
+  join_close(upto);
+  flog_index();
+  join_control_waits(others, from, upto);
+  join_judge("control frames joining", from, upto, 0, others);
+  join_report("control frames joining", TX_CONTROL);
+  $display("control frames joining: %0d duplicate ACKs may be owed again, their wait counted from the commit of the pure ACK before",
+           join_again);
+  if (judge_waits < JOIN_SPAN / JOIN_STRAY_GAP / 8)
+    tb_fail($sformatf("control frames joining: only %0d duplicate ACKs", judge_waits));
+
+  // retransmissions
+  repeat (400) @(posedge clk);
+  from = cyc;
+  join_done = 0;
+  rtx_lost.delete();
+  rtx_resend.delete();
+  for (int k = 0; k < others; k++) begin
+    fork
+      automatic int s = 2 + k;
+      join_rtx_rounds(s, JOIN_ROUNDS, 150 * (s - 2));
+    join_none
+  end
+  while (rst_n && join_done < others) @(posedge clk);
+  join_close(upto);
+  flog_index();
+  join_rtx_waits();
+  join_judge("retransmissions joining", from, upto, WALK_HOLD, others);
+  join_report("retransmissions joining", TX_RETRANSMIT);
+  if (rtx_resend.size() != others * JOIN_ROUNDS)
+    tb_fail($sformatf("retransmissions joining: %0d resends, %0d rounds", rtx_resend.size(),
+                      others * JOIN_ROUNDS));
+
+  // host frames
+  repeat (400) @(posedge clk);
+  from = cyc;
+  started = shost_taken;
+  join_host(JOIN_SPAN);
+  while (rst_n && host_tx_frames < shost_taken && cyc < from + JOIN_SPAN + 8000) @(posedge clk);
+  join_close(upto);
+  flog_index();
+  join_host_waits();
+  join_judge("host frames joining", from, upto, 0, -1);
+  join_report("host frames joining", TX_OTHER);
+  if (host_tx_frames != shost_taken)
+    tb_fail($sformatf("host frames joining: %0d of %0d s_host frames sent", host_tx_frames,
+                      shost_taken));
+
+  join_feed = 0;
+  wait_records();
+  flog_run = 0;
+  foreach (msgs[i])
+    if (msgs[i].outcome != OE_OUT_SENT)
+      tb_fail($sformatf("message %0d of session %0d: %s, the stream assumes every message SENT",
+                        msgs[i].id, msgs[i].session, outcome_name(msgs[i].outcome)));
+  sess_finish("starve_joiners");
+endtask
+
+// A DUE WALK THAT FINDS EVERYTHING ACKNOWLEDGED
+
+localparam NOHOLD_RTO = 60;         // ticks of one cycle, RTO_INIT, RTO_MIN and RTO_MAX alike
+localparam NOHOLD_SPAN = 20000;
+localparam NOHOLD_ACK_LOW = 60;     // venue ACK delays drawn for sessions 0 and 1, cycles
+localparam NOHOLD_ACK_HIGH = 200;
+localparam NOHOLD_GAP = 2;          // most idle cycles before a message
+localparam NOHOLD_OTHER = 34;       // percent of the messages on session 2
+localparam NOHOLD_LONG = 30;        // percent of the messages of sessions 0 and 1 of 280 bytes
+localparam NOHOLD_LONG_BYTES = 280;
+
+// Words and descriptors of session s held by messages not yet acknowledged by the venue or
+// resolved otherwise
+task automatic held_of(int s, int from, output int words, output int count);
+  words = 0;
+  count = 0;
+  for (int i = from; i < msgs.size(); i++)
+    if (msgs[i].session == s &&
+        (!msgs[i].has_rec || msgs[i].outcome == OE_OUT_SENT && msgs[i].acked_cyc < 0)) begin
+      words += (msgs[i].payload.size() + 15) / 16;
+      count++;
+    end
+endtask
+
+// Plain messages of sessions 0, 1 and 2, each after up to NOHOLD_GAP idle cycles, so that the
+// launch queue stays nearly full. Sessions 0 and 1 mix one-beat messages with long ones, whose
+// resends keep the wire busy while the venue's ACK overtakes the walk. A message waits while
+// its session holds all but four descriptors or would leave fewer than 16 words free, because a
+// segment acknowledged during its resend keeps its space until the resend's last beat, and no
+// message may be refused for space.
+task automatic nohold_feeder(longint stop, int from);
+  while (rst_n && cyc < stop) begin
+    int s, length, words, count;
+    oe_msg m;
+    s = ($urandom % 100) < NOHOLD_OTHER ? 2 : $urandom % 2;
+    length = (s < 2 && ($urandom % 100) < NOHOLD_LONG) ? NOHOLD_LONG_BYTES : 1 + $urandom % 8;
+    held_of(s, from, words, count);
+    if (count < (1 << DESC_AW) - 4 && words + (length + 15) / 16 + 16 <= (1 << SBUF_AW)) begin
+      m = new_msg(s, 0, length);
+      build_beats(m);
+      m.beat_gap[0] = $urandom % (NOHOLD_GAP + 1);
+      send(m);
+      while (rst_n && drv_idx < msgs.size()) @(posedge clk);
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Venue ACK delays of sessions 0 and 1 drawn afresh every 100 cycles, so that ACKs land before
+// an expiry, between the expiry and the walk's read, and after the walk has resent
+task automatic nohold_venue(longint stop);
+  while (rst_n && cyc < stop) begin
+    for (int s = 0; s < 2; s++)
+      sptr_oe_v_set_ack_delay(s, NOHOLD_ACK_LOW + $urandom % (NOHOLD_ACK_HIGH - NOHOLD_ACK_LOW + 1));
+    repeat (100) @(posedge clk);
+  end
+  for (int s = 0; s < 2; s++) sptr_oe_v_set_ack_delay(s, 0);
+endtask
+
+// Expiries that the ports show were taken with data in flight and whose walk resent nothing.
+// The timer of session s last (re)started by cycle restart: the commit of a frame sent with
+// nothing in flight, or a venue ACK that advanced snd_una and left data in flight, each taking
+// effect within 8 cycles. An advancing ACK whose last beat comes more than RTO + 2^SESS_AW + 17
+// cycles after that follows at least one expiry. When it covers every segment committed by the
+// latest such expiry and no segment below it is ever resent, that expiry's walk found
+// everything acknowledged.
+function automatic int empty_walks(int s);
+  int n, c, a;
+  int unsigned una, sent_end;
+  longint restart;
+  oe_seg commits[$], acks[$];
+  n = 0;
+  foreach (tx_segs[i])
+    if (tx_segs[i].session == s && tx_segs[i].cls == TX_MESSAGE && !tx_segs[i].bad)
+      commits.push_back(tx_segs[i]);
+  foreach (rx_segs[i])
+    if (rx_segs[i].session == s && rx_segs[i].flags[OE_TCP_ACK] && !rx_segs[i].flags[OE_TCP_SYN])
+      acks.push_back(rx_segs[i]);
+  una = sess_iss[s] + 1;
+  sent_end = una;
+  restart = -1;
+  c = 0;
+  a = 0;
+  while (a < acks.size()) begin
+    int unsigned ahead, beyond;
+    if (c < commits.size() && commits[c].last <= acks[a].last) begin
+      if (sent_end == una) restart = commits[c].last + 8;
+      sent_end = commits[c].seq + commits[c].length;
+      c++;
+      continue;
+    end
+    ahead = acks[a].ack - una;
+    beyond = acks[a].ack - sent_end;
+    if (ahead == 0 || ahead[31] || beyond != 0 && !beyond[31]) begin
+      a++;
+      continue;
+    end
+    if (restart >= 0 && acks[a].last > restart + NOHOLD_RTO + SESSIONS + 17) begin
+      bit covered, resent;
+      covered = 1;
+      foreach (commits[k]) begin
+        int unsigned over;
+        over = commits[k].seq + commits[k].length - acks[a].ack;
+        if (commits[k].last <= restart + NOHOLD_RTO + SESSIONS + 17 && over != 0 && !over[31])
+          covered = 0;
+      end
+      resent = 0;
+      foreach (tx_segs[k]) begin
+        int unsigned below;
+        below = acks[a].ack - tx_segs[k].seq;
+        if (tx_segs[k].session == s && tx_segs[k].cls == TX_RETRANSMIT &&
+            tx_segs[k].offered > restart && below != 0 && !below[31])
+          resent = 1;
+      end
+      if (covered && !resent) n++;
+    end
+    una = acks[a].ack;
+    restart = una == sent_end ? -1 : acks[a].last + 8;
+    a++;
+  end
+  return n;
+endfunction
+
+int nohold_counts[int];   // holds by length
+
+localparam NOFRAME_HOLD = 5;  // a message resolved without a frame: 2 cycles of choice, 3 to the first beat
+
+task automatic t_starve_no_hold();
+  longint from, upto;
+  int first, holds, over, resends, empty, pointer, refused, next_refused, noframe_held;
+  longint longest, noframe[$];
+  string line;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  tm_rto_init = NOHOLD_RTO;
+  tm_rto_min = NOHOLD_RTO;
+  tm_rto_max = NOHOLD_RTO;
+  tm_retry_max = 15;
+  tm_time_wait = 50;
+  reg_wr(OE_REG_PRESCALE, 0);
+  reg_wr(OE_REG_RTO_INIT, NOHOLD_RTO);
+  reg_wr(OE_REG_RTO_MIN, NOHOLD_RTO);
+  reg_wr(OE_REG_RTO_MAX, NOHOLD_RTO);
+  reg_wr(OE_REG_RETRY_MAX, 15);
+  reg_wr(OE_REG_TIME_WAIT, 50);
+  reg_wr(OE_REG_ACK_DELAY, 2000);
+  open_sessions(3);
+  ev_drain("after the open");
+  flog_run = 1;
+  fork
+    frame_log_monitor();
+  join_none
+  from = cyc;
+  first = msgs.size();
+  fork
+    nohold_venue(from + NOHOLD_SPAN);
+  join_none
+  nohold_feeder(from + NOHOLD_SPAN, first);
+  wait_records();
+  while (rst_n && mtx_in_frame) @(posedge clk);
+  upto = cyc;
+  flog_run = 0;
+  flog_index();
+
+  // Messages resolved without a frame, by record. Each holds the choice of the next frame for
+  // 2 cycles, and it resolved no later than its record.
+  refused = 0;
+  for (int i = first; i < msgs.size(); i++)
+    if (msgs[i].has_rec && !msgs[i].framed) begin
+      noframe.push_back(msgs[i].rec_cyc);
+      if (msgs[i].outcome == OE_OUT_SPACE) refused++;
+    end
+
+  // every frame offered once the MAC could take it while a message was free to leave, but
+  // for a due walk's first read and the hold of messages resolved without a frame
+  holds = 0;
+  over = 0;
+  longest = 0;
+  noframe_held = 0;
+  nohold_counts.delete();
+  pointer = 0;
+  next_refused = 0;
+  for (int i = 1; i < flog_cls.size(); i++) begin
+    oe_msg head;
+    longint free, can, hold, resolved;
+    int run;
+    head = head_at(i, pointer);
+    resolved = -1;
+    while (next_refused < noframe.size() && noframe[next_refused] < flog_offer[i])
+      resolved = noframe[next_refused++];
+    if (flog_offer[i] < from || flog_offer[i] > upto) continue;
+
+    // a run of them at the head is passed over to the message behind it
+    run = pointer;
+    while (run < msgs.size() && msgs[run].has_rec && !msgs[run].framed) begin
+      if (msgs[run].rec_cyc > resolved) resolved = msgs[run].rec_cyc;
+      run++;
+    end
+    if (run != pointer) head = run < msgs.size() ? msgs[run] : null;
+    free = message_free(head, i);
+    if (free >= flog_offer[i]) continue;
+    can = free > flog_free[i-1] ? free : flog_free[i-1];
+    if (resolved >= 0 && resolved + NOFRAME_HOLD > can) begin
+      can = resolved + NOFRAME_HOLD;
+      if (can < flog_offer[i]) noframe_held++;
+    end
+    hold = flog_offer[i] - can;
+    if (hold <= 0) continue;
+    holds++;
+    if (hold > longest) longest = hold;
+    if (nohold_counts.exists(hold)) nohold_counts[hold]++;
+    else nohold_counts[hold] = 1;
+    if (hold > WALK_HOLD) over++;
+    if (hold > WALK_HOLD && over <= JUDGE_REPORTED)
+      tb_fail($sformatf("no hold: %s, %0d cycles after the MAC could take a first beat (from %0d) with the message of session %0d free to leave from %0d",
+                        flog_name(i), hold, flog_free[i-1], head.session, free));
+  end
+  line = "";
+  foreach (nohold_counts[h]) line = {line, $sformatf(" %0d:%0d", h, nohold_counts[h])};
+  resends = mtx_class_count[TX_RETRANSMIT];
+  empty = empty_walks(0) + empty_walks(1);
+  $display("no hold: %0d frames, %0d resends, %0d walks seen at the ports to find everything acknowledged; %0d frames held while a message was free, the longest %0d cycles (bound %0d; cycles:frames%s)",
+           flog_cls.size(), resends, empty, holds, longest, WALK_HOLD, line);
+  $display("no hold: %0d messages refused for space, %0d frames judged from the hold of messages resolved without a frame",
+           refused, noframe_held);
+  if (longest > WALK_HOLD)
+    tb_fail($sformatf("no hold: %0d frames held up to %0d cycles while a message was free to leave, bound %0d",
+                      over, longest, WALK_HOLD));
+  if (resends == 0 || empty == 0)
+    tb_fail($sformatf("no hold: %0d resends and %0d walks that found everything acknowledged, the case needs both",
+                      resends, empty));
+  // SPACE is judged by the model and the space check; nothing else may keep a message here
+  foreach (msgs[i])
+    if (msgs[i].outcome != OE_OUT_SENT && msgs[i].outcome != OE_OUT_SPACE)
+      tb_fail($sformatf("message %0d of session %0d: %s, only SENT or SPACE can come here",
+                        msgs[i].id, msgs[i].session, outcome_name(msgs[i].outcome)));
+  sess_finish("starve_no_hold");
+endtask
+
 task automatic run_launch(input string name, output bit found);
   found = 1;
   case (name)
@@ -897,6 +1659,8 @@ task automatic run_launch(input string name, output bit found);
     "starve_classes": t_starve_classes();
     "expiry_meets_ack": t_expiry_meets_ack();
     "ack_at_once": t_ack_at_once();
+    "starve_joiners": t_starve_joiners();
+    "starve_no_hold": t_starve_no_hold();
     default: found = 0;
   endcase
 endtask

@@ -1,0 +1,592 @@
+// RETRANSMISSIONS RACING THE VENUE'S ACK
+
+localparam RACE_RTO = 1200;            // ticks of one cycle, RTO_INIT, RTO_MIN and RTO_MAX alike
+localparam RACE_HOLD = 1_000_000;      // venue ACK delay that holds its ACKs until asked
+localparam RACE_COUNTS = 9;            // an ACK counts at a hand-over from t + 9
+localparam RACE_PROBE_BYTES = 512;
+localparam RACE_FILL_BYTES = 512;
+localparam RACE_SPAN_LOW = -16;        // ACK offsets from the hand-over the sweeps aim at
+localparam RACE_SPAN_HIGH = 4;
+localparam RACE_ROUNDS = 44;           // rounds per kind of round, at most
+localparam RACE_RUN_LOW = -14;         // ACK offsets from a run's last record that must be hit
+localparam RACE_RUN_HIGH = 2;
+localparam RACE_IMP_REORDER = 2;
+
+localparam RACE_IDLE = 0;              // nothing else on the wire
+localparam RACE_BUSY = 1;              // message frames of other sessions around the hand-over
+localparam RACE_HELD = 2;              // a run of messages refused at intake holds the choice
+localparam RACE_FAST = 3;              // fast retransmission, the choice held after the ACK
+localparam RACE_KINDS = 4;
+
+int     race_lag;                      // cycles from the venue call to the ACK's last beat
+longint race_est[RACE_KINDS];          // hand-over after the nominal due cycle, last seen
+int     race_rounds[RACE_KINDS];
+int     race_before[RACE_KINDS];       // rounds with the ACK surely counted at the hand-over
+int     race_resent[RACE_KINDS];       // rounds that resent the acknowledged segment
+int     race_probes;                   // space probes judged against the rule without a resend
+bit     race_hit[RACE_KINDS][int];     // ACK last beat minus the pinned hand-over
+bit     race_run_hit[RACE_KINDS][int]; // ACK last beat minus the run's last record
+int     race_violations;
+string  race_kind_names[RACE_KINDS] = '{"idle", "busy", "held", "fast"};
+
+// Frame of the log whose first beat was offered at cycle offered
+function automatic int flog_at(longint offered);
+  foreach (flog_offer[i]) if (flog_offer[i] == offered) return i;
+  return -1;
+endfunction
+
+// Last beat of the frame of the log at index j, from the session frames
+function automatic longint flog_last(int j);
+  foreach (tx_segs[i]) if (tx_segs[i].offered == flog_offer[j]) return tx_segs[i].last;
+  return flog_offer[j] + (flog_bytes[j] + 7) / 8 * 2;
+endfunction
+
+// Bounds of the hand-over of the frame at index j of the log. It is 3 cycles before the first
+// beat, or earlier while the frame before is on the wire, which it is from its own first beat
+// on. When the first beat came 3 or more cycles after the MAC could take it and after the frame
+// before ended, nothing was on the wire and the hand-over is exact (pinned).
+task automatic handover_bounds(int j, output longint early, output longint late,
+                               output bit pinned);
+  late = flog_offer[j] - 3;
+  early = late;
+  pinned = 1;
+  if (j <= 0) return;
+  if (flog_offer[j] >= flog_free[j-1] + 3 && flog_offer[j] >= flog_last(j - 1) + 4) return;
+  pinned = 0;
+  if (flog_offer[j-1] < early) early = flog_offer[j-1];
+endtask
+
+// The venue of session s sends a pure ACK of what it holds, its last beat aimed at target
+task automatic race_ack(int s, longint target, output oe_seg g);
+  int rmark;
+  longint call;
+  while (rst_n && cyc < target - race_lag) @(posedge clk);
+  @(negedge clk);
+  rmark = rx_segs.size();
+  call = cyc;
+  sptr_oe_v_set_rcv_window(s, venue_window[s], cyc);
+  venue_next_frame(s, rmark, 400, "venue ACK", g);
+  if (g != null) race_lag = g.last - call;
+endtask
+
+// The venue of session s acknowledges everything, asked every 100 cycles, and the wire falls
+// quiet with no walk of the session left
+task automatic race_settle(int s, string what);
+  longint limit;
+  wait_records();
+  limit = cyc + 30000;
+  while (rst_n && cyc < limit &&
+         (sptr_oe_v_rx_length(s) != sent_bytes(s) || venue_ack[s] != sent_seq_next[s])) begin
+    @(negedge clk);
+    sptr_oe_v_set_rcv_window(s, venue_window[s], cyc);
+    repeat (100) @(posedge clk);
+  end
+  if (cyc >= limit) tb_fail($sformatf("%s: session %0d not settled", what, s));
+  while (rst_n && (mtx_in_frame || m_mac_tvalid || rxd_n != 0)) @(posedge clk);
+  repeat (64) @(posedge clk);
+endtask
+
+// Plain message of session s, not waited for
+function automatic oe_msg race_msg(int s, int length);
+  oe_msg m;
+  m = new_msg(s, 0, length);
+  build_beats(m);
+  msgs.push_back(m);
+  return m;
+endfunction
+
+// A run of one-beat messages on a closed session. Each resolves with STATE at the head of the
+// launch queue and holds the choice of the next frame, so no frame is handed over meanwhile.
+oe_msg race_run_msgs[$];
+
+task automatic race_run(int count);
+  race_run_msgs.delete();
+  for (int i = 0; i < count; i++) race_run_msgs.push_back(race_msg(SESSIONS - 1, 8));
+endtask
+
+// Cycle of the run's last record, or -1
+function automatic longint race_run_end();
+  longint last;
+  last = -1;
+  foreach (race_run_msgs[i])
+    if (race_run_msgs[i].has_rec && race_run_msgs[i].rec_cyc > last) last = race_run_msgs[i].rec_cyc;
+  return last;
+endfunction
+
+// Judges the resends of message m after the venue's ACK of it at t. A resend of m whose
+// hand-over was at t + 9 or later breaks the rule. The first resend after the expiry must be m
+// whenever it was offered by t, because m was then the oldest segment unacknowledged. Returns
+// the first walk frame's index in the log, or -1.
+task automatic race_judge(int kind, oe_msg m, longint t, longint from, string what,
+                          output int first, output bit resent);
+  first = -1;
+  resent = 0;
+  foreach (tx_segs[i]) begin
+    longint early, late;
+    bit pinned;
+    int j;
+    oe_seg g;
+    g = tx_segs[i];
+    if (g.session != m.session || g.cls != TX_RETRANSMIT || g.offered < from) continue;
+    j = flog_at(g.offered);
+    if (j < 0) begin
+      tb_fail($sformatf("%s: resend offered at %0d missing from the frame log", what, g.offered));
+      continue;
+    end
+    if (first < 0) begin
+      first = j;
+      if (g.seq != m.frame_seq && g.offered <= t)
+        tb_fail($sformatf("%s: first resend at %h offered at %0d, before the ACK's last beat at %0d, while the segment at %h was the oldest unacknowledged",
+                          what, g.seq, g.offered, t, m.frame_seq));
+    end
+    if (g.seq != m.frame_seq) continue;
+    resent = 1;
+    handover_bounds(j, early, late, pinned);
+    if (t + RACE_COUNTS <= early) begin
+      race_violations++;
+      tb_fail($sformatf("%s: segment at %h acknowledged by the ACK whose last beat came at %0d resent with its first beat at %0d; its hand-over was at %0d at the earliest (%s), so the ACK counted from %0d",
+                        what, m.frame_seq, t, g.offered, early,
+                        pinned ? "nothing on the wire" :
+                        $sformatf("the frame ahead offered at %0d", flog_offer[j-1]),
+                        t + RACE_COUNTS));
+    end
+  end
+endtask
+
+bit     race_side_done;
+
+// A frame started since cycle from, on the wire or done. The probe is sent only without one,
+// because a resend allowed by the rule keeps the segment's space until its last beat, and on
+// an idle or held wire such a resend starts by t + 11.
+function automatic bit race_resend_since(longint from);
+  if (mtx_in_frame && mtx_first_offer >= from) return 1;
+  foreach (tx_segs[i])
+    if (tx_segs[i].session == 0 && tx_segs[i].cls == TX_RETRANSMIT && tx_segs[i].offered >= from)
+      return 1;
+  return 0;
+endfunction
+longint race_ahead;                    // first beat of the busy round's frame ahead, as planned
+
+// What holds the walk's hand-over back: a message frame of session 1 or 2 whose first beat is
+// planned 40 cycles after the due cycle, past the latest cycle at which the expiry is taken,
+// or a run of refused messages from 10 cycles before the due cycle
+task automatic race_side(int kind, longint due);
+  race_side_done = 0;
+  if (kind == RACE_BUSY) begin
+    int length;
+    length = 120 + (race_rounds[kind] * 37) % 280;
+    race_ahead = due + 40;
+    while (rst_n && cyc < race_ahead - (length + 7) / 8 - OE_PLAIN_LAT - 1) @(posedge clk);
+    void'(race_msg(1 + race_rounds[kind] % 2, length));
+  end
+  if (kind == RACE_HELD) begin
+    while (rst_n && cyc < due - 10) @(posedge clk);
+    race_run(SESSIONS + 32);
+  end
+  race_side_done = 1;
+endtask
+
+// One round on session 0. Message m starts the timer and reaches the venue, and fillers behind
+// it are lost, so that the expiry walks and the send buffer is full but for one probe of 512
+// bytes. The venue's ACK of m alone is aimed at offset cycles from the walk's expected
+// hand-over. At t + 8 + 2^SESS_AW + 8 the probe arrives when nothing has been resent: it fits
+// only once m's space is free, and it must fit when the rule kept m from being resent.
+task automatic race_walk_round(int kind, int offset);
+  oe_msg m, probe, fill[$];
+  oe_seg ack;
+  int fill_words, first, n_fill;
+  longint due, t, early, late, from, probe_at;
+  bit pinned, resent, walked;
+  string what;
+
+  m = race_msg(0, kind == RACE_BUSY ? 40 : 200);
+  while (rst_n && !m.framed) @(posedge clk);
+  fill_words = (1 << SBUF_AW) - RACE_PROBE_BYTES / 16;
+  n_fill = (fill_words + RACE_FILL_BYTES / 16 - 1) / (RACE_FILL_BYTES / 16);
+  sptr_oe_v_drop_next(0, 0, n_fill);
+  for (int i = 0; i < n_fill; i++) begin
+    int words;
+    words = fill_words - i * (RACE_FILL_BYTES / 16);
+    if (words > RACE_FILL_BYTES / 16) words = RACE_FILL_BYTES / 16;
+    fill.push_back(race_msg(0, 16 * words));
+  end
+  wait_records();
+  due = m.frame_t + RACE_RTO;
+  from = due - 16;
+  what = $sformatf("%s round %0d, ACK aimed %0d cycles from the hand-over",
+                   race_kind_names[kind], race_rounds[kind], offset);
+  race_run_msgs.delete();
+  race_ahead = due + 40;
+  fork
+    race_side(kind, due);
+  join_none
+
+  // the ACK, then the probe
+  race_ack(0, kind == RACE_BUSY ? race_ahead + 2 * offset : due + race_est[kind] + offset, ack);
+  if (ack == null) return;
+  t = ack.last;
+  probe_at = t + 8 + SESSIONS + 8;
+  while (rst_n && cyc < probe_at - 1) @(posedge clk);
+  probe = null;
+  if (kind != RACE_BUSY && !race_resend_since(from)) begin
+    probe = race_msg(0, RACE_PROBE_BYTES);
+    while (rst_n && probe.f_acc < 0) @(posedge clk);
+  end
+  while (rst_n && !race_side_done) @(posedge clk);
+  race_settle(0, what);
+
+  // the rule at every resend
+  race_judge(kind, m, t, from, $sformatf("%s, ACK at %0d", what, t), first, resent);
+  race_rounds[kind]++;
+  if (resent) race_resent[kind]++;
+  foreach (fill[i])
+    if (fill[i].outcome != OE_OUT_SENT)
+      tb_fail($sformatf("%s: filler %0d %s", what, i, outcome_name(fill[i].outcome)));
+  if (first < 0) begin
+    if ($test$plusargs("trace")) $display("trace: race %s: no walk frame", what);
+    return;
+  end
+
+  // only a walk of the first expiry meets the ACK; a later one follows the restarted timer
+  handover_bounds(first, early, late, pinned);
+  walked = flog_offer[first] < t + RACE_RTO - 64;
+  if (kind == RACE_HELD && race_run_end() >= 0) begin
+    race_est[kind] = race_run_end() - due;
+    if (walked) race_run_hit[kind][t - race_run_end()] = 1;
+  end else if (walked) race_est[kind] = late - due;
+  if (kind == RACE_BUSY && walked && !pinned) race_run_hit[kind][t - early] = 1;
+  if (pinned && walked) race_hit[kind][t - late] = 1;
+  if (t + RACE_COUNTS <= early && walked) begin
+    race_before[kind]++;
+
+    // space of a segment that the rule keeps from being resent
+    if (probe != null && !resent && probe.f_acc >= probe_at) race_probes++;
+    if (probe != null && probe.f_acc >= probe_at && probe.outcome == OE_OUT_SPACE)
+      tb_fail($sformatf("%s: probe of %0d bytes refused with SPACE at %0d; the segment at %h acknowledged at %0d, whose hand-over could come no earlier than %0d, must be free by %0d",
+                        what, RACE_PROBE_BYTES, probe.f_acc, m.frame_seq, t, early, probe_at));
+  end
+  if ($test$plusargs("trace"))
+    $display("trace: race %s: ACK at %0d, run ends %0d, first walk frame offered at %0d, hand-over %0d to %0d%s, resent %0d, probe %s at %0d",
+             what, t, race_run_end(), flog_offer[first], early, late, pinned ? " (pinned)" : "",
+             resent, probe == null ? "not sent" : outcome_name(probe.outcome),
+             probe == null ? -1 : probe.f_acc);
+
+  // the ring returns the space of every message of the round in order
+  repeat ((n_fill + 3) * (SESSIONS + 8)) @(posedge clk);
+endtask
+
+// One fast retransmission round. Message m reaches the venue only behind the next frame of
+// session 0, because the venue holds it back. A 512-byte message m2 of the session follows,
+// and while its frame is on the wire three window updates of the venue arrive, duplicate ACKs
+// that owe a fast retransmission of m. With SPEC_DELAY at 8 the retransmission cannot be handed
+// over while m2 is on the wire. m2 lets m through to the venue, whose ACK of both follows m2's
+// last beat, and a run of run messages refused at intake, queued behind m2, holds the hand-over
+// back from m2's resolution, so that the ACK comes before or after it.
+task automatic race_fast_round(int run, int shift);
+  oe_msg m, m2;
+  oe_seg ack;
+  int rmark, first, built;
+  longint from, t, early, late, deadline;
+  bit pinned, resent;
+  string what;
+  what = $sformatf("fast round, run of %0d, ACK held %0d cycles", run, shift);
+
+  sptr_oe_v_set_impair(0, 0, RACE_IMP_REORDER, 100);
+  m = race_msg(0, 60);
+  while (rst_n && !m.framed) @(posedge clk);
+  sptr_oe_v_set_impair(0, 0, RACE_IMP_REORDER, 0);
+  repeat (16) @(posedge clk);
+  from = cyc;
+
+  // m2 and the run, then the duplicate ACKs while m2 is on the wire
+  m2 = race_msg(0, 512);
+  race_run(run);
+  while (rst_n && !(m2.complete && mtx_in_frame)) @(posedge clk);
+  repeat (4) @(posedge clk);
+  rmark = rx_segs.size();
+  for (int i = 0; i < 3; i++) begin
+    @(negedge clk);
+    built = sptr_oe_v_count(0, VC_SEGMENTS_OUT);
+    sptr_oe_v_set_rcv_window(0, venue_window[0], cyc);
+    while (rst_n && sptr_oe_v_count(0, VC_SEGMENTS_OUT) == built) @(negedge clk);
+  end
+  deadline = cyc + 200;
+  while (rst_n && cyc < deadline && rx_segs.size() < rmark + 3) @(negedge clk);
+  foreach (rx_segs[i])
+    if (i >= rmark && (rx_segs[i].session != 0 || rx_segs[i].ack != m.frame_seq))
+      tb_fail($sformatf("%s: venue frame at %0d is not a duplicate ACK of %h", what,
+                        rx_segs[i].last, m.frame_seq));
+
+  // the venue's ACK of m and m2, held back for shift cycles after m2's last beat
+  rxd_enable = 0;
+  rmark = rx_segs.size();
+  while (rst_n && !m2.framed) @(posedge clk);
+  repeat (shift) @(posedge clk);
+  @(negedge clk);
+  rxd_enable = 1;
+  venue_next_frame(0, rmark, 400, "venue ACK", ack);
+  wait_records();
+  if (ack == null) return;
+  t = ack.last;
+  if (ack.ack != m2.frame_seq + m2.payload.size())
+    tb_fail($sformatf("%s: venue ACK %h at %0d, expected %h", what, ack.ack, t,
+                      m2.frame_seq + m2.payload.size()));
+  race_settle(0, what);
+  race_judge(RACE_FAST, m, t, from, $sformatf("%s, ACK at %0d", what, t), first, resent);
+  race_rounds[RACE_FAST]++;
+  if (resent) race_resent[RACE_FAST]++;
+  if (race_run_end() >= 0) race_run_hit[RACE_FAST][t - race_run_end()] = 1;
+
+  // the hand-over cannot come before the run's last record
+  if (race_run_end() >= 0 && t + RACE_COUNTS <= race_run_end() - 2) race_before[RACE_FAST]++;
+  if (first < 0) begin
+    if ($test$plusargs("trace"))
+      $display("trace: race %s: ACK at %0d, run ends %0d, no resend", what, t, race_run_end());
+    return;
+  end
+  handover_bounds(first, early, late, pinned);
+  if (pinned) race_hit[RACE_FAST][t - late] = 1;
+  if ($test$plusargs("trace"))
+    $display("trace: race %s: ACK at %0d, run ends %0d, first resend offered at %0d, hand-over %0d to %0d%s, resent %0d",
+             what, t, race_run_end(), flog_offer[first], early, late, pinned ? " (pinned)" : "",
+             resent);
+endtask
+
+// Offsets of a kind that its pinned rounds never reached, over the range judged
+function automatic string race_missing(int kind, int low, int high);
+  string list;
+  list = "";
+  for (int d = low; d <= high; d++)
+    if (!race_run_hit[kind].exists(d)) list = {list, $sformatf(" %0d", d)};
+  return list;
+endfunction
+
+task automatic t_rtx_ack_race();
+  string line;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  tm_rto_init = RACE_RTO;
+  tm_rto_min = RACE_RTO;
+  tm_rto_max = RACE_RTO;
+  tm_retry_max = 15;
+  tm_time_wait = 50;
+  reg_wr(OE_REG_PRESCALE, 0);
+  reg_wr(OE_REG_RTO_INIT, RACE_RTO);
+  reg_wr(OE_REG_RTO_MIN, RACE_RTO);
+  reg_wr(OE_REG_RTO_MAX, RACE_RTO);
+  reg_wr(OE_REG_RETRY_MAX, 15);
+  reg_wr(OE_REG_TIME_WAIT, 50);
+  reg_wr(OE_REG_ACK_DELAY, 2000);
+  open_sessions(3);
+  ev_drain("after the open");
+  sptr_oe_v_set_ack_delay(0, RACE_HOLD);
+  race_lag = 8;
+  race_violations = 0;
+  foreach (race_est[k]) race_est[k] = SESSIONS + 12;
+  race_est[RACE_BUSY] = 60;
+  race_est[RACE_HELD] = 2 * SESSIONS + 40;
+  flog_run = 1;
+  fork
+    frame_log_monitor();
+  join_none
+
+  // expiry walks: offsets swept again where the pinned rounds left a gap
+  for (int kind = RACE_IDLE; kind <= RACE_HELD && rst_n; kind++)
+    for (int i = 0; i < RACE_ROUNDS && rst_n; i++) begin
+      int offset;
+      offset = RACE_SPAN_LOW + i % (RACE_SPAN_HIGH - RACE_SPAN_LOW + 1);
+      if (i > RACE_SPAN_HIGH - RACE_SPAN_LOW && kind != RACE_HELD) break;
+      if (i > RACE_SPAN_HIGH - RACE_SPAN_LOW && race_missing(kind, RACE_RUN_LOW, RACE_RUN_HIGH) == "")
+        break;
+      race_walk_round(kind, offset);
+    end
+
+  // fast retransmissions
+  reg_wr(OE_REG_SPEC_DELAY, 8);
+  for (int run = 0; run <= 14 && rst_n; run++)
+    for (int shift = 0; shift < 2 && rst_n; shift++) race_fast_round(run, shift);
+  flog_run = 0;
+
+  for (int kind = 0; kind < RACE_KINDS; kind++) begin
+    string runs;
+    line = "";
+    runs = "";
+    for (int d = -40; d <= 40; d++) begin
+      if (race_hit[kind].exists(d)) line = {line, $sformatf(" %0d", d)};
+      if (race_run_hit[kind].exists(d)) runs = {runs, $sformatf(" %0d", d)};
+    end
+    $display("rtx_ack_race %s: %0d rounds, %0d with the ACK surely counted at the hand-over, %0d resent the acknowledged segment; ACK minus pinned first hand-over%s; ACK minus the run's last record%s",
+             race_kind_names[kind], race_rounds[kind], race_before[kind], race_resent[kind], line,
+             runs);
+  end
+  $display("rtx_ack_race: %0d resends against the rule, %0d space probes judged without a resend",
+           race_violations, race_probes);
+  for (int kind = RACE_IDLE; kind <= RACE_HELD; kind += 2)
+    if (race_before[kind] == 0)
+      tb_fail($sformatf("rtx_ack_race: no %s round had its ACK surely counted at the hand-over",
+                        race_kind_names[kind]));
+  foreach (race_kind_names[kind])
+    if ((kind == RACE_HELD || kind == RACE_FAST) &&
+        race_missing(kind, kind == RACE_FAST ? -12 : RACE_RUN_LOW, RACE_RUN_HIGH) != "")
+      tb_fail($sformatf("rtx_ack_race: %s rounds never placed the ACK at%s cycles from the run's last record",
+                        race_kind_names[kind],
+                        race_missing(kind, kind == RACE_FAST ? -12 : RACE_RUN_LOW, RACE_RUN_HIGH)));
+  if (race_before[RACE_FAST] == 0 || race_resent[RACE_FAST] == 0)
+    tb_fail($sformatf("rtx_ack_race: fast rounds had %0d ACKs surely counted and %0d resends, both needed",
+                      race_before[RACE_FAST], race_resent[RACE_FAST]));
+  if (race_probes == 0) tb_fail("rtx_ack_race: no space probe was judged");
+  sptr_oe_v_set_ack_delay(0, 0);
+  sess_finish("rtx_ack_race");
+endtask
+
+// A RETRANSMISSION THAT CARRIES THE OWED ACK
+
+localparam CARRY_RTO = 300;            // ticks of one cycle
+localparam CARRY_ACK_DELAY = 150;
+localparam CARRY_DELAYED = 0;          // one byte of venue data, a delayed ACK
+localparam CARRY_AT_ONCE = 1;          // a segment beyond rcv_nxt, a duplicate ACK at once
+localparam CARRY_LOW = -40;            // segment's last beat minus the resend's first beat
+localparam CARRY_HIGH = 12;
+
+int     carry_lag;
+longint carry_est;
+int     carry_answered[2];             // rounds the resend answered
+int     carry_pure[2];                 // rounds a pure ACK answered after the resend
+bit     carry_hit[2][int];
+
+// One round: a lost message of session 0 is resent by its expiry, and the venue's segment that
+// owes an ACK lands offset cycles from the resend's first beat. A resend that took its ACK
+// number after the ACK became owed answers it, so no pure ACK may follow it; one that took its
+// number before does not, and exactly one pure ACK must follow the segment.
+task automatic carry_round(int kind, int offset);
+  oe_msg m;
+  oe_seg g, r;
+  int rmark, mark, pure_after, pure_total, index;
+  int unsigned rcv_before, rcv_after;
+  longint call, t, limit;
+  bit answered, owed_before;
+  string what;
+  what = $sformatf("%s, segment aimed %0d cycles from the resend",
+                   kind == CARRY_DELAYED ? "delayed ACK" : "ACK at once", offset);
+
+  sptr_oe_v_drop_next(0, 0, 1);
+  m = race_msg(0, 100);
+  while (rst_n && !m.framed) @(posedge clk);
+  mark = tx_segs.size();
+
+  // the segment that owes the ACK
+  while (rst_n && cyc < m.frame_t + carry_est + offset - carry_lag) @(posedge clk);
+  @(negedge clk);
+  rmark = rx_segs.size();
+  rcv_before = sptr_oe_m_rcv_nxt(0);
+  call = cyc;
+  if (kind == CARRY_DELAYED) sptr_oe_v_send(0, 1, cyc);
+  else sptr_oe_v_send_stray(0, STRAY_DATA_AHEAD, 1000, cyc);
+  venue_next_frame(0, rmark, 400, what, g);
+  if (g == null) return;
+  carry_lag = g.last - call;
+  t = g.last;
+  rcv_after = kind == CARRY_DELAYED ? rcv_before + 1 : rcv_before;
+
+  // the resend, then every frame of the session until the deadline has long passed
+  tx_wait(0, F_DATA, mark, 3 * CARRY_RTO + 2000, what, r, index);
+  if (r == null) return;
+  carry_est = r.offered - m.frame_t;
+  limit = (t > r.offered ? t : r.offered) + CARRY_ACK_DELAY + 200;
+  while (rst_n && (cyc < limit || mtx_in_frame)) @(posedge clk);
+  pure_after = 0;
+  pure_total = 0;
+  for (int i = mark; i < tx_segs.size(); i++) begin
+    oe_seg f;
+    f = tx_segs[i];
+    if (f.session != 0 || f.offered <= t) continue;
+    if (f.flags == F_DATA && f.seq != m.frame_seq)
+      tb_fail($sformatf("%s: data frame at %h offered at %0d", what, f.seq, f.offered));
+    if (f.flags != F_ACK || f.length != 0) continue;
+    pure_total++;
+    if (f.offered > r.offered) pure_after++;
+    if (f.ack != rcv_after)
+      tb_fail($sformatf("%s: pure ACK offered at %0d carries %h, rcv_nxt %h", what, f.offered,
+                        f.ack, rcv_after));
+  end
+
+  // what the resend's ACK number shows
+  if (kind == CARRY_DELAYED) begin
+    if (r.offered >= t + 8 && r.ack != rcv_after)
+      tb_fail($sformatf("%s: resend offered at %0d carries ACK %h, the byte at %0d counts from %0d (rcv_nxt %h)",
+                        what, r.offered, r.ack, t, t + 8, rcv_after));
+    if (r.offered <= t && r.ack != rcv_before)
+      tb_fail($sformatf("%s: resend offered at %0d, before the byte's last beat at %0d, carries ACK %h",
+                        what, r.offered, t, r.ack));
+    answered = r.ack == rcv_after;
+    owed_before = !answered;
+  end else begin
+    answered = r.offered > t + 8;
+    owed_before = r.offered <= t;
+  end
+  carry_hit[kind][t - r.offered] = 1;
+  if (answered) begin
+    carry_answered[kind]++;
+    if (pure_after != 0)
+      tb_fail($sformatf("%s: %0d pure ACKs after the resend offered at %0d with ACK %h, which answered the ACK owed by the segment whose last beat came at %0d",
+                        what, pure_after, r.offered, r.ack, t));
+  end
+  if (owed_before) begin
+    carry_pure[kind]++;
+    if (pure_total != 1)
+      tb_fail($sformatf("%s: %0d pure ACKs after the segment whose last beat came at %0d, the resend offered at %0d took its ACK number %h before; exactly one owed",
+                        what, pure_total, t, r.offered, r.ack));
+  end
+  if (pure_total > 1)
+    tb_fail($sformatf("%s: %0d pure ACKs after the segment whose last beat came at %0d", what,
+                      pure_total, t));
+  if ($test$plusargs("trace"))
+    $display("trace: carry %s: segment at %0d, resend offered at %0d with ACK %h (rcv_nxt %h to %h), %0d pure ACKs, %0d after the resend",
+             what, t, r.offered, r.ack, rcv_before, rcv_after, pure_total, pure_after);
+  wait_quiet();
+endtask
+
+task automatic t_rtx_carries_ack();
+  string line;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  tm_rto_init = CARRY_RTO;
+  tm_rto_min = CARRY_RTO;
+  tm_rto_max = CARRY_RTO;
+  tm_retry_max = 15;
+  tm_time_wait = 50;
+  reg_wr(OE_REG_PRESCALE, 0);
+  reg_wr(OE_REG_RTO_INIT, CARRY_RTO);
+  reg_wr(OE_REG_RTO_MIN, CARRY_RTO);
+  reg_wr(OE_REG_RTO_MAX, CARRY_RTO);
+  reg_wr(OE_REG_RETRY_MAX, 15);
+  reg_wr(OE_REG_TIME_WAIT, 50);
+  reg_wr(OE_REG_ACK_DELAY, CARRY_ACK_DELAY);
+  open_sessions(2);
+  ev_drain("after the open");
+  carry_lag = 8;
+  carry_est = CARRY_RTO + SESSIONS + 12;
+  for (int kind = CARRY_DELAYED; kind <= CARRY_AT_ONCE && rst_n; kind++) begin
+    carry_answered[kind] = 0;
+    carry_pure[kind] = 0;
+    for (int offset = CARRY_LOW; offset <= CARRY_HIGH && rst_n; offset++)
+      carry_round(kind, offset);
+    line = "";
+    for (int d = CARRY_LOW - 8; d <= CARRY_HIGH + 8; d++)
+      if (carry_hit[kind].exists(d)) line = {line, $sformatf(" %0d", d)};
+    $display("rtx_carries_ack %s: %0d rounds answered by the resend, %0d owing a pure ACK after it; segment minus resend first beat reached%s",
+             kind == CARRY_DELAYED ? "delayed ACK" : "ACK at once", carry_answered[kind],
+             carry_pure[kind], line);
+    if (carry_answered[kind] == 0 || carry_pure[kind] == 0)
+      tb_fail($sformatf("rtx_carries_ack: kind %0d reached %0d answered and %0d unanswered rounds, both needed",
+                        kind, carry_answered[kind], carry_pure[kind]));
+  end
+  sess_finish("rtx_carries_ack");
+endtask
+
+task automatic run_rtx(input string name, output bit found);
+  found = 1;
+  case (name)
+    "rtx_ack_race": t_rtx_ack_race();
+    "rtx_carries_ack": t_rtx_carries_ack();
+    default: found = 0;
+  endcase
+endtask
