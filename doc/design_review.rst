@@ -313,3 +313,89 @@ the protocol models are added below the review's own.
      - The resolved count and the head carry one extra bit.
      - Test ``p3_reclaim_full_ring`` at 2 to 64 descriptors.
 
+Per-frame starvation counts and withdrawn frames
+------------------------------------------------
+
+The change to a starvation count per waiting frame, and the withdrawal of every frame whose
+session reaches CLOSED before its first beat, were reviewed the same way before their RTL was
+written, by a reviewer given the requirements, the fault report and the plan. The
+specification carries each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - L1
+     - Two sessions become due on the same message go. The first one's walk passes over
+       about 40 acknowledged descriptors, one a cycle, while the second waits for its turn
+       and holds every go, so a free message waits with the MAC idle.
+     - medium
+     - A due turn holds only from the hand-over that starts it until its first read is
+       decided, never past 8 cycles from that hand-over, and turns that follow without a
+       hand-over hold nothing. Frames handed over while the walker reads past segments that
+       need no resending are not counted for any retransmission.
+     - Test ``starve_no_hold``; the walker checker's ``a_due_wait_bounded`` and
+       ``a_due_wait_after_handover``, the scheduler checker's ``a_rtx_due_wait_bounded``.
+   * - L2
+     - A walk that is not due still shows its offer in the cycle after the go that makes
+       another session due, so a ninth message can be handed over; a take in the cycle the
+       offer is withdrawn would resend the segment twice.
+     - medium
+     - The yield is decided from the count that includes the go of its own cycle, and the
+       offer of a walk about to yield is hidden from that cycle on, so no take can meet it.
+     - The walker checker's ``a_not_due_hidden`` and ``a_take_not_due``; test
+       ``starve_joiners``.
+   * - L3
+     - A later expiry restarts a due walk from its head: a count per segment cannot be kept
+       by a walk that resends in order, and a count kept per session makes the re-owed first
+       segment due at once.
+     - medium
+     - The retransmissions of a session wait together, from the request that owes the first
+       of them until none is owed (Launch order).
+     - Test ``starve_joiners`` (resends).
+   * - L4
+     - A pure ACK whose ACK number goes stale while it waits is answered again from its
+       commit, and the answer can see 9 message frames counted from the segment that owed it.
+     - medium
+     - The wait of an ACK owed again begins at the processing of the stale pure ACK's commit,
+       by its ``T + 8`` (Launch order).
+     - Test ``starve_joiners`` seed 346.
+   * - L5
+     - A host length word fails parity while a frame whose last beat was accepted in the
+       cycle before is not yet visible to the reader; a clamp that counted that frame would
+       give it the counts of the dropped frames.
+     - low
+     - The drop takes the frames whose last beat was accepted two cycles or more before it
+       (Parity); the frame accepted later is added after the clamp, so the clamp is exact.
+     - The host FIFO checker's ``a_seen_exact`` and ``a_waiting_exact``; no test flips a
+       length word.
+   * - L6
+     - The planned checks could not fail on a ninth frame (counts saturate at 8), fired on a
+       speculative head that the rule allows, and the testbench still allowed 9 frames.
+     - low
+     - The checkers keep counts of their own that run past 8 and exempt the speculative
+       head; the new tests count to 8.
+     - Tests ``starve_joiners``, ``starve_no_hold``; the scheduler, walker and host FIFO
+       checkers.
+   * - L7
+     - A due host frame too long for the wire-time guard while a plain head is still
+       arriving: either the head misses ``E + 4`` or the host frame sees a ninth frame.
+     - medium
+     - A due frame kept back by the guard holds every other go, a free speculative head
+       excepted, and the ``E + 4`` target gives way to a due frame of another class.
+     - The scheduler checker's ``a_host_due_first`` and ``a_rtx_due_first``, the walker
+       checker's ``a_starve_bound`` (``stress_random`` seed 203).
+   * - L8
+     - A withdrawn retransmission has no ``T``; without its ``frm_rtx_done`` the walker's
+       hold stays up, the reclaimer never drains the session, and after the reopen every
+       message is refused with SPACE.
+     - high
+     - Every RTX go gives exactly one ``frm_rtx_done``, a withdrawn one in the cycle after
+       its withdrawal, without the retransmission counter; its segment becomes freeable.
+     - Test ``incarnation_on_wire`` (the resend variant); the framer checker's
+       ``a_withdrawn_rtx_done`` and ``a_rtx_done_in_order``.
