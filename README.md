@@ -222,16 +222,16 @@ scheduler's), at the table sizes given above.
 | figure | target | measured | make target |
 |---|---|---|---|
 | transmit latency, plain 64-byte message, MAC idle and ready | first MAC beat at most 4 cycles after the last message beat, spread 0 | exactly 4 cycles for 200 messages, spread 0 | `make test` (test `latency_plain`) |
-| speculative launch | first MAC beat exactly `SPEC_DELAY` after the first message beat, spread 0, with other frames queued around it | exact with spread 0 for 200 messages at each of `SPEC_DELAY` 24, 40 and 100, beside 2,213, 2,072 and 1,893 control frames | `make test` (test `spec_launch`) |
-| frames free to leave | back to back, the MAC never waiting on the engine | 0 waits at 1,000 frame boundaries (`b2b`) and at 3,693 (`rx_throughput`) | `make test` (tests `b2b`, `rx_throughput`) |
-| receive throughput | back-to-back minimum frames at one beat per cycle, no drop for at least 10,000 frames, transmit at the MAC's full rate | 18,301 frames back to back, every one delivered on `m_rx`, no retransmission, the transmit wire busy 72,355 of the 79,102 cycles | `make test` (test `rx_throughput`) |
-| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: all 94 runs pass, among them four long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; the 32 runs of the session-control unit testbench pass | `make test` |
+| speculative launch | first MAC beat exactly `SPEC_DELAY` after the first message beat, spread 0, with other frames queued around it | exact with spread 0 for 200 messages at each of `SPEC_DELAY` 24, 40 and 100, beside 2,483, 2,141 and 2,062 control frames | `make test` (test `spec_launch`) |
+| frames free to leave | back to back, the MAC never waiting on the engine | 0 waits at 1,000 frame boundaries (`b2b`) and at 4,452 (`rx_throughput`) | `make test` (tests `b2b`, `rx_throughput`) |
+| receive throughput | back-to-back minimum frames at one beat per cycle, no drop for at least 10,000 frames, transmit at the MAC's full rate | 18,362 frames back to back, every one delivered on `m_rx`, no retransmission, the transmit wire busy 69,624 of the 79,116 cycles | `make test` (test `rx_throughput`) |
+| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: all 112 runs pass, among them seven long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; the 46 runs of the session-control unit testbench pass | `make test` |
 | ACK owed at once, wire idle | first beat at most 12 cycles after the owing segment's last beat | 12 cycles for every kind (ACK of a SYN-ACK, of an ACK beyond `snd_nxt`, duplicate ACK, old segment, challenge ACKs for an RST and a SYN, ACK of a FIN and of that FIN again) in 256 and 512 rounds, and for the venue's FIN in `close_ours` | `make test` (tests `ack_at_once`, `close_ours`) |
-| zero window with answered probes (review row E5) | the session stays up while probes are answered; only silence resets it | 11 answered probes over 10,158 cycles with `RETRY_MAX` 4, then 3 unanswered and the RST | `make test` (test `e5_zero_window`) |
+| zero window with answered probes (review row E5) | the session stays up while probes are answered; only silence resets it | 11 answered probes over 10,086 cycles with `RETRY_MAX` 4, then 3 unanswered and the RST | `make test` (test `e5_zero_window`) |
 | engine model self-checks | no mismatch | 74,396 checks against an independent Python codec and engine, 0 mismatches; 26 planted engine bugs reported | `make test` |
 | protocol models | no error | message model 1,267,580 states (31 s) with the progress check; pipeline model 3,963,429 states (96 s), invariants only; both of the first step's protocol, not yet extended to retransmission and close | `make model` |
 | mutants of the engine | every one killed or resolved | 54 rows: 46 killed by their own tests, 7 by other tests, 1 waived with its reason | `make mutants` |
-| clock, engine at full size | 480 MHz (2,083 ps) | met with 25 ps to spare; 128,674 cells, 32,984 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 38 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
+| clock, engine at full size | 480 MHz (2,083 ps) | met with 34 ps to spare; 134,570 cells, 33,596 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 22 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
 
 ### CI
 
@@ -297,7 +297,10 @@ in the lists fails.
   top that is missing from the unused branch, but a simulator that resolves both branches
   needs the other top too.
 - `rtl/sptr_oot.v` has 709 lines with its declarations, above the 600 lines of logic at which a
-  module is split.
+  module is split. In the engine, `rtl/sptr_oe_txsched.v` and `rtl/sptr_oe_txfrm.v` hold about
+  640 and 615 lines of logic (796 and 790 lines in all), and `rtl/sptr_oe_ctl.v`,
+  `rtl/sptr_oe_rtx.v` and `rtl/sptr_oe_hosttx.v` are between 620 and 740 lines with their
+  declarations.
 - A SEQ_LAST write with some strobes clear keeps in its unstrobed bytes the value of the
   handshake cycle, so the sequence number of a message anchored from one cycle before to one
   cycle after the handshake is lost, and a later message that repeats it can pass. This is the
@@ -309,11 +312,6 @@ in the lists fails.
 
 ### Order-entry engine
 
-- `stress_random` seed 504 (8 sessions, every impairment), listed before as a failing run on a
-  SPACE refusal that the reference model took as wrong, passes since the testbench stopped
-  counting a venue ACK beyond everything committed and the owed-ACK and scheduler mends moved
-  its timing. The model's rule for space held by a segment acknowledged during its
-  retransmission was not changed, so the case it failed on is not known to be settled.
 - The engine is not in `make coverage`, has no SymbiYosys proof, and is not laid out by
   `make pnr`; it is synthesized at full size only. Session control has its unit testbench in
   `dv/oe/unit/ctl/`; the walker, reclaimer, host FIFOs and framer were exercised alone only by
@@ -340,22 +338,27 @@ in the lists fails.
   flagged while another session's offer waits may wait up to 8 cycles more), and no run
   shows that it stays within the specification's 2^SESS_AW + 8; if the peer acknowledges a
   segment in the cycle its retransmission is launched, its space returns up to one frame time
-  after the bound of Intake checks. A message or retransmission frame handed to the framer
-  before an abort and still waiting behind the wire when the next open takes effect leaves
-  after the open with the earlier incarnation's sequence number and ACK number 0; only
-  control frames are withdrawn in that case. While the retransmission class's starvation
-  count stands at 8, a walk that finds everything acknowledged holds back every other frame
-  until it ends (one descriptor read a cycle). A starvation count clears only when its class
-  has nothing waiting, so a class at 8 stays due while frames of it keep waiting: a steady
-  backlog of control frames (or of retransmissions or host frames) takes every turn from the
-  message stream until it drains, where a count per waiting frame would let messages through.
+  after the bound of Intake checks. A withdrawn message or retransmission frame whose words
+  failed parity before the withdrawal leaves its record in PARITY and STATUS, while the
+  message resolves CLOSED with no PARITY outcome, event or session reset. The walker counts toward its own starvation counts the
+  frames that the specification leaves uncounted (those handed over while a walk reads past
+  segments that need no resending, or after a due turn's hold has run out), so a waiting
+  session can become due, and go ahead of a free message, a few frames early in those
+  cases. A host FIFO length word that fails parity is not flipped by any test, so the
+  starvation counts at such a drop rest on the host FIFO checker's own model. The walker's
+  yield and due wait see a session's CLOSED one cycle late, which can add one cycle to a
+  hold. The framer's copy of the sessions' CLOSED state in a go's own cycle matters only to a
+  session closed and reopened within two cycles, which no run produced.
 - Launch order as specified, which can hold frames back for long: a head short of its payload
   with only a few beats left lets no other frame go while the strategy engine stalls (the
   wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
   handshake until the message is whole; a run of messages resolved without a frame holds
-  every frame back until it ends; a speculative message free to leave goes ahead of a starved
-  class, so a waiting frame too long to end before the next speculative launch waits as long
-  as such launches keep coming. The wire is timed by `MAC_RATE` rounded up per frame: a MAC
+  every frame back until it ends; a due frame that the wire-time guard keeps back holds every
+  other frame until it can go, so a stalled head with a due frame waiting holds the wire; a
+  due retransmission turn holds other frames up to 8 cycles while its first segment is read,
+  even when that segment needs no resending; a speculative message free to leave goes ahead
+  of a due frame, so a waiting frame too long to end before the next speculative launch waits
+  as long as such launches keep coming. The wire is timed by `MAC_RATE` rounded up per frame: a MAC
   that takes frames sooner than that (fractional byte credit, or a rate above `MAC_RATE`) lets
   the count run ahead of the wire and leaves the wire idle, and a 12-bit count can wrap if the
   MAC breaks the limit for long.
@@ -381,10 +384,19 @@ in the lists fails.
   specification's 12 cycles only on an idle wire (`ack_at_once`, `close_ours`), which the
   design meets with no margin; `rst_rfc5961` and `ack_owed_on_wire` accept 64 cycles beside
   other traffic; the RST after an abort or a parity reset is required within the tests' own
-  2,000 or 4,000 cycles. Of the starvation bounds only the control class's is asserted; the
-  retransmission and host bounds rest on `starve_classes`, which allows a ninth frame (one may
-  have been handed to the framer before the wait) and does not report a class that leaves too
-  early. The timer checker bounds the wait of each expiry offer; an offer withdrawn and
+  2,000 or 4,000 cycles. The starvation bounds are asserted per control request, per
+  retransmission session and per host frame in the scheduler, walker and host FIFO checkers,
+  whose counts restate the rule they check; at the ports `starve_classes` still allows a ninth
+  frame, and `starve_joiners` and `starve_no_hold` take each wait's start as the window the
+  specification gives, so a frame that leaves one frame early inside that window is not
+  found. The rule that a segment acknowledged 9 or more cycles before its resend's hand-over
+  is not resent is checked at the ports only where `rtx_ack_race` pins the hand-over, and
+  elsewhere by the walker checker against `snd_una` as session control shows it. The model
+  judges an ACK against `snd_nxt` when it arrives rather than when it takes effect, so
+  `ack_once` stops its ACK at the frame's end 8 cycles before `T`; it reads an ACK that
+  advances `snd_una` as cancelling a fast retransmission not yet handed over, which the
+  specification does not state; and after an expiry that came just before an ACK it allows
+  the RTO both with and without the doubling. The timer checker bounds the wait of each expiry offer; an offer withdrawn and
   replaced by another is bounded only by the tests' port checks. The reopen tests keep the
   earlier incarnation's venue silent, and the model checks an old frame only against the
   state at its launch. Partial
