@@ -861,6 +861,18 @@ static uint64_t expiry_hi(const session_t *s)
     return sat_add(s->start_hi, (uint64_t)(s->rto_hi + 1) * tick() + (uint64_t)oe.sessions + 8);
 }
 
+/* An expiry that may have come, counted only at most: one more retry and a doubled RTO at the
+   most, and a restart no later than the frame that shows it */
+static void expiry_at_most(session_t *s, uint64_t hi, uint64_t launch)
+{
+    s->retries_hi++;
+    s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
+    if (launch < hi)
+        hi = launch;
+    if (hi > s->start_hi)
+        s->start_hi = hi;
+}
+
 static void timer_start(session_t *s, int kind, uint64_t earliest, uint64_t latest)
 {
     s->timer = kind;
@@ -1007,12 +1019,8 @@ static int expiry(int index, session_t *s, uint64_t launch, const char *what, in
         s->timing = 0;
         s->alt = 0;
         s->timing_doubt = 0;
-        if (s->timer == TM_DATA && launch >= lo) {
-            s->retries_hi++;
-            s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
-            if ((hi < launch ? hi : launch) > s->start_hi)
-                s->start_hi = hi < launch ? hi : launch;
-        }
+        if (s->timer == TM_DATA && launch >= lo)
+            expiry_at_most(s, hi, launch);
         return 1;
     }
     if (launch < lo || stopped) {
@@ -1887,14 +1895,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
        allowed, the expiry counted only at most */
     if (s->walk && SEQ_LE(s->walk_next, seq) && SEQ_LT(seq, s->walk_end) && oldest &&
         s->timer == TM_DATA && !s->owed && !s->timer_lost && launch >= expiry_lo(s)) {
-        uint64_t hi = expiry_hi(s);
-
-        s->retries_hi++;
-        s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
-        if (launch < hi)
-            hi = launch;
-        if (hi > s->start_hi)
-            s->start_hi = hi;
+        expiry_at_most(s, expiry_hi(s), launch);
         s->walk_next = seq + (uint32_t)length;
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
@@ -1964,16 +1965,8 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
     if (s->fast_allowed > 0 && !(s->owed && s->timer == TM_DATA) &&
         (s->timer != TM_DATA || launch <= expiry_hi(s))) {
         s->fast_expiry = s->timer == TM_DATA && !s->timer_lost && launch >= expiry_lo(s);
-        if (s->fast_expiry) {
-            uint64_t hi = expiry_hi(s);
-
-            s->retries_hi++;
-            s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
-            if (launch < hi)
-                hi = launch;
-            if (hi > s->start_hi)
-                s->start_hi = hi;
-        }
+        if (s->fast_expiry)
+            expiry_at_most(s, expiry_hi(s), launch);
         s->fast_allowed--;
         s->fast_due = NEVER;
         s->fast_end = seq + (uint32_t)length;
