@@ -337,8 +337,7 @@ specification carries each fix.
      - medium
      - A due turn holds only from the hand-over that starts it until its first read is
        decided, never past 8 cycles from that hand-over, and turns that follow without a
-       hand-over hold nothing. Frames handed over while the walker reads past segments that
-       need no resending are not counted for any retransmission.
+       hand-over hold nothing.
      - Test ``starve_no_hold``; the walker checker's ``a_due_wait_bounded`` and
        ``a_due_wait_after_handover``, the scheduler checker's ``a_rtx_due_wait_bounded``.
    * - L2

@@ -289,8 +289,7 @@ There are three exceptions to the count:
   is handed over until the first segment it reads is decided, and never longer than 8 cycles
   after that hand-over. Turns that follow without a hand-over between them hold nothing back.
   While the engine reads past segments that need no resending, or once that hold has run out,
-  it holds nothing back, and the frames of higher classes handed over meanwhile are not counted
-  for any retransmission.
+  it holds nothing back.
 
 While ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken
 and queued, and those that resolve without a frame still resolve. A message resolved without a

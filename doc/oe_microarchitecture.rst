@@ -950,10 +950,8 @@ low from the 9th cycle after the last RTX take or higher go, whatever the walk d
 
 Once a due walk has decided its first read and passes over acknowledged segments, neither
 flag is up, so that walk holds nothing back, and another due session waits behind it without
-a hold until the walk offers, parks or ends. The specification leaves the frames handed over
-while no hold runs for a due session out of every retransmission's count. The walker counts
-them all the same, so a session that waits meanwhile can be due before the specification's
-count reaches 8. The times from the cycle a session becomes due are:
+a hold until the walk offers, parks or ends. The times from the cycle a session becomes due
+are:
 
 =============================================================== =====
 step                                                            cycle

@@ -340,15 +340,12 @@ in the lists fails.
   segment in the cycle its retransmission is launched, its space returns up to one frame time
   after the bound of Intake checks. A withdrawn message or retransmission frame whose words
   failed parity before the withdrawal leaves its record in PARITY and STATUS, while the
-  message resolves CLOSED with no PARITY outcome, event or session reset. The walker counts
-  toward its own starvation counts the frames that the specification leaves uncounted (those
-  handed over while a walk reads past segments that need no resending, or after a due turn's
-  hold has run out), so a waiting session can become due, and go ahead of a free message, a
-  few frames early in those cases. A host FIFO length word that fails parity is not flipped by any test, so the
-  starvation counts at such a drop rest on the host FIFO checker's own model. The walker's
-  yield and due wait see a session's CLOSED one cycle late, which can add one cycle to a
-  hold. The framer's copy of the sessions' CLOSED state in a go's own cycle matters only to a
-  session closed and reopened within two cycles, which no run produced.
+  message resolves CLOSED with no PARITY outcome, event or session reset. A host FIFO length
+  word that fails parity is not flipped by any test, so the starvation counts at such a drop
+  rest on the host FIFO checker's own model. The walker's yield and due wait see a session's
+  CLOSED one cycle late, which can add one cycle to a hold. The framer's copy of the sessions'
+  CLOSED state in a go's own cycle matters only to a session closed and reopened within two
+  cycles, which no run produced.
 - Launch order as specified, which can hold frames back for long: a head short of its payload
   with only a few beats left lets no other frame go while the strategy engine stalls (the
   wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
