@@ -378,7 +378,7 @@ specification carries each fix.
        speculative head that the rule allows, and the testbench still allowed 9 frames.
      - low
      - The checkers keep counts of their own that run past 8 and exempt the speculative
-       head; the new tests count to 8.
+       head; ``starve_joiners`` counts to 8.
      - Tests ``starve_joiners``, ``starve_no_hold``; the scheduler, walker and host FIFO
        checkers.
    * - L7

@@ -274,7 +274,7 @@ whole, as follows:
   wait;
 * a host frame: from the cycle after its last beat is accepted on ``s_host``.
 
-There are three exceptions to the count:
+There are three exceptions to this order:
 
 * A speculative message free to leave goes first even ahead of a due frame, because its
   launch cycle is exact. A waiting frame that cannot end on the wire before the next such
@@ -288,8 +288,8 @@ There are three exceptions to the count:
   (the one that ends the turn before, or the one that makes the session due), no other frame
   is handed over until the first segment it reads is decided, and never longer than 8 cycles
   after that hand-over. Turns that follow without a hand-over between them hold nothing back.
-  While the engine reads past segments that need no resending, or once that hold has run out,
-  it holds nothing back.
+  While the engine reads past segments that need no resending, or once those 8 cycles have run
+  out, it holds nothing back.
 
 While ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken
 and queued, and those that resolve without a frame still resolve. A message resolved without a

@@ -363,9 +363,9 @@ A due frame without an offer ready holds the choice only for the short time its 
 to show:
 
 * ``host_due_wait``, in the cycle after a HOST go when the frame behind it is due;
-* ``rtx_due_wait``, while a due session waits for its turn or the first read of its turn is
-  not yet decided, at most through the 8th cycle after the RTX take or MSG or CTL go that
-  armed the hold;
+* ``rtx_due_wait``, while a due session waits for its turn with no due walk on, or the first
+  read of its turn is not yet decided, at most through the 8th cycle after the RTX take or
+  MSG or CTL go that armed the hold;
 * the first cycle of a due ``rtx_valid`` or ``host_valid`` offer, before its wire time is
   formed;
 * one decision after ctl drops the due control candidate, until the scan registers the next
@@ -950,8 +950,9 @@ low from the 9th cycle after the last RTX take or higher go, whatever the walk d
 
 Once a due walk has decided its first read and passes over acknowledged segments, neither
 flag is up, so that walk holds nothing back, and another due session waits behind it without
-a hold until the walk offers, parks or ends. The times from the cycle a session becomes due
-are:
+a hold until the walk offers, parks or ends.
+
+The times from the cycle a session becomes due are:
 
 =============================================================== =====
 step                                                            cycle
@@ -1294,9 +1295,11 @@ signal                width                  from → to      meaning
                                                             retransmission between go and ``T``
 ``rtx_due``           1                      rtx → txsched  with ``rtx_valid``: the offer's session has
                                                             a starvation count of 8, counting every
-                                                            go up to the cycle before
+                                                            go of class MSG or CTL up to the cycle
+                                                            before
 ``rtx_due_wait``      1                      rtx → txsched  registered: a session with a count of 8
-                                                            waits for its turn, or its turn has
+                                                            waits for its turn with no due walk
+                                                            on, or its turn has
                                                             started and its first read is not yet
                                                             decided, and the hand-over that armed
                                                             the hold is at most 8 cycles old; low
