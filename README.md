@@ -18,8 +18,8 @@ path end to end, loss recovery, teardown, the host path and parity on every RAM.
 
 Both gate builds are at release 1.0 and have every feature of the requirements. Every target
 below has its measured figure and the make target that measured it, and every one is met. The
-known issues at the end hold limits of verification, stated behaviour under parity errors, and
-the one failing test, an engine run whose reference model is in doubt.
+known issues at the end hold limits of verification and behaviour that the specification
+states; no test in the lists fails.
 
 ```
  s_ord 64b ─► sptr_rx ── descriptor queue, hold ring ───────────────────► sptr_tx ─► m_pass 64b
@@ -229,7 +229,7 @@ scheduler's), at the table sizes given above.
 | ACK owed at once, wire idle | first beat at most 12 cycles after the owing segment's last beat | 12 cycles for every kind (ACK of a SYN-ACK, of an ACK beyond `snd_nxt`, duplicate ACK, old segment, challenge ACKs for an RST and a SYN, ACK of a FIN and of that FIN again) in 256 and 512 rounds, and for the venue's FIN in `close_ours` | `make test` (tests `ack_at_once`, `close_ours`) |
 | zero window with answered probes (review row E5) | the session stays up while probes are answered; only silence resets it | 11 answered probes over 10,086 cycles with `RETRY_MAX` 4, then 3 unanswered and the RST | `make test` (test `e5_zero_window`) |
 | engine model self-checks | no mismatch | 74,396 checks against an independent Python codec and engine, 0 mismatches; 26 planted engine bugs reported | `make test` |
-| protocol models | no error | message model 1,267,580 states (31 s) with the progress check; pipeline model 3,963,429 states (96 s), invariants only; both of the first step's protocol, not yet extended to retransmission and close | `make model` |
+| protocol models | no error | message model 1,267,580 states (31 s) with the progress check; pipeline model 3,963,429 states (96 s), invariants only; both of the first step's protocol (retransmission and close are not modelled) | `make model` |
 | mutants of the engine | every one killed or resolved | 54 rows: 46 killed by their own tests, 7 by other tests, 1 waived with its reason | `make mutants` |
 | clock, engine at full size | 480 MHz (2,083 ps) | met with 34 ps to spare; 134,570 cells, 33,596 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 22 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
 
@@ -349,16 +349,16 @@ in the lists fails.
 - Launch order as specified, which can hold frames back for long: a head short of its payload
   with only a few beats left lets no other frame go while the strategy engine stalls (the
   wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
-  handshake until the message is whole; a run of messages resolved without a frame holds
-  every frame back until it ends; a due frame that the wire-time guard keeps back holds every
-  other frame until it can go, so a stalled head with a due frame waiting holds the wire; a
-  due retransmission turn holds other frames up to 8 cycles while its first segment is read,
-  even when that segment needs no resending; a speculative message free to leave goes ahead
-  of a due frame, so a waiting frame too long to end before the next speculative launch waits
-  as long as such launches keep coming. The wire is timed by `MAC_RATE` rounded up per frame: a MAC
-  that takes frames sooner than that (fractional byte credit, or a rate above `MAC_RATE`) lets
-  the count run ahead of the wire and leaves the wire idle, and a 12-bit count can wrap if the
-  MAC breaks the limit for long.
+  handshake until the message is whole; a run of messages resolved without a frame holds every
+  frame back until it ends; a due frame that the wire-time guard keeps back holds every other
+  frame until it can go, so a stalled head with a due frame waiting holds the wire; a due
+  retransmission turn holds other frames up to 8 cycles while its first segment is read, even
+  when that segment needs no resending; a speculative message free to leave goes ahead of a
+  due frame, so a waiting frame too long to end before the next speculative launch waits as
+  long as such launches keep coming. The wire is timed by `MAC_RATE` rounded up per frame: a
+  MAC that takes frames sooner than that (fractional byte credit, or a rate above `MAC_RATE`)
+  lets the count run ahead of the wire and leaves the wire idle, and a 12-bit count can wrap
+  if the MAC breaks the limit for long.
 - The speculative-launch target is measured at `SPEC_DELAY` 24, 40 and 100. Below a
   `SPEC_DELAY` of about 15 a pure ACK handed to the framer one to three cycles before a
   message's first beat can still delay that message's launch. A MAC that holds
@@ -375,33 +375,32 @@ in the lists fails.
   found only on a quiet wire; STATUS and PARITY reads are not predicted by the model (the
   parity tests check them), and event order across sessions is not checked; the model holds
   the engine to the latest cycle at which receive-buffer room is freed but not to the
-  earliest; it does not check the order of control frames or ACK-delay timing. Findings P4
-  and P8 of the protocol models (an ACK beyond `snd_nxt` arriving as a frame commits, and a
+  earliest; it does not check the order of control frames or ACK-delay timing. Findings P4 and
+  P8 of the protocol models (an ACK beyond `snd_nxt` arriving as a frame commits, and a
   replayed older ACK) have no directed test. An ACK owed at once is held to the
   specification's 12 cycles only on an idle wire (`ack_at_once`, `close_ours`), which the
   design meets with no margin; `rst_rfc5961` and `ack_owed_on_wire` accept 64 cycles beside
   other traffic; the RST after an abort or a parity reset is required within the tests' own
   2,000 or 4,000 cycles. The starvation bounds are asserted per control request, per
   retransmission session and per host frame in the scheduler, walker and host FIFO checkers,
-  whose counts restate the rule they check; at the ports `starve_classes` still allows a ninth
+  whose counts restate the rule they check; at the ports `starve_classes` allows a ninth
   frame, and `starve_joiners` and `starve_no_hold` take each wait's start as the window the
-  specification gives, so a frame that leaves one frame early inside that window is not
-  found. The rule that a segment acknowledged 9 or more cycles before its resend's hand-over
-  is not resent is checked at the ports only where `rtx_ack_race` pins the hand-over, and
-  elsewhere by the walker checker against `snd_una` as session control shows it. The model
-  judges an ACK against `snd_nxt` when it arrives rather than when it takes effect, so
-  `ack_once` stops its ACK at the frame's end 8 cycles before `T`; it reads an ACK that
-  advances `snd_una` as cancelling a fast retransmission not yet handed over, which the
-  specification does not state; and after an expiry that came just before an ACK it allows
-  the RTO both with and without the doubling. The timer checker bounds the wait of each expiry offer; an offer withdrawn and
-  replaced by another is bounded only by the tests' port checks. The reopen tests keep the
-  earlier incarnation's venue silent, and the model checks an old frame only against the
-  state at its launch. Partial
-  byte strobes on the register port are not tested. No run flips a parity bit in the walker's
-  copy of the descriptor RAM alone. Where a dropped segment and its retransmission could both
-  explain an `m_rx` packet the testbench credits the dropped copy. The writer of the C model
-  also wrote the Python engine it is checked against, so only the codec's reference is
-  independent.
+  specification gives, so a frame that leaves one frame early inside that window is not found.
+  The rule that a segment acknowledged 9 or more cycles before its resend's hand-over is not
+  resent is checked at the ports only where `rtx_ack_race` pins the hand-over, and elsewhere
+  by the walker checker against `snd_una` as session control shows it. The model judges an ACK
+  against `snd_nxt` when it arrives rather than when it takes effect, so `ack_once` stops its
+  ACK at the frame's end 8 cycles before `T`; it reads an ACK that advances `snd_una` as
+  cancelling a fast retransmission not yet handed over, which the specification does not
+  state; and after an expiry that came just before an ACK it allows the RTO both with and
+  without the doubling. The timer checker bounds the wait of each expiry offer; an offer
+  withdrawn and replaced by another is bounded only by the tests' port checks. The reopen
+  tests keep the earlier incarnation's venue silent, and the model checks an old frame only
+  against the state at its launch. Partial byte strobes on the register port are not tested.
+  No run flips a parity bit in the walker's copy of the descriptor RAM alone. Where a dropped
+  segment and its retransmission could both explain an `m_rx` packet the testbench credits the
+  dropped copy. The writer of the C model also wrote the Python engine it is checked against,
+  so only the codec's reference is independent.
 - The protocol models are cut down to finish in minutes: one session, the pipeline model with
   a launch queue and a verdict FIFO of one entry, and no progress (deadlock) check in the
   pipeline model, whose check did not finish; `formal/murphi/README.rst` lists what each
