@@ -1172,6 +1172,14 @@ Not covered
   count it prints is a lower bound. The specification gives no delay from a resolution
   without a frame to its status record, so the test takes the record cycle as the latest
   resolution, which may allow such a message one cycle more of hold than it has.
+* No test counts the frames handed to the framer while a due walk reads past segments that
+  need no resending, or after a due turn's hold has run out, although they count for every
+  retransmission that waits. The ports show neither when a walk reads past a segment nor when
+  a frame is handed over while the frame before it is on the wire. starve_classes and
+  starve_joiners have no such walk, and starve_no_hold has them but judges only the holds.
+  Only the bound checkers see this count: the walker checker holds the offer's due flag to a
+  count of every go of class MSG or CTL, and the scheduler checker holds the goes to that
+  flag. No cover point records such a frame, so which runs reach one is not measured.
 * expiry_meets_ack accepts either order when the ACK's last beat lands from 29 cycles before
   to 19 after the nominal due cycle, where the ports cannot tell whether the expiry was taken
   first. Its upper bound on a resend allows 32 cycles from each frame ahead to the next, a
