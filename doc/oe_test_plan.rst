@@ -1150,12 +1150,12 @@ Not covered
   8 cycles after its segment's last beat (or after the ``T`` of the pure ACK before it, when
   it is owed again), a resend over the expiry's window. No speculative message, walk over
   acknowledged segments or due frame kept by the wire-time guard occurs in it, so the
-  exceptions to the count are not exercised. It counts from
-  the latest cycle for the upper bound and from the earliest for the lower one, so a frame
-  that went ahead of a free message having seen 8 frames from the earliest cycle but fewer
-  from its true start is not caught. The lower check takes the first beat of the frame
-  before as the earliest hand-over. Each walk resends one segment, so a later segment of a
-  walk with several, which waits from the same expiry, is not measured.
+  exceptions of Launch order are not exercised. It counts from the latest cycle for the upper
+  bound and from the earliest for the lower one, so a frame that went ahead of a free message
+  having seen 8 frames from the earliest cycle but fewer from its true start is not caught.
+  The lower check takes the first beat of the frame before as the earliest hand-over. Each
+  walk resends one segment, so a later segment of a walk with several, which waits from the
+  same expiry, is not measured.
 * withdraw_wire sweeps the abort only up to 14 cycles before the frame on the wire ends,
   because the session may reach CLOSED up to 8 cycles after the write and the next frame is
   handed to the framer 3 cycles before its first beat. It cannot see whether A's frame was
