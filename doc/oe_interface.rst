@@ -245,8 +245,8 @@ Frames leave one at a time, and the engine picks the next one in this order:
 
 Every waiting frame of a lower class counts the frames of higher classes handed to the framer
 (see below) while it waits, a frame withdrawn later (see Close and reset) included. Its count
-starts at one when a frame of a higher class had been handed over and had not offered its first
-beat when the wait began, and a frame handed over in the cycle a wait begins counts for it. A
+starts at one when a frame of a higher class handed over before the wait began was still
+waiting for its first beat, and a frame handed over in the cycle a wait begins counts for it. A
 frame whose count has reached 8 is due. A due frame goes before any further frame of a higher
 class, the lowest class first when frames of several classes are due, and within a class due
 frames go before the others. So a waiting frame sees at most 8 frames of higher classes leave
@@ -276,12 +276,12 @@ whole, as follows:
 
 There are three exceptions to this order:
 
-* A speculative message free to leave goes first even ahead of a due frame, because its
-  launch cycle is exact. A waiting frame that cannot end on the wire before the next such
-  launch cycle (see the wire-time guard below) sees it leave too.
+* A speculative message free to leave goes first even ahead of a due frame, whether it leaves
+  at its launch cycle or earlier on its send verdict. A waiting frame that cannot end on the
+  wire before the next such launch cycle (see the wire-time guard below) sees it leave too.
 * A due frame that the wire-time guard keeps from being handed over holds back every other
   frame, messages included, until it can go. A due frame that fits the guard but cannot start
-  yet (see Wire time in the microarchitecture) does the same.
+  yet (see Wire time and Transmit scheduling in the microarchitecture) does the same.
 * The engine finds the segments to resend by reading a session's sent segments in order, one
   a cycle. Sessions with retransmissions owed take turns, one segment a turn, and sessions
   that are due go before the others. When the turn of a due session starts after a hand-over
