@@ -137,15 +137,14 @@ module sptr_oe_rtx_checker #(
   assert property (rtx_perr_valid |-> !walk_q);
 
   // STARVATION COUNTS
-  // Every count here is kept apart from the walker's own. seen_q counts the higher gos a
-  // session owed a retransmission has seen since it began to wait, leaving out the kinds the
-  // launch order allows: a speculative message, and a go picked while no hold may run for a
-  // due session, either because a due walk passes over segments after the first read of its
-  // turn or because that turn's hold has run out or was never armed. total_q counts every
-  // higher go since the wait began and tells which sessions are due.
+  // Kept apart from the walker's own count. count_q counts every message and control go since
+  // the session began to wait. Once it has reached 8, only an exempt go may come: a
+  // speculative message, or a go picked while no hold may run for a due session, either
+  // because a due walk passes over segments after the first read of its turn or because that
+  // turn's hold has run out or was never armed.
   logic higher_go;
   logic queued_higher;
-  logic counted_go;
+  logic bound_go;
   logic [NS-1:0] owed;
   logic [NS-1:0] begin_wait;
   logic [NS-1:0] due_chk;
@@ -159,13 +158,12 @@ module sptr_oe_rtx_checker #(
   logic pass_window;
   logic free_window;
   logic free_window_q;
-  logic [4:0] seen_q[NS];
-  logic [4:0] total_q[NS];
+  logic [4:0] count_q[NS];
 
   assign higher_go = sched_go && (sched_cls == OE_CLS_MSG || sched_cls == OE_CLS_CTL);
   assign queued_higher = frm_queued &&
       (frm_queued_cls == OE_CLS_MSG || frm_queued_cls == OE_CLS_CTL);
-  assign counted_go = higher_go && !(sched_cls == OE_CLS_MSG && sched_spec) && !free_window_q;
+  assign bound_go = higher_go && !(sched_cls == OE_CLS_MSG && sched_spec) && !free_window_q;
   assign walk_due = walk_q && due_chk[walk_sess_q];
   assign pend_due = (pend_q & due_chk & ~closed) != '0;
   assign pend_due_any = (pend_q & due_chk) != '0;
@@ -184,31 +182,25 @@ module sptr_oe_rtx_checker #(
           !closed[sess_index];
       assign begin_wait[sess_index] = !owed[sess_index] && ctl_rtx_valid &&
           ctl_rtx_sess[SESS_AW-1:0] == sess_index && !closed[sess_index];
-      assign due_chk[sess_index] = total_q[sess_index] >= 5'(OE_GUARD_FRAMES);
+      assign due_chk[sess_index] = count_q[sess_index] >= 5'(OE_GUARD_FRAMES);
       assign due_rise[sess_index] = owed[sess_index] && higher_go &&
-          total_q[sess_index] == 5'(OE_GUARD_FRAMES - 1);
+          count_q[sess_index] == 5'(OE_GUARD_FRAMES - 1);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          seen_q[sess_index]  <= '0;
-          total_q[sess_index] <= '0;
+          count_q[sess_index] <= '0;
         end else if (begin_wait[sess_index]) begin
-          seen_q[sess_index]  <= 5'(queued_higher) + 5'(counted_go);
-          total_q[sess_index] <= 5'(queued_higher) + 5'(higher_go);
+          count_q[sess_index] <= 5'(queued_higher) + 5'(higher_go);
         end else if (!owed[sess_index]) begin
-          seen_q[sess_index]  <= '0;
-          total_q[sess_index] <= '0;
-        end else begin
-          if (counted_go && seen_q[sess_index] != 5'd31)
-            seen_q[sess_index] <= seen_q[sess_index] + 5'd1;
-          if (higher_go && total_q[sess_index] != 5'd31)
-            total_q[sess_index] <= total_q[sess_index] + 5'd1;
+          count_q[sess_index] <= '0;
+        end else if (higher_go && count_q[sess_index] != 5'd31) begin
+          count_q[sess_index] <= count_q[sess_index] + 5'd1;
         end
       end
 
-      // No ninth counted go while the session waits.
+      // No go but an exempt one once the count has reached 8.
       a_starve_bound :
-      assert property (counted_go && owed[sess_index] |-> seen_q[sess_index] < 5'(OE_GUARD_FRAMES));
+      assert property (bound_go && owed[sess_index] |-> count_q[sess_index] < 5'(OE_GUARD_FRAMES));
     end
   endgenerate
 
