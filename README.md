@@ -386,21 +386,27 @@ in the lists fails.
   whose counts restate the rule they check; at the ports `starve_classes` allows a ninth
   frame, and `starve_joiners` and `starve_no_hold` take each wait's start as the window the
   specification gives, so a frame that leaves one frame early inside that window is not found.
-  The rule that a segment acknowledged 9 or more cycles before its resend's hand-over is not
-  resent is checked at the ports only where `rtx_ack_race` pins the hand-over, and elsewhere
-  by the walker checker against `snd_una` as session control shows it. The model judges an ACK
-  against `snd_nxt` when it arrives rather than when it takes effect, so `ack_once` stops its
-  ACK at the frame's end 8 cycles before `T`; it reads an ACK that advances `snd_una` as
-  cancelling a fast retransmission not yet handed over, which the specification does not
-  state; and after an expiry that came just before an ACK it allows the RTO both with and
-  without the doubling. The timer checker bounds the wait of each expiry offer; an offer
-  withdrawn and replaced by another is bounded only by the tests' port checks. The reopen
-  tests keep the earlier incarnation's venue silent, and the model checks an old frame only
-  against the state at its launch. Partial byte strobes on the register port are not tested.
-  No run flips a parity bit in the walker's copy of the descriptor RAM alone. Where a dropped
-  segment and its retransmission could both explain an `m_rx` packet the testbench credits the
-  dropped copy. The writer of the C model also wrote the Python engine it is checked against,
-  so only the codec's reference is independent.
+  A waiting retransmission also counts the frames handed over while a due walk reads past
+  segments that need no resending or after a due turn's hold has run out. The ports show
+  neither, so no test counts them and only the walker checker does (`a_due_offer`,
+  `a_starve_bound`). A probe kept outside the repository found only the impaired
+  `stress_random` runs reaching the case, and by reasoning `a_starve_bound` catches nothing
+  that `a_due_offer`, `a_due_shown` and the scheduler checker's `a_rtx_due_first` miss
+  together. The rule that a segment acknowledged 9 or more cycles before its resend's
+  hand-over is not resent is checked at the ports only where `rtx_ack_race` pins the
+  hand-over, and elsewhere by the walker checker against `snd_una` as session control shows
+  it. The model judges an ACK against `snd_nxt` when it arrives rather than when it takes
+  effect, so `ack_once` stops its ACK at the frame's end 8 cycles before `T`; it reads an ACK
+  that advances `snd_una` as cancelling a fast retransmission not yet handed over, which the
+  specification does not state; and after an expiry that came just before an ACK it allows the
+  RTO both with and without the doubling. The timer checker bounds the wait of each expiry
+  offer; an offer withdrawn and replaced by another is bounded only by the tests' port checks.
+  The reopen tests keep the earlier incarnation's venue silent, and the model checks an old
+  frame only against the state at its launch. Partial byte strobes on the register port are
+  not tested. No run flips a parity bit in the walker's copy of the descriptor RAM alone.
+  Where a dropped segment and its retransmission could both explain an `m_rx` packet the
+  testbench credits the dropped copy. The writer of the C model also wrote the Python engine
+  it is checked against, so only the codec's reference is independent.
 - The protocol models are cut down to finish in minutes: one session, the pipeline model with
   a launch queue and a verdict FIFO of one entry, and no progress (deadlock) check in the
   pipeline model, whose check did not finish; `formal/murphi/README.rst` lists what each
