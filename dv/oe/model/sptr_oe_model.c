@@ -408,6 +408,7 @@ static struct {
     int host_tx_count;
     host_frame_t host_tx_arriving;
     int host_tx_overflow;
+    int host_tx_taken;      /* s_host frames queued since reset */
     uint32_t host_tx_sent;
     uint32_t host_tx_dropped;
     host_frame_t *host_in;  /* frames for the host queued for s_mac */
@@ -3040,6 +3041,7 @@ void sptr_oe_host_tx_beat(uint64_t data, int keep, int last, uint64_t cycle)
             oe.host_tx_head = oe.host_tx_count = 0;
         GROW(oe.host_tx, oe.host_tx_capacity, oe.host_tx_count + 1);
         oe.host_tx[oe.host_tx_count++] = *h;
+        oe.host_tx_taken++;
     }
     h->length = 0;
     oe.host_tx_overflow = 0;
@@ -3705,6 +3707,22 @@ void sptr_oe_m_rto(int session, int *least, int *most)
 
 /* PARITY */
 
+/* The length word of s_host frame which fails parity: it and every frame queued behind it
+   are dropped uncounted. The caller flips the word only once those frames are whole and
+   takes no further s_host frame until the drop shows in PARITY, so all of them are held. */
+static void host_tx_length_failed(int which, uint64_t cycle)
+{
+    int index = which - (oe.host_tx_taken - oe.host_tx_count);
+
+    if (index < oe.host_tx_head || index >= oe.host_tx_count) {
+        oe_error("parity: s_host frame %d is not waiting (%d taken, %d sent)", which,
+                 oe.host_tx_taken, (int)oe.host_tx_sent);
+        return;
+    }
+    oe.host_tx_count = index;
+    raise_event(0, EV_PARITY, cycle + 1, NEVER);
+}
+
 void sptr_oe_parity(int ram, int session, int which, uint64_t cycle)
 {
     session_t *s = &oe.session[session & 15];
@@ -3739,6 +3757,9 @@ void sptr_oe_parity(int ram, int session, int which, uint64_t cycle)
     case 5:
         oe.host_tx_parity++;
         raise_event(0, EV_PARITY, cycle + 1, NEVER);
+        break;
+    case 6:
+        host_tx_length_failed(which, cycle);
         break;
     default:
         oe_error("parity: RAM code %d", ram);

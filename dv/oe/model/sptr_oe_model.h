@@ -224,8 +224,9 @@ void sptr_oe_rx_beat(uint64_t data, int keep, int last, int dest, int user, uint
 void sptr_oe_host_tx_beat(uint64_t data, int keep, int last, uint64_t cycle);
 void sptr_oe_host_rx_beat(uint64_t data, int keep, int last, int user, uint64_t cycle);
 /* A stored bit flipped by the testbench: ram as in the PARITY register (1 send buffer, 2
-   receive buffer, 3 descriptors, 4 host FIFO receive side, 5 transmit side); which is the index
-   of the message since reset for 1 and 3 */
+   receive buffer, 3 descriptors, 4 host FIFO receive side, 5 transmit side), or 6 for a
+   length word of the transmit-side host FIFO; which is the index of the message since reset
+   for 1 and 3, and of the s_host frame since reset for 6 */
 void sptr_oe_parity(int ram, int session, int which, uint64_t cycle);
 /* Every register read; returns 1 when the value is one the specification allows then */
 int sptr_oe_reg_read(int address, uint32_t data, uint64_t cycle, uint32_t *expected);
