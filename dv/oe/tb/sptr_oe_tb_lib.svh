@@ -936,6 +936,7 @@ localparam PAR_HRX = 4;       // receive-side host FIFO, by word
 localparam PAR_HTX = 5;       // transmit-side host FIFO, by word
 localparam PAR_DESC_RCL = 6;  // the reclaimer's copy alone
 localparam PAR_DESC_RTX = 7;  // the walker's copy alone
+localparam PAR_HTX_LEN = 8;   // transmit-side host FIFO lengths, by a frame's first word
 
 // Flip one stored bit of a RAM word, data or parity. The send buffer is addressed
 // {session, word}, the descriptor RAMs {session, descriptor} and the receive buffer by word.
@@ -947,6 +948,9 @@ task automatic par_flip(int ram, int address, int bit_index);
     dut.u_hostrx.u_ram.mem[address][bit_index] = ~dut.u_hostrx.u_ram.mem[address][bit_index];
     PAR_HTX:
     dut.u_hosttx.u_ram.mem[address][bit_index] = ~dut.u_hosttx.u_ram.mem[address][bit_index];
+    PAR_HTX_LEN:
+    dut.u_hosttx.u_len_ram.mem[address][bit_index] =
+        ~dut.u_hosttx.u_len_ram.mem[address][bit_index];
     PAR_DESC: begin
       par_flip(PAR_DESC_RCL, address, bit_index);
       par_flip(PAR_DESC_RTX, address, bit_index);
@@ -969,6 +973,7 @@ function automatic bit [143:0] par_peek(int ram, int address);
     PAR_RBUF: return dut.u_rbuf.u_ram.mem[address];
     PAR_HRX: return dut.u_hostrx.u_ram.mem[address];
     PAR_HTX: return dut.u_hosttx.u_ram.mem[address];
+    PAR_HTX_LEN: return dut.u_hosttx.u_len_ram.mem[address];
     PAR_DESC, PAR_DESC_RCL: return dut.u_txfrm.u_res.u_fate_rcl.mem[address];
     PAR_DESC_RTX: return dut.u_txfrm.u_res.u_fate_rtx.mem[address];
     default: return 0;

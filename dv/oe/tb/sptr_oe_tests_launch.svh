@@ -1652,6 +1652,238 @@ task automatic t_starve_no_hold();
   sess_finish("starve_no_hold");
 endtask
 
+// A HOST LENGTH WORD THAT FAILS PARITY UNDER LOAD
+
+localparam HLEN_HELD = 8;        // s_host frames taken at the start of a round
+localparam HLEN_EARLY = 3;       // of them taken first, the rest after HLEN_LAG higher frames
+localparam HLEN_LAG = 3;
+localparam HLEN_AFTER = 4;       // s_host frames taken once PARITY shows the drop
+localparam HLEN_AHEAD = 3;       // frames between the oldest unsent one and the failing one
+localparam HLEN_STRAY_GAP = 30;  // cycles between segments beyond rcv_nxt
+localparam HLEN_MODEL_RAM = 6;   // the model's code for a transmit-side length word
+
+oe_frame hlen_dropped[$];
+int      hlen_dropped_seen;  // frames to the MAC equal to a dropped frame
+bit      hlen_run;
+
+// Frames of the message and control classes that have offered their first beat
+function automatic int higher_started();
+  return mtx_class_count[TX_MESSAGE] + mtx_class_count[TX_CONTROL] +
+         (mtx_in_frame && mtx_bytes.size() >= 14 && {mtx_bytes[12], mtx_bytes[13]} == 16'h0800);
+endfunction
+
+function automatic bit same_bytes(bit [7:0] a[$], bit [7:0] b[$]);
+  if (a.size() != b.size()) return 0;
+  foreach (a[i]) if (a[i] !== b[i]) return 0;
+  return 1;
+endfunction
+
+task automatic hlen_drop_monitor();
+  int frames;
+  frames = mtx_frames;
+  while (hlen_run && rst_n) begin
+    @(negedge clk);
+    if (mtx_frames == frames) continue;
+    frames = mtx_frames;
+    foreach (hlen_dropped[k])
+      if (same_bytes(hlen_dropped[k].bytes, mtx_bytes)) begin
+        hlen_dropped_seen++;
+        tb_fail($sformatf("m_mac: dropped s_host frame of %0d bytes sent at cycle %0d",
+                          mtx_bytes.size(), mtx_first_offer));
+      end
+  end
+endtask
+
+// Segments beyond rcv_nxt to sessions 2 and 3 in turn, each answered at once by a pure ACK
+task automatic hlen_strays();
+  int s;
+  s = 0;
+  while (hlen_run && rst_n) begin
+    @(negedge clk);
+    sptr_oe_v_send_stray(2 + s, STRAY_DATA_AHEAD, 1000, cyc);
+    s = 1 - s;
+    repeat (HLEN_STRAY_GAP - 1) @(posedge clk);
+  end
+endtask
+
+// End of a round's traffic and monitors
+task automatic hlen_stop();
+  hlen_run = 0;
+  join_feed = 0;
+  wait_records();
+  flog_run = 0;
+endtask
+
+// Host frames wait behind a stream of plain messages on sessions 0 and 1, with duplicate ACKs
+// of sessions 2 and 3 beside it. The later frames begin to wait a few higher frames after the
+// first ones, so the drop finds a frame whose count is neither zero nor due. Once all are
+// whole, the length word of one of them fails parity. It and every frame behind it must be
+// dropped uncounted, the frames ahead of it and those taken after PARITY shows the drop must
+// leave whole and in order, and each of these is judged by its own wait.
+//
+// The FIFO reads the lengths of the two frames past the one it launched last, and besides the
+// frame on the wire the next one may have been launched. So the failing frame is the fourth
+// behind the oldest frame not yet sent, and its length word is still unread when it flips.
+task automatic parity_host_tx_len(int round);
+  int sent_before, taken_before, gone, target, position, which, flip_bit, seen, k;
+  int survivors[$];
+  int unsigned d;
+  longint from, upto, deadline, flipped, shown, wait_start;
+  bit [143:0] word;
+  oe_frame f;
+  string what, counts;
+  what = $sformatf("parity, transmit-side host FIFO length word, round %0d", round);
+  flog_cls.delete();
+  flog_offer.delete();
+  flog_free.delete();
+  flog_bytes.delete();
+  shost_done.delete();
+  hlen_dropped.delete();
+  hlen_dropped_seen = 0;
+  flog_run = 1;
+  join_feed = 1;
+  hlen_run = 1;
+  fork
+    frame_log_monitor();
+    join_feeder(JOIN_MSG_BYTES);
+    hlen_strays();
+    hlen_drop_monitor();
+  join_none
+  seen = mtx_class_count[TX_MESSAGE];
+  while (rst_n && mtx_class_count[TX_MESSAGE] < seen + JOIN_WARM) @(posedge clk);
+  from = cyc;
+
+  // frames that wait with live counts
+  sent_before = host_tx_frames;
+  taken_before = shost_taken;
+  deadline = cyc + 4000;
+  for (int i = 0; i < HLEN_EARLY; i++) shost_send(host_tx_frame(60 + $urandom % 100), $urandom % 8);
+  while (rst_n && shost_taken < taken_before + HLEN_EARLY && cyc < deadline) @(posedge clk);
+  seen = higher_started();
+  while (rst_n && higher_started() < seen + HLEN_LAG && cyc < deadline) @(posedge clk);
+  for (int i = HLEN_EARLY; i < HLEN_HELD; i++)
+    shost_send(host_tx_frame(60 + $urandom % 100), $urandom % 8);
+  while (rst_n && shost_taken < taken_before + HLEN_HELD && cyc < deadline) @(posedge clk);
+  wait_cycles(16);
+  if (shost_taken != taken_before + HLEN_HELD) begin
+    tb_fail($sformatf("%s: %0d of %0d s_host frames taken", what, shost_taken - taken_before,
+                      HLEN_HELD));
+    hlen_stop();
+    return;
+  end
+
+  // the flip
+  gone = host_tx_frames - sent_before;
+  target = gone + 1 + HLEN_AHEAD;
+  if (target >= HLEN_HELD - 1) begin
+    tb_fail($sformatf("%s: %0d of %0d frames left before the flip, none has a whole frame behind it",
+                      what, gone, HLEN_HELD));
+    hlen_stop();
+    return;
+  end
+  position = shost_exp.size() - HLEN_HELD + target;
+  f = shost_exp[position];
+  k = host_find(PAR_HTX, f.bytes);
+  word = k < 0 ? 0 : par_peek(PAR_HTX_LEN, k);
+  if (k < 0 || word[10:0] != f.bytes.size() - 1) begin
+    tb_fail($sformatf("%s: length word of the %0d-byte frame not found (first word %0d)", what,
+                      f.bytes.size(), k));
+    hlen_stop();
+    return;
+  end
+  flip_bit = round == 0 ? 0 : round == 1 ? 11 : 5;
+  which = shost_taken - shost_long - shost_exp.size() + position;
+  par_flip(PAR_HTX_LEN, k, flip_bit);
+  sptr_oe_parity(HLEN_MODEL_RAM, 0, which, cyc);
+  flipped = cyc;
+  while (shost_exp.size() > position) hlen_dropped.push_front(shost_exp.pop_back());
+  ev_expect(0, OE_EV_PARITY);
+
+  // the drop shows in PARITY once the length word has been read
+  d = 0;
+  deadline = cyc + 20000;
+  while (rst_n && d == 0 && cyc < deadline) begin
+    reg_rd(OE_REG_PARITY, d);
+    if (d == 0) wait_cycles(8);
+  end
+  $display("%s: %0d frames held, %0d sent at the flip, bit %0d of the length word of frame %0d (first word %0d) flipped, PARITY %h %0d cycles later",
+           what, HLEN_HELD, gone, flip_bit, target, k, d, cyc - flipped);
+  if (d == 0) begin
+    tb_fail($sformatf("%s: PARITY still zero %0d cycles after the flip", what, cyc - flipped));
+    hlen_stop();
+    return;
+  end
+  shown = cyc;
+  parity_record_check(4, (1 << 23) | k, what);
+  ev_wait(0, OE_EV_PARITY, 4000, what);
+
+  // frames written after the drop
+  for (int i = 0; i < HLEN_AFTER; i++) shost_send(host_tx_frame(60 + $urandom % 400), $urandom % 60);
+  deadline = cyc + 20000;
+  while (rst_n && host_tx_frames < sent_before + target + HLEN_AFTER && cyc < deadline)
+    @(posedge clk);
+  wait_cycles(400);
+  hlen_run = 0;
+  join_control_answered(2, from, 8000);
+  join_close(upto);
+
+  // each frame that left judged by its own wait
+  flog_index();
+  join_control_waits(2, from, upto);
+  for (int i = 0; i < shost_done.size(); i++)
+    if (i < target || i >= HLEN_HELD) survivors.push_back(i);
+  k = 0;
+  foreach (flog_cls[i]) begin
+    if (flog_cls[i] != TX_OTHER) continue;
+    if (k < survivors.size()) begin
+      wait_early[i] = shost_done[survivors[k]] + 1;
+      wait_late[i] = shost_done[survivors[k]] + 1;
+    end
+    k++;
+  end
+  join_judge(what, from, upto, 0, -1);
+  counts = "";
+  foreach (flog_cls[i])
+    if (flog_cls[i] == TX_OTHER && wait_late.exists(i))
+      counts = {counts, $sformatf(" %0d", higher_offered(TX_OTHER, wait_late[i], 0, flog_offer[i]))};
+  $display("%s: frames of higher classes seen by each host frame that left:%s (bound %0d); with the duplicate ACKs %0d frames judged, %0d of them went while a message was free and had seen at least %0d",
+           what, counts, LAUNCH_GUARD, judge_waits, judge_ahead, judge_ahead > 0 ? judge_fewest : 0);
+
+  // the frame just ahead of the failing one, which still waits at the drop
+  wait_start = shost_done[target - 1] + 1;
+  k = 0;
+  foreach (flog_cls[i])
+    if (flog_cls[i] == TX_OTHER) begin
+      if (k == target - 1) begin
+        int at_flip, at_shown;
+        at_flip = higher_offered(TX_OTHER, wait_start, 0, flipped + 1);
+        at_shown = higher_offered(TX_OTHER, wait_start, 0, shown + 1);
+        $display("%s: frame %0d had seen %0d frames of higher classes at the flip and %0d when PARITY showed the drop, %0d when it left at cycle %0d",
+                 what, target - 1, at_flip, at_shown,
+                 higher_offered(TX_OTHER, wait_start, 0, flog_offer[i]), flog_offer[i]);
+        if (flog_offer[i] <= shown || at_flip == 0 || at_shown >= LAUNCH_GUARD)
+          tb_fail($sformatf("%s: the drop did not meet a frame waiting with a count from 1 to 7",
+                            what));
+      end
+      k++;
+    end
+  hlen_stop();
+  $display("%s: %0d frames dropped and %0d of them sent, %0d host frames sent in all, %0d expected (%0d ahead of the drop, %0d after it)",
+           what, hlen_dropped.size(), hlen_dropped_seen, host_tx_frames - sent_before,
+           target + HLEN_AFTER, target, HLEN_AFTER);
+  if (k != target + HLEN_AFTER || host_tx_frames - sent_before != target + HLEN_AFTER)
+    tb_fail($sformatf("%s: %0d host frames logged and %0d sent, expected %0d", what, k,
+                      host_tx_frames - sent_before, target + HLEN_AFTER));
+  if (shost_exp.size() != 0)
+    tb_fail($sformatf("%s: %0d s_host frames never sent", what, shost_exp.size()));
+  reg_check(OE_REG_CNT_HOST_TX, 32'hFFFF_FFFF, host_tx_frames, {what, ": CNT_HOST_TX"});
+  reg_check(OE_REG_CNT_HOST_TX + 8, 32'hFFFF_FFFF, shost_long, {what, ": CNT_HOST_TX_DROP"});
+  foreach (msgs[i])
+    if (msgs[i].has_rec && msgs[i].outcome != OE_OUT_SENT)
+      tb_fail($sformatf("message %0d of session %0d: %s, the stream assumes every message SENT",
+                        msgs[i].id, msgs[i].session, outcome_name(msgs[i].outcome)));
+endtask
+
 task automatic run_launch(input string name, output bit found);
   found = 1;
   case (name)

@@ -1181,9 +1181,14 @@ task automatic t_parity();
   for (int round = 0; round < 3; round++) begin
     // a session of its own each round, because a descriptor's lost words stay lost
     s = 1 + round;
-    fork
-      bg_traffic(s);
-    join_none
+
+    // The length word case makes its own stream of plain messages, because a speculative
+    // message may go ahead of a due frame.
+    if (which == "host_tx_len") bg_done = 1;
+    else
+      fork
+        bg_traffic(s);
+      join_none
     wait_cycles(500);
     case (which)
       "sbuf_new": parity_sbuf_new(s);
@@ -1192,6 +1197,7 @@ task automatic t_parity();
       "rbuf": parity_rbuf(s);
       "host_rx": parity_host_rx();
       "host_tx": parity_host_tx();
+      "host_tx_len": parity_host_tx_len(round);
       default: tb_fail($sformatf("parity: no case %s", which));
     endcase
     bg_stop();
