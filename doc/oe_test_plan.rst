@@ -43,8 +43,9 @@ receive side   the venue's frames on ``s_mac`` back to back at one beat per cycl
 ``s_host``     frames of any length with idle cycles before them, every beat to the model
 register port  AXI4-Lite reads and writes; every accepted write and every read goes to the
                model, and a read of ``EVENT`` is judged as an event
-parity         one stored bit flipped in a word of the send buffer, the receive buffer or the
-               descriptor RAM (either copy or both), through the RAM wrappers' arrays
+parity         one stored bit flipped in a word of the send buffer, the receive buffer, the
+               descriptor RAM (either copy or both), a host FIFO or the transmit-side host
+               FIFO's lengths, through the RAM wrappers' arrays
 ============== ===================================================================================
 
 Checks common to every test
@@ -347,12 +348,26 @@ builds.
        be reset as above. ``host_rx``: the last word of a frame held with ``m_host`` off,
        delivered with ``m_host_tuser``; ``host_tx``: the last word of an ``s_host`` frame
        held with transmit disabled, sent with a bad FCS; both with the PARITY event of
-       session 0. Every case then reads PARITY (RAM code and word address, bit 31 for the
+       session 0. ``host_tx_len`` (seeds 221 and 222) drops a run of ``s_host`` frames under
+       load. Instead of the usual traffic, plain 200-byte messages of sessions 0 and 1 keep
+       the launch queue full and segments beyond ``rcv_nxt`` to sessions 2 and 3 draw
+       duplicate ACKs. Eight ``s_host`` frames are taken, the last five once three more frames
+       of higher classes have started, and one bit of the length word of the frame four behind
+       the oldest unsent one is flipped (bit 0, the parity bit and bit 5 in the three rounds).
+       That frame and the three behind it must never reach the MAC. The frames ahead of it
+       must leave whole and in order, and so must four frames taken once PARITY shows the
+       drop. ``CNT_HOST_TX`` counts only the frames that left and ``CNT_HOST_TX_DROP`` none.
+       Every host frame that leaves may see at most 8 frames of higher classes offered after
+       the cycle following its last beat on ``s_host``, and must have seen 8 from that cycle
+       on when it goes while a message is free to leave. The duplicate ACKs are judged as in
+       starve_joiners. A round fails unless the frame just ahead of the dropped ones had seen
+       1 to 7 frames of higher classes at the flip and when PARITY showed the drop, and left
+       after that. Every case then reads PARITY (RAM code and word address, bit 31 for the
        transmit-side FIFO) and STATUS bit 2, clears them with CONTROL bit 2 and reads both
        again. Right after each flip the model is told which RAM, session and message (by its
-       index since reset) the error hits, so it predicts the outcome by the Parity table and
-       every port keeps its usual checks. The descriptor case also runs at 4 sessions with
-       64-word buffers.
+       index since reset) the error hits, or for a length word the ``s_host`` frame, so it
+       predicts the outcome by the Parity table and every port keeps its usual checks. The
+       descriptor case also runs at 4 sessions with 64-word buffers.
      -
    * - reg_map
      - Every address of the 4 KB register space read after reset, then every unmapped and
@@ -1191,6 +1206,14 @@ Not covered
 * The host guard check of host_load counts frames of higher classes from 8 cycles after the
   ``s_host`` frame's last beat was taken, because the ports do not show when the frame is
   whole in the FIFO.
+* The length word case of parity places the failing frame by the read-ahead of the host
+  FIFO that the microarchitecture gives, because the ports do not show when a length word
+  is read. A flip of a word already read would show as no PARITY record, and the test fails.
+  For the same reason no frame is taken on ``s_host`` from the flip until PARITY shows the
+  drop, so a frame whose last beat comes in the cycles just before the read is never
+  placed. It takes PARITY's word address for a length word to be the frame's first word,
+  which only the microarchitecture states. Only single-bit errors are made, and no length
+  word of the receive-side FIFO is flipped.
 * The descriptor parity case can only see a read of the corrupted word; whether the
   reclaimer or the retransmission walker made it is not visible at the ports. Seed 220 flips
   the reclaimer's copy alone; no run flips the walker's copy alone.
