@@ -768,7 +768,8 @@ address      name             type description
 0x008        STATUS           RO   bit 0 event waiting, bit 1 event lost, bit 2 parity error
 0x00C        PARITY           RO   last parity error: RAM 3:0 (1 send buffer, 2 receive buffer,
                                    3 descriptors, 4 host FIFO), word address 31:8 (for the host
-                                   FIFOs bit 31 set on the transmit side); when RAMs fail in one
+                                   FIFOs bit 31 set on the transmit side, and for a length word
+                                   the address of its frame's first word); when RAMs fail in one
                                    cycle the lowest RAM code is kept
 0x010        LOCAL_MAC_HI     RW   16 bits
 0x014        LOCAL_MAC_LO     RW
