@@ -331,21 +331,22 @@ in the lists fails.
   reclaimer corrects its word head only once the session holds no descriptor, so a reopen that
   sends and retransmits before then could resend from the wrong words; a double-bit error in a
   host FIFO length word that still points inside the held words is not detected, and when a
-  length word and a data word fail in the same cycle on the transmit side only the length
-  word is recorded; an RTT measurement longer than 131,071 ticks would wrap its tick stamp;
-  with many sessions falling due on one tick under full segment and commit traffic, an expiry
-  can be taken a few cycles later than the 2^SESS_AW + 5 cycles measured alone (a session
-  flagged while another session's offer waits may wait up to 8 cycles more), and no run
-  shows that it stays within the specification's 2^SESS_AW + 8; if the peer acknowledges a
-  segment in the cycle its retransmission is launched, its space returns up to one frame time
-  after the bound of Intake checks. A withdrawn message or retransmission frame whose words
-  failed parity before the withdrawal leaves its record in PARITY and STATUS, while the
-  message resolves CLOSED with no PARITY outcome, event or session reset. A host FIFO length
-  word that fails parity is not flipped by any test, so the starvation counts at such a drop
-  rest on the host FIFO checker's own model. The walker's yield and due wait see a session's
-  CLOSED one cycle late, which can add one cycle to a hold. The framer's copy of the sessions'
-  CLOSED state in a go's own cycle matters only to a session closed and reopened within two
-  cycles, which no run produced.
+  length word and a data word fail in the same cycle on the transmit side only the length word
+  is recorded; an RTT measurement longer than 131,071 ticks would wrap its tick stamp; with
+  many sessions falling due on one tick under full segment and commit traffic, an expiry can
+  be taken a few cycles later than the 2^SESS_AW + 5 cycles measured alone (a session flagged
+  while another session's offer waits may wait up to 8 cycles more), and no run shows that it
+  stays within the specification's 2^SESS_AW + 8; if the peer acknowledges a segment in the
+  cycle its retransmission is launched, its space returns up to one frame time after the bound
+  of Intake checks. A withdrawn message or retransmission frame whose words failed parity
+  before the withdrawal leaves its record in PARITY and STATUS, while the message resolves
+  CLOSED with no PARITY outcome, event or session reset. `parity` with `+case=host_tx_len`
+  flips single-bit errors in transmit-side host FIFO length words under load and judges every
+  host frame's count at the ports, but no run takes an `s_host` frame in the cycles around the
+  drop, and no receive-side length word is flipped. The walker's yield and due wait see a
+  session's CLOSED one cycle late, which can add one cycle to a hold. The framer's copy of the
+  sessions' CLOSED state in a go's own cycle matters only to a session closed and reopened
+  within two cycles, which no run produced.
 - Launch order as specified, which can hold frames back for long: a head short of its payload
   with only a few beats left lets no other frame go while the strategy engine stalls (the
   wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
