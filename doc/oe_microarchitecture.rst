@@ -895,7 +895,13 @@ one-segment flag). One request waits per session, and a newer one replaces its l
 A request for the session being walked restarts that walk from the reclaimer's head. A
 one-segment request that meets an expiry's request or walk of its session keeps that limit and
 only restarts the walk from the head, whose first segment is the oldest unacknowledged one,
-so a third duplicate ACK never cuts an expiry's walk short. Whenever
+so a third duplicate ACK never cuts an expiry's walk short. Such a walk owes that segment
+(``walk_oldest_q``, kept with a parked or waiting request in ``pend_oldest_q``) and offers
+the first unacknowledged segment it finds even when that starts at or beyond the limit. This
+happens when the peer acknowledged everything below the limit while the walk waited and
+newer data has been sent since. The debt ends with the first offer taken, so the segments
+after it are again those below the limit, and an offer that ends at or beyond the limit ends
+the walk at its take. Whenever
 no walk is on, a rotating priority pick starts a waiting session that is not CLOSED, counting
 from the session after the last one started. It takes the first due session (see below) if
 there is one, and otherwise the first waiting one. One walk reads at a time, and after
@@ -992,7 +998,9 @@ parity failed                                       ``rtx_perr_*`` pulses, the w
 dead, of an earlier incarnation, or its end at or   passed over, word pointer advanced
 below ``snd_una``
 sent and starting below the limit                   offered, word pointer advanced
-sent and starting at or beyond the limit            the walk ends
+sent, starting at or beyond the limit, and owed     offered, word pointer advanced
+by a kept one-segment request
+sent, starting at or beyond the limit, not so owed  the walk ends
 =================================================== ==============================================
 
 An offer or an end discards the read behind it, and the read pointer goes back to the

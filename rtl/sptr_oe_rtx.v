@@ -92,6 +92,7 @@ module sptr_oe_rtx #(
   reg  [SESS_AW-1:0] walk_sess_q;
   reg  [       31:0] walk_limit_q;
   reg                walk_one_q;
+  reg                walk_oldest_q;  // owes the oldest unacknowledged segment, whatever the limit
   reg                load_q;  // pointers are taken from the reclaimer in this cycle
   reg                first_q;  // the first read of this turn is not yet decided
   reg  [  CNT_W-1:0] rd_ptr_q;
@@ -152,8 +153,10 @@ module sptr_oe_rtx #(
   assign c_acked = !c_gap[31];
   assign c_bad = c_q && c_perr_q;
   assign c_pass = c_q && !c_perr_q && (c_dead_q || c_old_q || c_acked);
-  assign c_offer = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked && c_before_q;
-  assign c_last = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked && !c_before_q;
+  assign c_offer = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked &&
+      (c_before_q || walk_oldest_q);
+  assign c_last = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked && !c_before_q &&
+      !walk_oldest_q;
   assign c_stop = c_bad || c_offer || c_last;
 
   assign issue = walk_q && !load_q && !offer_q && !c_stop && !flush && !yield &&
@@ -261,6 +264,7 @@ module sptr_oe_rtx #(
   reg     [SBUF_AW-1:0] resume_word_q                                                     [0:NS-1];
   reg     [       31:0] pend_limit_q                                                      [0:NS-1];
   reg     [     NS-1:0] pend_one_q;
+  reg     [     NS-1:0] pend_oldest_q;
   reg     [SESS_AW-1:0] turn_q;  // the session after the last one started
   reg     [SESS_AW-1:0] scan_q;  // the next waiting session from turn_q on
   reg                   scan_hit;
@@ -294,12 +298,18 @@ module sptr_oe_rtx #(
 
   // A fast-retransmit request that meets a waiting, parked or running expiry walk of its
   // session keeps that walk's limit and only restarts it from the head, whose first segment is
-  // the oldest unacknowledged one. Taking its flag would cut the expiry's walk short.
+  // the oldest unacknowledged one. Taking its flag would cut the expiry's walk short. The walk
+  // then owes that segment even when it starts at or beyond the limit, because everything
+  // below the limit may have been acknowledged and newer data sent meanwhile. The debt ends
+  // with the first offer taken, and the limit applies again after it.
   wire start_keep;
   wire walk_keep;
+  wire walk_oldest_next;
 
   assign start_keep = ctl_rtx_one && !pend_one_q[scan_q];
-  assign walk_keep  = ctl_rtx_one && !walk_one_q;
+  assign walk_keep = ctl_rtx_one && !walk_one_q;
+  assign walk_oldest_next = req_hit_walk ? walk_keep || (walk_oldest_q && !take_end) :
+      walk_oldest_q && !take_end;
 
   // The reclaimer may pass a parked walk once its retransmissions have reached T. Everything it
   // freed was acknowledged, dead or of an earlier incarnation, so such a walk goes on from the
@@ -327,9 +337,10 @@ module sptr_oe_rtx #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pend_q[sess_index]     <= 1'b0;
-          pend_one_q[sess_index] <= 1'b0;
-          resume_q[sess_index]   <= 1'b0;
+          pend_q[sess_index]        <= 1'b0;
+          pend_one_q[sess_index]    <= 1'b0;
+          pend_oldest_q[sess_index] <= 1'b0;
+          resume_q[sess_index]      <= 1'b0;
         end else begin
           pend_q[sess_index] <= pend_next[sess_index];
           if (closed[sess_index] || start_here || req_here) begin
@@ -341,6 +352,13 @@ module sptr_oe_rtx #(
             pend_one_q[sess_index] <= ctl_rtx_one;
           end else if (park_here) begin
             pend_one_q[sess_index] <= walk_one_q;
+          end
+          if (closed[sess_index] || start_here) begin
+            pend_oldest_q[sess_index] <= 1'b0;
+          end else if (req_here && keep_here) begin
+            pend_oldest_q[sess_index] <= 1'b1;
+          end else if (park_here) begin
+            pend_oldest_q[sess_index] <= walk_oldest_next;
           end
         end
       end
@@ -467,9 +485,12 @@ module sptr_oe_rtx #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_q <= 1'b0;
+      first_q       <= 1'b0;
+      walk_oldest_q <= 1'b0;
     end else begin
       first_q <= first_next;
+      walk_oldest_q <= start ? pend_oldest_q[scan_q] || (start_req && start_keep) :
+          walk_next && walk_oldest_next;
     end
   end
 

@@ -9,6 +9,7 @@ module sptr_oe_rtx_checker #(
 
     input logic                     ctl_rtx_valid,
     input logic [              3:0] ctl_rtx_sess,
+    input logic                     ctl_rtx_one,
     input logic [ (1<<SESS_AW)-1:0] closed,
     input logic [(32<<SESS_AW)-1:0] ctl_snd_una,
     input logic [ (1<<SESS_AW)-1:0] rtx_hold,
@@ -34,20 +35,26 @@ module sptr_oe_rtx_checker #(
     input logic       frm_queued,
     input logic [1:0] frm_queued_cls,
 
-    input logic               walk_q,
-    input logic [SESS_AW-1:0] walk_sess_q,
-    input logic [       31:0] walk_limit_q,
-    input logic               walk_one_q,
-    input logic               load_q,
-    input logic               offer_q,
-    input logic               offer_past_q,
-    input logic [  DESC_AW:0] rd_ptr_q,
-    input logic [  DESC_AW:0] head_now,
-    input logic [  DESC_AW:0] res_now,
-    input logic               walk_pend,
-    input logic               first_q,
-    input logic               c_q,
-    input logic [ (1<<SESS_AW)-1:0] pend_q,
+    input logic                    walk_q,
+    input logic [     SESS_AW-1:0] walk_sess_q,
+    input logic [            31:0] walk_limit_q,
+    input logic                    walk_one_q,
+    input logic [(1<<SESS_AW)-1:0] pend_one_q,
+    input logic                    load_q,
+    input logic                    offer_q,
+    input logic                    offer_past_q,
+    input logic [       DESC_AW:0] rd_ptr_q,
+    input logic [       DESC_AW:0] head_now,
+    input logic [       DESC_AW:0] res_now,
+    input logic                    walk_pend,
+    input logic                    first_q,
+    input logic                    c_q,
+    input logic                    c_perr_q,
+    input logic                    c_dead_q,
+    input logic                    c_old_q,
+    input logic                    c_acked,
+    input logic                    yield_q,
+    input logic [(1<<SESS_AW)-1:0] pend_q,
 
     input logic [ 2*(1<<SESS_AW)-1:0] flight_q,
     input logic                       frm_rtx_done,
@@ -87,11 +94,13 @@ module sptr_oe_rtx_checker #(
   assert property (rtx_valid |-> !closed[rtx_sess[SESS_AW-1:0]]);
   a_offer_length :
   assert property (rtx_valid |-> rtx_len >= 10'd1 && rtx_len <= 10'd512);
-  // Only segments that start below the limit of the walk are offered.
-  logic [31:0] limit_gap;
+  // Only segments that start below the limit of the walk are offered, but for the oldest
+  // unacknowledged one that a kept fast retransmission owes (see below).
+  logic [  31:0] limit_gap;
+  logic [NS-1:0] kept_q;
   assign limit_gap = rtx_seq - walk_limit_q;
   a_offer_below_limit :
-  assert property (offer_q && walk_q && !load_q |-> limit_gap[31]);
+  assert property (offer_q && walk_q && !load_q |-> limit_gap[31] || kept_q[walk_sess_q]);
 
   // ACKNOWLEDGED OFFERS
   // An ACK takes effect on snd_una by 8 cycles after its last beat, and the go comes a cycle
@@ -337,6 +346,38 @@ module sptr_oe_rtx_checker #(
 
   a_first_read :
   assert property (walk_q |-> first_q == turn_open_q);
+
+  // KEPT FAST RETRANSMISSIONS
+  // A third duplicate ACK that meets an expiry's request or walk of its session keeps the
+  // expiry's limit and owes the oldest unacknowledged segment wherever it starts. kept_q holds
+  // that debt until an offer of the session is taken or the session is owed nothing more.
+  // Meanwhile the first live segment that stage C decides must be offered, unless a restart,
+  // a close or a yield comes first.
+  logic c_live;
+
+  assign c_live = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked;
+
+  generate
+    for (sess_index = 0; sess_index < NS; sess_index++) begin : g_kept
+      logic expiry_on;
+      logic kept_req;
+      assign expiry_on = pend_q[sess_index] && !pend_one_q[sess_index] ||
+          walk_q && walk_sess_q == sess_index && !walk_one_q;
+      assign kept_req = ctl_rtx_valid && ctl_rtx_sess[SESS_AW-1:0] == sess_index &&
+          ctl_rtx_one && expiry_on && !closed[sess_index];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) kept_q[sess_index] <= 1'b0;
+        else if (kept_req) kept_q[sess_index] <= 1'b1;
+        else if (!owed[sess_index] || rtx_take && shown_sess_q == sess_index)
+          kept_q[sess_index] <= 1'b0;
+      end
+    end
+  endgenerate
+
+  a_kept_offers_oldest :
+  assert property (walk_q && kept_q[walk_sess_q] && c_live && !req_hit_walk &&
+      !closed[walk_sess_q] && !yield_q |=> offer_q);
 
   // FRAMES BETWEEN GO AND T
   generate
