@@ -582,11 +582,625 @@ task automatic t_rtx_carries_ack();
   sess_finish("rtx_carries_ack");
 endtask
 
+// A FAST RETRANSMISSION MEETING AN EXPIRY WALK THAT HAS NOT FINISHED
+
+localparam PENDING_RTO = 2400;             // ticks of one cycle, RTO_INIT, RTO_MIN and RTO_MAX alike
+localparam PENDING_HOLD = 1_000_000;       // venue ACK delay that holds its ACKs until asked
+localparam PENDING_OLD = 3;                // segments of session 0 in flight at its expiry
+localparam PENDING_OLD_BYTES = 100;
+localparam PENDING_WALK_BYTES = 300;       // wire time 58 cycles, above SPEC_DELAY + 1
+localparam PENDING_NEW_BYTES = 60;
+localparam PENDING_LONG_BYTES = 512;
+localparam PENDING_FILL_BYTES = 64;
+localparam PENDING_DUE = 8;                // frames of higher classes that make a waiting frame due
+localparam PENDING_LATE = 400;             // cycles past the bound that the resend is waited for
+localparam PENDING_REPORTED = 4;           // failed checks reported one by one, per kind of round
+
+localparam PENDING_WAITING = 0;            // the walk waits for its first turn behind a due walk
+localparam PENDING_PARKED = 1;             // the walk has resent its oldest segment and waits again
+localparam PENDING_CONTROL = 2;            // no walk owed
+localparam PENDING_KINDS = 3;
+
+string  pending_kind_names[PENDING_KINDS] = '{"waiting", "parked", "control"};
+int     pending_walkers[$];                // sessions whose walks take the turns
+int     pending_segments;                  // segments each walker loses
+int     pending_rounds[PENDING_KINDS];
+int     pending_reached[PENDING_KINDS];        // rounds the ports show in their case
+int     pending_in_bound[PENDING_KINDS];       // rounds resent once within the bound
+int     pending_failed[PENDING_KINDS];
+longint pending_least[PENDING_KINDS];          // resend's first beat minus the third duplicate ACK's last beat
+longint pending_most[PENDING_KINDS];
+longint pending_slack[PENDING_KINDS];          // least of the bound minus the resend's first beat
+string  pending_missed[PENDING_KINDS];         // why rounds were not counted, first few
+bit     pending_fill_done;
+
+// Copies of the watched segment on m_mac after its own frame: first beat offered, and whether
+// the payload is the segment's
+oe_msg  pending_watch;
+longint pending_copy_offer[$];
+bit     pending_copy_same[$];
+
+task automatic pending_monitor();
+  int frames;
+  frames = mtx_frames;
+  while (flog_run && rst_n) begin
+    int s, doff, plen, poff;
+    int unsigned seq;
+    bit same;
+    @(negedge clk);
+    if (mtx_frames == frames) continue;
+    frames = mtx_frames;
+    if (pending_watch == null || !pending_watch.framed || mtx_bytes.size() < 54) continue;
+    if (mtx_first_offer == pending_watch.frame_start) continue;
+    s = session_of_ports({mtx_bytes[34], mtx_bytes[35]}, {mtx_bytes[36], mtx_bytes[37]});
+    seq = {mtx_bytes[38], mtx_bytes[39], mtx_bytes[40], mtx_bytes[41]};
+    doff = mtx_bytes[46][7:4];
+    poff = 34 + 4 * doff;
+    plen = {mtx_bytes[16], mtx_bytes[17]} - 20 - 4 * doff;
+    if (s != pending_watch.session || seq != pending_watch.frame_seq || plen != pending_watch.payload.size())
+      continue;
+    same = poff + plen <= mtx_bytes.size();
+    for (int b = 0; b < plen && same; b++) same = mtx_bytes[poff+b] == pending_watch.payload[b];
+    pending_copy_offer.push_back(mtx_first_offer);
+    pending_copy_same.push_back(same);
+  end
+endtask
+
+// Speculative message with its send verdict accepted at once
+task automatic pending_spec(int s, int length, output oe_msg m);
+  m = new_msg(s, 1, length);
+  build_beats(m);
+  send(m);
+  give_verdict(m, 1, VM_NOW, 0);
+endtask
+
+// Speculative messages of sessions 2 and 3 in turn, each launched as the one before ends on the
+// wire, from cycle first on. They are of a higher class than retransmissions, so they make every
+// waiting walk due, and no walk that is not due goes ahead of them.
+task automatic pending_fill(longint first, int count);
+  longint span;
+  oe_msg m;
+  pending_fill_done = 0;
+  span = wire_cycles(54 + PENDING_FILL_BYTES);
+  for (int i = 0; i < count && rst_n; i++) begin
+    while (rst_n && cyc < first + i * span - spec_delay - 2) @(posedge clk);
+    pending_spec(2 + i % 2, PENDING_FILL_BYTES, m);
+  end
+  pending_fill_done = 1;
+endtask
+
+// Session frames by their first beat, for the judgement at the end of a round
+oe_seg  pending_seg_of[longint];
+
+task automatic pending_index();
+  pending_seg_of.delete();
+  foreach (tx_segs[i]) pending_seg_of[tx_segs[i].offered] = tx_segs[i];
+endtask
+
+function automatic int pending_session_at(int j);
+  return pending_seg_of.exists(flog_offer[j]) ? pending_seg_of[flog_offer[j]].session : -1;
+endfunction
+
+// Earliest cycle of the hand-over of frame j of the log, as in handover_bounds. A control,
+// retransmission or host frame is handed over early only if it ends on the wire within
+// SPEC_DELAY + 1 cycles of its hand-over, so a longer one is handed over exactly 3 cycles before
+// its first beat.
+function automatic longint pending_early(int j);
+  longint late, before_last;
+  late = flog_offer[j] - 3;
+  if (j <= 0) return late;
+  if (flog_cls[j] > TX_MESSAGE && wire_cycles(flog_bytes[j]) > spec_delay + 1) return late;
+  before_last = pending_seg_of.exists(flog_offer[j-1]) ? pending_seg_of[flog_offer[j-1]].last
+                                                   : flog_offer[j-1] + (flog_bytes[j-1] + 7) / 8 * 2;
+  if (flog_offer[j] >= flog_free[j-1] + 3 && flog_offer[j] >= before_last + 4) return late;
+  return flog_offer[j-1] < late ? flog_offer[j-1] : late;
+endfunction
+
+// Frames of higher classes than retransmissions surely handed over from cycle from to cycle upto
+function automatic int pending_sure(longint from, longint upto);
+  int n;
+  n = 0;
+  foreach (flog_cls[j])
+    if ((flog_cls[j] == TX_MESSAGE || flog_cls[j] == TX_CONTROL) && flog_offer[j] - 3 <= upto &&
+        flog_offer[j] >= from && pending_early(j) >= from)
+      n++;
+  return n;
+endfunction
+
+// The most such frames a wait that began at cycle from may have counted by cycle upto: those
+// that may have been handed over in that span, and one handed over before it that had not yet
+// offered its first beat
+function automatic int pending_possible(longint from, longint upto);
+  int n;
+  n = 1;
+  foreach (flog_cls[j])
+    if ((flog_cls[j] == TX_MESSAGE || flog_cls[j] == TX_CONTROL) && flog_offer[j] - 3 >= from &&
+        flog_offer[j] <= upto + 1000 && pending_early(j) <= upto)
+      n++;
+  return n;
+endfunction
+
+// Retransmissions of session s offered from cycle from, other than those at sequence number
+// skip (none when negative), as indices of the frame log
+function automatic void pending_resends(int s, longint from, longint skip, ref int list[$]);
+  list.delete();
+  foreach (flog_cls[j])
+    if (flog_cls[j] == TX_RETRANSMIT && flog_offer[j] >= from && pending_seg_of.exists(flog_offer[j]) &&
+        pending_seg_of[flog_offer[j]].session == s && pending_seg_of[flog_offer[j]].length > 0 &&
+        longint'(pending_seg_of[flog_offer[j]].seq) != skip)
+      list.push_back(j);
+endfunction
+
+// Earliest and latest cycle at which the expiry of a timer started by the commit at T is taken:
+// the commit starts it from T + 1 to T + 8, it falls due RTO one-cycle ticks later, and the
+// expiry is taken within 2^SESS_AW + 8 cycles of that
+function automatic longint pending_expiry_lo(longint t);
+  return t + PENDING_RTO;
+endfunction
+
+function automatic longint pending_expiry_hi(longint t);
+  return t + 8 + PENDING_RTO + 1 + SESSIONS + 8;
+endfunction
+
+// Venue frames of session s whose last beat came from cycle from to cycle upto
+function automatic int pending_venue_frames(int s, longint from, longint upto);
+  int n;
+  n = 0;
+  foreach (rx_segs[i])
+    if (rx_segs[i].session == s && rx_segs[i].last >= from && rx_segs[i].last <= upto) n++;
+  return n;
+endfunction
+
+// The venue of session s acknowledges everything it holds, asked every 100 cycles
+task automatic pending_settle(int s, string what);
+  longint limit;
+  limit = cyc + 3 * PENDING_RTO + 8000;
+  while (rst_n && cyc < limit &&
+         (sptr_oe_v_rx_length(s) != sent_bytes(s) || venue_ack[s] != sent_seq_next[s])) begin
+    @(negedge clk);
+    sptr_oe_v_set_rcv_window(s, venue_window[s], cyc);
+    repeat (100) @(posedge clk);
+  end
+  if (cyc >= limit) tb_fail($sformatf("%s: session %0d not settled", what, s));
+endtask
+
+// End of a round: every filler sent, nothing lost any more, everything acknowledged both ways
+// and the wire quiet
+task automatic pending_end_round(string what);
+  while (rst_n && !pending_fill_done) @(posedge clk);
+  foreach (pending_walkers[i]) sptr_oe_v_drop_next(pending_walkers[i], 0, 0);
+  sptr_oe_v_drop_next(0, 0, 0);
+  wait_records();
+  foreach (pending_walkers[i]) pending_settle(pending_walkers[i], what);
+  pending_settle(0, what);
+  while (rst_n && (mtx_in_frame || m_mac_tvalid || rxd_n != 0)) @(posedge clk);
+  repeat (64) @(posedge clk);
+endtask
+
+task automatic pending_fail(int kind, string what);
+  pending_failed[kind]++;
+  if (pending_failed[kind] <= PENDING_REPORTED) tb_fail(what);
+  else n_err++;
+endtask
+
+// Whether a walker was due by cycle from, with its walk still owed after cycle owed_after and its
+// venue silent until cycle upto, so that it took the turns before session 0's. Returns the
+// walker, or -1.
+function automatic int pending_due_walker(longint xlo[int], longint xhi[int], longint from,
+                                      longint owed_after, longint upto);
+  foreach (pending_walkers[i]) begin
+    int s, list[$];
+    bit owed;
+    s = pending_walkers[i];
+    if (pending_sure(xhi[s], from) < PENDING_DUE || pending_venue_frames(s, xlo[s], upto) != 0) continue;
+    pending_resends(s, xlo[s], -1, list);
+    owed = 0;
+    foreach (list[k])
+      if (flog_offer[list[k]] < xlo[s] + PENDING_RTO && pending_early(list[k]) > owed_after) owed = 1;
+    if (owed) return s;
+  end
+  return -1;
+endfunction
+
+// One round. Session 0 has three segments in flight, which its venue holds unacknowledged. The
+// walkers lose their segments, so that their expiry walks have every one to resend, and
+// speculative messages after their expiries make those walks due. A new segment of session 0,
+// committed after session 0's latest expiry and so above its walk's limit, is lost; once the
+// venue has acknowledged everything below it, three window updates of the venue are duplicate
+// ACKs that owe its fast retransmission, delay cycles after the later of that ACK and the new
+// segment's T, plus 8.
+// * waiting: session 0 expires while the walkers' due walks take the turns and it is not due,
+//   so its walk has had no turn when the duplicate ACKs arrive. position is the number of walker
+//   segments sent ahead of session 0's, which places its expiry along their walks.
+// * parked: session 0's walk is due with the walkers' and resends its oldest segment, which the
+//   venue answers with an ACK of everything. The new segment and a 512-byte speculative frame of
+//   session 2 follow at once, so that the walkers' next turn, which comes before session 0's, is
+//   handed over only after the duplicate ACKs.
+// * control: the venue acknowledges session 0's segments at once, so that no walk is owed.
+task automatic pending_round(int kind, int position, int delay);
+  oe_msg old[$], walked[$], fresh, hold;
+  oe_seg ack;
+  int a_list[$], rmark, built, count, seen, walker, j1, next, turns;
+  int unsigned old_end;
+  longint t_first, alo, ahi, lo_min, hi_max, xhi[int], xlo[int], t_a, t3, dup_at, limit;
+  longint found, first_copy, bound, next_lo, gave_up;
+  bit reached, bad;
+  string what, why, result;
+
+  if (kind == PENDING_PARKED)
+    what = $sformatf("fast_after_expiry %s round %0d, duplicate ACKs %0d cycles late",
+                     pending_kind_names[kind], pending_rounds[kind], delay);
+  else
+    what = $sformatf("fast_after_expiry %s round %0d, session 0 behind %0d walker segments, duplicate ACKs %0d cycles late",
+                     pending_kind_names[kind], pending_rounds[kind], position, delay);
+  pending_rounds[kind]++;
+  pending_watch = null;
+  pending_copy_offer.delete();
+  pending_copy_same.delete();
+  pending_fill_done = 1;
+
+  // segments in flight
+  sptr_oe_v_set_ack_delay(0, kind == PENDING_CONTROL ? 0 : PENDING_HOLD);
+  foreach (pending_walkers[i]) begin
+    sptr_oe_v_set_ack_delay(pending_walkers[i], PENDING_HOLD);
+    sptr_oe_v_drop_next(pending_walkers[i], 0, pending_segments);
+  end
+  if (kind == PENDING_PARKED) repeat (PENDING_OLD) old.push_back(race_msg(0, PENDING_OLD_BYTES));
+  for (int i = 0; i < pending_segments * pending_walkers.size(); i++) begin
+    if (kind != PENDING_PARKED && i == position)
+      repeat (PENDING_OLD) old.push_back(race_msg(0, PENDING_OLD_BYTES));
+    walked.push_back(race_msg(pending_walkers[i % pending_walkers.size()], PENDING_WALK_BYTES));
+  end
+  wait_records();
+  bad = 0;
+  foreach (old[i]) if (old[i].outcome != OE_OUT_SENT) bad = 1;
+  foreach (walked[i]) if (walked[i].outcome != OE_OUT_SENT) bad = 1;
+  foreach (pending_walkers[i])
+    if (sptr_oe_v_rx_length(pending_walkers[i]) != sent_bytes(pending_walkers[i]) - pending_segments * PENDING_WALK_BYTES)
+      bad = 1;
+  if (bad) begin
+    tb_fail($sformatf("%s: a segment was not SENT, or a walker's venue received one", what));
+    pending_end_round(what);
+    return;
+  end
+  old_end = old[PENDING_OLD-1].frame_seq + PENDING_OLD_BYTES;
+  t_first = old[0].frame_t;
+  alo = pending_expiry_lo(t_first);
+  ahi = pending_expiry_hi(t_first);
+  lo_min = kind == PENDING_PARKED ? alo : longint'(1) << 60;
+  hi_max = kind == PENDING_PARKED ? ahi : 0;
+  foreach (walked[i])
+    if (!xlo.exists(walked[i].session)) begin
+      xlo[walked[i].session] = pending_expiry_lo(walked[i].frame_t);
+      xhi[walked[i].session] = pending_expiry_hi(walked[i].frame_t);
+      if (xlo[walked[i].session] < lo_min) lo_min = xlo[walked[i].session];
+      if (xhi[walked[i].session] > hi_max) hi_max = xhi[walked[i].session];
+    end
+
+  // fillers from before the first walk can start until every walk has surely counted 8 and more
+  count = (hi_max - lo_min + 8) / wire_cycles(54 + PENDING_FILL_BYTES) + 1 + PENDING_DUE + 2;
+  pending_fill_done = 0;
+  fork
+    pending_fill(lo_min - 8, count);
+  join_none
+
+  ack = null;
+  if (kind != PENDING_PARKED) begin
+    // the new segment, its first beat after session 0's latest expiry
+    while (rst_n && cyc < ahi - spec_delay - 2) @(posedge clk);
+    @(negedge clk);
+    sptr_oe_v_drop_next(0, 0, 1);
+    pending_spec(0, PENDING_NEW_BYTES, fresh);
+    pending_watch = fresh;
+
+    // the venue's ACK of the old segments: asked after the latest expiry, or sent at once
+    if (kind == PENDING_WAITING) begin
+      while (rst_n && cyc < ahi) @(posedge clk);
+      @(negedge clk);
+      rmark = rx_segs.size();
+      sptr_oe_v_set_rcv_window(0, venue_window[0], cyc);
+      venue_next_frame(0, rmark, 400, what, ack);
+    end else
+      foreach (rx_segs[i])
+        if (ack == null && rx_segs[i].session == 0 && rx_segs[i].ack == old_end) ack = rx_segs[i];
+  end else begin
+    // Session 0's first resend after its expiry, seen from the beats that carry its ports and
+    // sequence number, and at once the new segment and the long frame, so that both are queued
+    // before the resend ends and the walkers' next resend cannot be handed over behind it. The
+    // next frame is lost only once the resend has reached the venue.
+    found = -1;
+    limit = ahi + 4000;
+    while (rst_n && found < 0 && cyc < limit) begin
+      @(negedge clk);
+      if (mtx_in_frame && mtx_first_offer >= alo && mtx_bytes.size() >= 42 &&
+          session_of_ports({mtx_bytes[34], mtx_bytes[35]}, {mtx_bytes[36], mtx_bytes[37]}) == 0)
+        found = mtx_first_offer;
+    end
+    if (found < 0) begin
+      pending_fail(kind, $sformatf("%s: session 0 resent nothing by cycle %0d, its expiry was due by %0d",
+                                   what, cyc, ahi));
+      pending_end_round(what);
+      return;
+    end
+    rmark = rx_segs.size();
+    pending_spec(0, PENDING_NEW_BYTES, fresh);
+    pending_spec(2, PENDING_LONG_BYTES, hold);
+    pending_watch = fresh;
+    while (rst_n && mtx_in_frame && mtx_first_offer == found) @(negedge clk);
+    sptr_oe_v_drop_next(0, 0, 1);
+    limit = cyc + 400;
+    while (rst_n && ack == null && cyc < limit) begin
+      for (int i = rmark; i < rx_segs.size(); i++)
+        if (ack == null && rx_segs[i].session == 0 && rx_segs[i].ack == old_end) ack = rx_segs[i];
+      if (ack == null) @(posedge clk);
+    end
+  end
+  limit = cyc + 2000;
+  while (rst_n && !fresh.framed && cyc < limit) @(posedge clk);
+  if (ack == null || ack.ack != old_end || !fresh.framed) begin
+    tb_fail($sformatf("%s: no venue ACK of session 0's segments up to %h, or no frame of the new segment",
+                      what, old_end));
+    pending_end_round(what);
+    return;
+  end
+  t_a = ack.last;
+
+  // three duplicate ACKs of the new snd_una, each a window update of the venue
+  dup_at = (t_a > fresh.frame_t ? t_a : fresh.frame_t) + 8 + delay;
+  while (rst_n && cyc < dup_at) @(posedge clk);
+  rmark = rx_segs.size();
+  for (int i = 0; i < 3; i++) begin
+    @(negedge clk);
+    built = sptr_oe_v_count(0, VC_SEGMENTS_OUT);
+    sptr_oe_v_set_rcv_window(0, venue_window[0], cyc);
+    while (rst_n && sptr_oe_v_count(0, VC_SEGMENTS_OUT) == built) @(negedge clk);
+  end
+  limit = cyc + 200;
+  seen = 0;
+  t3 = -1;
+  bad = 0;
+  while (rst_n && t3 < 0 && cyc < limit) begin
+    seen = 0;
+    for (int i = rmark; i < rx_segs.size(); i++)
+      if (rx_segs[i].session == 0) begin
+        seen++;
+        if (rx_segs[i].ack != fresh.frame_seq || rx_segs[i].length != 0) bad = 1;
+        if (seen == 3) t3 = rx_segs[i].last;
+      end
+    if (t3 < 0) @(posedge clk);
+  end
+  if (t3 < 0 || bad) begin
+    tb_fail($sformatf("%s: the venue sent %0d frames from cycle %0d, not three duplicate ACKs of %h",
+                      what, seen, dup_at, fresh.frame_seq));
+    pending_end_round(what);
+    return;
+  end
+
+  // the resend, waited for until the bound has long passed, and judged before anything more is
+  // asked of the venue
+  found = -1;
+  while (rst_n && found < 0) begin
+    repeat (8) @(posedge clk);
+    foreach (pending_copy_offer[i]) if (found < 0 && pending_copy_offer[i] > t3) found = pending_copy_offer[i];
+    if (found < 0 && cyc > launch_bound(0, t3 + 8, cyc) + PENDING_LATE) break;
+  end
+  gave_up = cyc;
+  while (rst_n && (mtx_in_frame || m_mac_tvalid)) @(posedge clk);
+  // The ACK restarts the timer when the new segment is in flight, otherwise that segment's
+  // commit starts it, so session 0's next expiry comes no earlier than RTO after the later.
+  next_lo = (t_a > fresh.frame_t ? t_a : fresh.frame_t) + PENDING_RTO;
+  if (found >= 0) begin
+    // the venue takes the resend, and nothing more may come before session 0's next expiry
+    limit = cyc + 400;
+    while (rst_n && cyc < limit && venue_ack[0] != fresh.frame_seq + PENDING_NEW_BYTES) begin
+      @(negedge clk);
+      sptr_oe_v_set_rcv_window(0, venue_window[0], cyc);
+      repeat (50) @(posedge clk);
+    end
+    while (rst_n && cyc < t3 + 2000 && cyc < next_lo) @(posedge clk);
+  end
+  pending_end_round(what);
+  pending_index();
+
+  // what the ports show of session 0's walk at the third duplicate ACK
+  pending_resends(0, alo, longint'(fresh.frame_seq), a_list);
+  reached = 0;
+  why = "";
+  walker = -1;
+  if (kind == PENDING_CONTROL) begin
+    reached = t_a + 8 < alo;
+    if (!reached) why = $sformatf("the venue's ACK at %0d may have come after the expiry from %0d", t_a, alo);
+  end else if (t_a <= ahi || fresh.frame_t < ahi) begin
+    why = $sformatf("the ACK at %0d or the new segment's T at %0d came by the latest expiry at %0d",
+                    t_a, fresh.frame_t, ahi);
+  end else if (kind == PENDING_WAITING) begin
+    // no resend of session 0 handed over by t3 + 8, session 0 not due, and a walker due from
+    // session 0's earliest expiry with its walk owed after t3 + 8
+    reached = 1;
+    foreach (a_list[i])
+      if (pending_early(a_list[i]) <= t3 + 8) begin
+        reached = 0;
+        why = $sformatf("session 0 resent at %0d", flog_offer[a_list[i]]);
+      end
+    if (reached && pending_possible(alo, t3 + 8) >= PENDING_DUE) begin
+      reached = 0;
+      why = $sformatf("session 0 may have counted %0d frames of higher classes", pending_possible(alo, t3 + 8));
+    end
+    if (reached) begin
+      walker = pending_due_walker(xlo, xhi, alo, t3 + 8, t3 + 8);
+      reached = walker >= 0;
+      if (!reached) why = "no walker was surely due and owed throughout";
+    end
+  end else begin
+    // the walk's first resend was the oldest segment and nothing else of session 0 was handed
+    // over by t3 + 8; a walker due at that resend's hand-over, with its walk still owed, takes
+    // the next turn, and the next resend of another session was handed over after t3 + 8
+    reached = a_list.size() > 0;
+    if (!reached) why = "no resend of session 0";
+    else begin
+      j1 = a_list[0];
+      if (pending_seg_of[flog_offer[j1]].seq != old[0].frame_seq)
+        pending_fail(kind, $sformatf("%s: the walk of session 0 first resent %h at %0d, its oldest segment is at %h",
+                                     what, pending_seg_of[flog_offer[j1]].seq, flog_offer[j1], old[0].frame_seq));
+      for (int i = 1; i < a_list.size(); i++)
+        if (pending_early(a_list[i]) <= t3 + 8) begin
+          reached = 0;
+          why = $sformatf("session 0 resent again at %0d", flog_offer[a_list[i]]);
+        end
+      next = -1;
+      for (int j = j1 + 1; j < flog_cls.size() && next < 0; j++)
+        if (flog_cls[j] == TX_RETRANSMIT && pending_session_at(j) != 0) next = j;
+      if (reached && (next < 0 || pending_early(next) <= t3 + 8)) begin
+        reached = 0;
+        why = next < 0 ? "no resend of another session after session 0's"
+                       : $sformatf("the next resend of another session was handed over from %0d", pending_early(next));
+      end
+      if (reached) begin
+        walker = pending_due_walker(xlo, xhi, pending_early(j1), pending_early(j1), t3 + 8);
+        reached = walker >= 0;
+        if (!reached) why = "no walker was surely due and owed at session 0's resend";
+      end
+    end
+  end
+  // the resend: once, after the third duplicate ACK, within the bound, with its bytes
+  first_copy = -1;
+  count = 0;
+  foreach (pending_copy_offer[i]) begin
+    if (found < 0 || pending_copy_offer[i] >= next_lo) break;
+    count++;
+    if (pending_copy_offer[i] <= t3)
+      pending_fail(kind, $sformatf("%s: session 0 segment %h resent at %0d, before the third duplicate ACK at %0d",
+                                   what, fresh.frame_seq, pending_copy_offer[i], t3));
+    else if (first_copy < 0) first_copy = pending_copy_offer[i];
+    if (!pending_copy_same[i])
+      pending_fail(kind, $sformatf("%s: the resend of %h at %0d does not carry the segment's bytes", what,
+                                   fresh.frame_seq, pending_copy_offer[i]));
+  end
+  if (first_copy < 0) begin
+    bound = launch_bound(0, t3 + 8, gave_up);
+    result = pending_copy_offer.size() > 0 ? $sformatf("none by %0d, and the first resend at %0d once the venue was asked again", gave_up, pending_copy_offer[0])
+                                       : $sformatf("none by %0d", gave_up);
+    pending_fail(kind, $sformatf("%s: session 0 segment %h (%0d bytes, the oldest unacknowledged since the venue's ACK at %0d) not resent after the third duplicate ACK at %0d; expected its first beat on m_mac by %0d, seen %s",
+                                 what, fresh.frame_seq, PENDING_NEW_BYTES, t_a, t3, bound, result));
+  end else begin
+    bound = launch_bound(0, t3 + 8, first_copy);
+    if (first_copy - t3 < pending_least[kind]) pending_least[kind] = first_copy - t3;
+    if (first_copy - t3 > pending_most[kind]) pending_most[kind] = first_copy - t3;
+    if (bound - first_copy < pending_slack[kind]) pending_slack[kind] = bound - first_copy;
+    if (first_copy > bound)
+      pending_fail(kind, $sformatf("%s: session 0 segment %h resent with its first beat at %0d, %0d cycles after the third duplicate ACK at %0d; expected by %0d",
+                                   what, fresh.frame_seq, first_copy, first_copy - t3, t3, bound));
+    else if (count == 1) pending_in_bound[kind]++;
+    result = $sformatf("at %0d, t3 + %0d, bound %0d", first_copy, first_copy - t3, bound);
+
+    // Joined to a parked walk that is due, the resend waits only for the turns of the due walkers:
+    // the turn under way at t3 + 8, then two turns of each, because the walk's own turn may end
+    // without a resend.
+    if (reached && kind == PENDING_PARKED && pending_sure(ahi, t3 + 8) >= PENDING_DUE) begin
+      turns = 0;
+      foreach (flog_cls[j])
+        if (flog_cls[j] == TX_RETRANSMIT && flog_offer[j] < first_copy && pending_session_at(j) != 0 &&
+            pending_early(j) > t3 + 8)
+          turns++;
+      if (turns > 1 + 2 * pending_walkers.size())
+        pending_fail(kind, $sformatf("%s: session 0 segment %h resent at %0d behind %0d resends of other sessions handed over after %0d, while its retransmissions were due; at most %0d turns allowed",
+                                     what, fresh.frame_seq, first_copy, turns, t3 + 8, 1 + 2 * pending_walkers.size()));
+      result = {result, $sformatf(", %0d turns of walkers ahead", turns)};
+    end
+  end
+  if (count > 1)
+    pending_fail(kind, $sformatf("%s: session 0 segment %h resent %0d times for one fast retransmission",
+                                 what, fresh.frame_seq, count));
+
+  if (reached) begin
+    pending_reached[kind]++;
+    cover_hit($sformatf("c_fast_walk_%s", pending_kind_names[kind]));
+  end else if (pending_missed[kind].len() < 400)
+    pending_missed[kind] = {pending_missed[kind], $sformatf(" [round %0d: %s]", pending_rounds[kind] - 1, why)};
+  $display("%s: segments of session 0 from %0d, its expiry %0d to %0d, venue ACK at %0d, new segment %h with T %0d, third duplicate ACK at %0d; %s; resend %s, %0d copies",
+           what, t_first, alo, ahi, t_a, fresh.frame_seq, fresh.frame_t, t3,
+           !reached ? {"case not shown, ", why} :
+           kind == PENDING_CONTROL ? "no walk owed" : $sformatf("walk %s, walker %0d due", pending_kind_names[kind], walker),
+           result, count);
+endtask
+
+task automatic t_fast_after_expiry();
+  int total, step;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  tm_rto_init = PENDING_RTO;
+  tm_rto_min = PENDING_RTO;
+  tm_rto_max = PENDING_RTO;
+  tm_retry_max = 15;
+  tm_time_wait = 50;
+  reg_wr(OE_REG_PRESCALE, 0);
+  reg_wr(OE_REG_RTO_INIT, PENDING_RTO);
+  reg_wr(OE_REG_RTO_MIN, PENDING_RTO);
+  reg_wr(OE_REG_RTO_MAX, PENDING_RTO);
+  reg_wr(OE_REG_RETRY_MAX, 15);
+  reg_wr(OE_REG_TIME_WAIT, 50);
+  reg_wr(OE_REG_ACK_DELAY, 2000);
+  open_sessions(SESSIONS);
+  ev_drain("after the open");
+  pending_walkers.delete();
+  if (SESSIONS >= 8) begin
+    pending_walkers = '{1, 4, 5};
+    pending_segments = 6;
+  end else begin
+    pending_walkers = '{1};
+    pending_segments = 12;
+  end
+  foreach (pending_rounds[k]) begin
+    pending_rounds[k] = 0;
+    pending_reached[k] = 0;
+    pending_in_bound[k] = 0;
+    pending_failed[k] = 0;
+    pending_least[k] = longint'(1) << 60;
+    pending_most[k] = 0;
+    pending_slack[k] = longint'(1) << 60;
+    pending_missed[k] = "";
+  end
+  flog_run = 1;
+  fork
+    frame_log_monitor();
+    pending_monitor();
+  join_none
+
+  // session 0's expiry placed along the walkers' due walks, and the control rounds at the same
+  // places
+  total = pending_segments * pending_walkers.size();
+  step = (total * 2 / 3 - total / 3) / 5;
+  if (step < 1) step = 1;
+  for (int p = total / 3; p <= total * 2 / 3 + 1 && rst_n; p += step)
+    for (int d = 0; d <= 24 && rst_n; d += 24) pending_round(PENDING_WAITING, p, d);
+  for (int d = 0; d <= 64 && rst_n; d += 8) pending_round(PENDING_PARKED, 0, d);
+  for (int p = total / 3; p <= total * 2 / 3 + 1 && rst_n; p += 2 * step) pending_round(PENDING_CONTROL, p, 0);
+  flog_run = 0;
+
+  foreach (pending_kind_names[k]) begin
+    $display("fast_after_expiry %s: %0d rounds, %0d %s, %0d resent once within the bound, %0d failed checks; first resend %0d to %0d cycles after the third duplicate ACK, at least %0d cycles inside the bound",
+             pending_kind_names[k], pending_rounds[k], pending_reached[k],
+             k == PENDING_CONTROL ? "with no walk owed" : $sformatf("with the walk %s at the third duplicate ACK", pending_kind_names[k]),
+             pending_in_bound[k], pending_failed[k], pending_in_bound[k] > 0 ? pending_least[k] : -1,
+             pending_in_bound[k] > 0 ? pending_most[k] : -1, pending_in_bound[k] > 0 ? pending_slack[k] : -1);
+    if (pending_missed[k] != "") $display("fast_after_expiry %s: rounds not counted:%s", pending_kind_names[k], pending_missed[k]);
+  end
+  foreach (pending_kind_names[k])
+    if (pending_reached[k] == 0)
+      tb_fail($sformatf("fast_after_expiry: no %s round reached its case", pending_kind_names[k]));
+  foreach (pending_failed[k])
+    if (pending_failed[k] > PENDING_REPORTED)
+      tb_fail($sformatf("fast_after_expiry: %0d failed checks in %s rounds, the first %0d reported",
+                        pending_failed[k], pending_kind_names[k], PENDING_REPORTED));
+  for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_ack_delay(s, 0);
+  sess_finish("fast_after_expiry");
+endtask
+
 task automatic run_rtx(input string name, output bit found);
   found = 1;
   case (name)
     "rtx_ack_race": t_rtx_ack_race();
     "rtx_carries_ack": t_rtx_carries_ack();
+    "fast_after_expiry": t_fast_after_expiry();
     default: found = 0;
   endcase
 endtask
