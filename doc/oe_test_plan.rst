@@ -789,6 +789,44 @@ builds.
        the segment. Never more than one pure ACK, each with ``rcv_nxt``. Fails unless each kind
        had rounds of both sorts. Run at 4 sessions with small buffers and at full size.
      -
+   * - fast_after_expiry
+     - Timers in one-cycle ticks, ``RTO`` 2,400. Session 0 has three 100-byte segments in
+       flight, which its venue holds unacknowledged. The walkers (session 1, or sessions 1, 4
+       and 5 at 16 sessions) lose 12 or 6 segments of 300 bytes each, so that their expiry
+       walks have every segment to resend, and speculative messages of sessions 2 and 3 after
+       their expiries make those walks due. A 60-byte segment of session 0, committed after
+       session 0's latest expiry and so above its walk's limit, is lost. Once the venue has
+       acknowledged everything below it, three window updates of the venue are duplicate ACKs,
+       the last with its last beat at ``t3``. Three kinds of round:
+
+       * waiting: session 0 expires while the walkers' due walks take the turns, its segments
+         sent behind 4 to 9 walker segments (6 to 13 at 16 sessions) so that the expiry falls
+         along those walks, the duplicate ACKs 0 or 24 cycles late. The ports show the walk
+         waiting when nothing of session 0 was handed over by ``t3 + 8``, session 0 can have
+         counted fewer than 8 frames of higher classes by then, and a walker was surely due from
+         session 0's earliest expiry with its walk still owed after ``t3 + 8``;
+       * parked: session 0's walk is due with the walkers' and resends its oldest segment, which
+         the venue answers with an ACK of everything. The new segment and a 512-byte
+         speculative message of session 2 are queued from that resend's first beats, and the
+         duplicate ACKs come 0 to 64 cycles late. The ports show the walk parked when nothing
+         else of session 0 was handed over by ``t3 + 8``, a walker was surely due at the
+         resend's hand-over with its walk still owed, and the next resend of another session,
+         a frame too long to be handed over early, was handed over after ``t3 + 8``;
+       * control: the venue acknowledges session 0's segments at once, so no walk is owed.
+
+       In every round the new segment must be resent once, with its sequence number and bytes,
+       its first beat after ``t3`` and by the bound. From ``t3 + 8``, the latest cycle at which
+       the third duplicate ACK takes effect, the resend may wait for the frame on the wire, for
+       8 frames of higher classes and one handed over before, and for the retransmissions of
+       other sessions, each followed by 32 cycles (the allowance of expiry_meets_ack). In a
+       parked round whose retransmissions are surely due at ``t3 + 8``, at most 1 + 2 × the
+       walkers' resends handed over after ``t3 + 8`` may go ahead of it: the turn under way,
+       then two turns of each walker, because the walk's own turn may end without a resend. A
+       copy is counted up to the earliest cycle at which session 0's timer could expire again.
+       The log gives every round and, per kind, the rounds shown in their case and the resend's
+       delay from ``t3``. Fails unless every kind of round reached its case. Run at 4 sessions
+       and at full size.
+     -
 
 Session control unit testbench
 ------------------------------
@@ -1131,6 +1169,10 @@ No make target reads them yet, so a point that no test hits is seen only in the 
    * - ``c_parity_flip_ram_*``
      - a stored bit flipped in a RAM
      - the parity tests
+   * - ``c_fast_walk_waiting``, ``c_fast_walk_parked``, ``c_fast_walk_control``
+     - a fast retransmission owed while the ports show the session's walk waiting or parked, or
+       while no walk is owed
+     - fast_after_expiry
 
 Not covered
 -----------
@@ -1259,3 +1301,15 @@ Not covered
   first beat is offered at most 8 cycles after the abort's write or the RST's last beat,
   because the ports do not show the cycle in which the session reached CLOSED. The retry
   reset and the parity reset, the other paths to CLOSED, are not swept.
+* fast_after_expiry shows a walk waiting or parked through the turn rule of Launch order, read
+  as follows: a turn ends with the hand-over of its segment or with the end of the session's
+  walk, no session that is not due gets a turn while a due session has retransmissions owed,
+  and due sessions take their turns in rotation. The ports show neither turns nor the reads of
+  the walk, so in an engine that read past acknowledged segments outside its turns a round
+  counted as waiting or parked could have had its walk end before the third duplicate ACK. Its
+  bound lets any number of other sessions' retransmissions go ahead of a resend that is not
+  due, and the 32 cycles after each frame are the test's own figure. Only a third duplicate ACK
+  that arrives while the walk waits or is parked is swept. An expiry that comes between the
+  duplicate ACKs, or while the fast retransmission is on the wire, is not, and neither is a
+  walk that still has an unacknowledged segment below its limit when the duplicate ACKs
+  arrive.
