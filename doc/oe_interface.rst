@@ -560,15 +560,14 @@ check clears the count.
 
 With data in flight, the third ACK in a row equal to ``snd_una`` without payload resends the
 oldest segment unacknowledged at the retransmission's hand-over once, without touching the
-timer or ``RTO``; the count of duplicates then starts again. An ACK that advances
-``snd_una`` clears it. A duplicate is an
-acceptable segment without payload (a bare FIN included) whose ACK is ``snd_una`` while data
-other than the FIN is in flight, in any state that takes ACKs; a segment with payload and a
-dropped segment leave the count alone. When an expiry's walk starts before a fast
-retransmission has been sent, the walk resends the oldest segment first and the fast
-retransmission is no longer owed. An expiry with only the FIN in flight sends the FIN again
-and nothing else. The SYN-ACK leaves ``RTO`` as the SYN's expiries doubled it, until the
-first RTT sample.
+timer or ``RTO``; the count of duplicates then starts again. An ACK that advances ``snd_una``
+clears it. A duplicate is an acceptable segment without payload (a bare FIN included) whose
+ACK is ``snd_una`` while data other than the FIN is in flight, in any state that takes ACKs; a
+segment with payload and a dropped segment leave the count alone. When an expiry's walk starts
+or goes on before a fast retransmission has been sent, the walk resends the oldest
+unacknowledged segment first, even one sent after the expiry, and the fast retransmission is
+no longer owed. An expiry with only the FIN in flight sends the FIN again and nothing else.
+The SYN-ACK leaves ``RTO`` as the SYN's expiries doubled it, until the first RTT sample.
 
 When the peer's window is zero in ESTABLISHED or CLOSE_WAIT with nothing in flight, the
 timer runs for window probes: each expiry sends a probe, a zero-length segment at
