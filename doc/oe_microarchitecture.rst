@@ -364,8 +364,8 @@ to show:
 
 * ``host_due_wait``, in the cycle after a HOST go when the frame behind it is due;
 * ``rtx_due_wait``, while a due session waits for its turn with no due walk on, or the first
-  read of its turn is not yet decided, at most through the 8th cycle after the RTX take or
-  MSG or CTL go that armed the hold;
+  read of its turn is not yet decided, at most through the 7th cycle after the RTX take or
+  MSG or CTL go that armed the hold, which is the 8th cycle after its hand-over;
 * the first cycle of a due ``rtx_valid`` or ``host_valid`` offer, before its wire time is
   formed;
 * one decision after ctl drops the due control candidate, until the scan registers the next
@@ -938,12 +938,14 @@ never high while an offer is shown.
 
 A hand-over arms the hold. It is either an RTX take or a go of class MSG or CTL that brings a
 session to 8, and it gives the next due turn the cycles up to and including the 8th after it.
-Two 4-bit down counters keep this time. ``arm_left_q`` holds what is left of the latest
-hand-over that no turn has claimed, and it covers a due session that waits for its turn. A
-start claims it into ``turn_left_q``, which covers the first read of the walk on. A walk
-whose own session becomes due claims the go that made it due, and a hand-over in the cycle of
-a start counts both for the turn that starts and for the next one. So ``rtx_due_wait`` is
-low from the 9th cycle after the last RTX take or higher go, whatever the walk does, and:
+The walker sees the go, which txsched registers in the cycle after its decision, so this time
+runs through the 7th cycle after the go. Two 4-bit down counters keep it. ``arm_left_q`` holds
+what is left of the latest hand-over that no turn has claimed, and it covers a due session
+that waits for its turn. A start claims it into ``turn_left_q``, which covers the first read
+of the walk on. A walk whose own session becomes due claims the go that made it due, and a
+hand-over in the cycle of a start counts both for the turn that starts and for the next one.
+So ``rtx_due_wait`` is low from the 8th cycle after the last RTX take or higher go, the 9th
+after its hand-over, whatever the walk does, and:
 
 * a turn that starts after a hand-over holds the other classes until its first read is
   decided, with the times in the table below;
@@ -951,8 +953,8 @@ low from the 9th cycle after the last RTX take or higher go, whatever the walk d
   first read ended its walk or it had nothing to read, finds the time claimed and holds
   nothing;
 * requests for the walked session that restart the walk before its first read is decided
-  (each adds up to 4 cycles) cannot stretch the hold past the 8th cycle, and the walk then
-  goes on without one.
+  (each adds up to 4 cycles) cannot stretch the hold past the 8th cycle after the hand-over,
+  and the walk then goes on without one.
 
 Once a due walk has decided its first read and passes over acknowledged segments, neither
 flag is up, so that walk holds nothing back, and another due session waits behind it without
@@ -963,6 +965,7 @@ The times from the cycle a session becomes due are:
 =============================================================== =====
 step                                                            cycle
 =============================================================== =====
+txsched decides that go (the hand-over)                         −2
 a go of class MSG or CTL brings the count to 8                  −1
 ``yield_q`` and ``rtx_due_wait`` are high, the walk steps aside 0
 the due session starts                                          1
@@ -973,7 +976,8 @@ the first read is decided                                       5
 =============================================================== =====
 
 So the first read of a due turn is decided 6 cycles after the go that made the session due,
-or 5 cycles after the take that freed the walker, and its offer shows in the cycle after.
+or 5 cycles after the take that freed the walker, which is 7 or 6 cycles after the hand-over
+and inside the hold. Its offer shows in the cycle after.
 The time can run out before the decision after restarts, or when a turn starts late in its
 time, for example when it claims a go that made its session due while another due walk read
 on and that walk ended a few cycles later.
@@ -1309,9 +1313,10 @@ signal                width                  from → to      meaning
                                                             waits for its turn with no due walk
                                                             on, or its turn has
                                                             started and its first read is not yet
-                                                            decided, and the hand-over that armed
-                                                            the hold is at most 8 cycles old; low
-                                                            while an offer is shown
+                                                            decided, and the go that armed the
+                                                            hold is at most 7 cycles old (its
+                                                            hand-over at most 8); low while an
+                                                            offer is shown
 ``rtx_pin_valid``     3                      rtx → rcl      the descriptors the reclaimer must keep
 ``rtx_pin_addr``      3 × (SESS_AW +         rtx → rcl      their ``{session, descriptor}`` addresses
                       DESC_AW)
@@ -1551,9 +1556,9 @@ txsched relies on the walker and hosttx: an offer keeps its fields while it is s
 withdrawn for at least the cycle after its go. ``rtx_due`` and ``host_due`` count the go given
 in the cycle before, so the decision after a go sees it. ``rtx_due_wait`` and
 ``host_due_wait`` rise in the cycle after the go that leaves a due frame without an offer, and
-each stays high for a bounded time: the walker drops ``rtx_due_wait`` by the 9th cycle after
-the last RTX take or go of class MSG or CTL, and hosttx offers the frame behind a HOST go two
-cycles after the go.
+each stays high for a bounded time: the walker drops ``rtx_due_wait`` by the 8th cycle after
+the last RTX take or go of class MSG or CTL, which is the 9th after its hand-over, and hosttx
+offers the frame behind a HOST go two cycles after the go.
 
 The walker relies on txfrm for exactly one ``frm_rtx_done`` per go of class RTX, at its ``T``,
 aborted and withdrawn frames included, in go order, because it holds the reclaimer off the

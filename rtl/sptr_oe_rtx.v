@@ -577,8 +577,10 @@ module sptr_oe_rtx #(
   // A hand-over arms the hold of the next due turn: an RTX take, or a message or control go
   // that makes a session due. The turn that starts next claims the budget, so turns that
   // follow one another without a hand-over get none, and restarts of a walk cannot stretch it.
-  // A walk whose own session becomes due claims the go that made it due.
-  localparam [3:0] HOLD_CYCLES = 4'd8;
+  // A walk whose own session becomes due claims the go that made it due. The budget is counted
+  // from the go, which txsched registers a cycle after its hand-over, so 7 cycles here end the
+  // hold with the 8th cycle after the hand-over.
+  localparam [3:0] HOLD_CYCLES = 4'd7;
 
   reg  [   3:0] arm_left_q;  // cycles left of a hand-over that no turn has claimed
   reg  [   3:0] turn_left_q;  // cycles left of the hand-over the walk claimed

@@ -223,12 +223,14 @@ module sptr_oe_rtx_checker #(
   // A hand-over arms a hold: an RTX take, or a higher go that brings an owed session to 8. The
   // next turn to start claims it, and a hand-over in the start cycle counts both for that turn
   // and for the one after. A walk whose own session becomes due claims that go. The hold may
-  // run while the hand-over behind it is at most 8 cycles old: for a due walk until its first
-  // read is decided, and for a due session that waits with no due walk on.
-  localparam int unsigned HOLD_MAX = 8;
+  // run up to the 8th cycle after the hand-over: for a due walk until its first read is
+  // decided, and for a due session that waits with no due walk on. The go is seen here, and
+  // the hand-over is txsched's decision in the cycle before it.
+  localparam int unsigned HOLD_MAX = 8;  // cycles after the hand-over
+  localparam int unsigned GO_DELAY = 1;  // from the hand-over to its go
   longint unsigned cycle_q;
-  longint unsigned spare_cyc_q;  // cycle of the hand-over no turn has claimed
-  longint unsigned turn_cyc_q;  // cycle of the hand-over the walk on claimed
+  longint unsigned spare_cyc_q;  // go of the hand-over no turn has claimed
+  longint unsigned turn_cyc_q;  // go of the hand-over the walk on claimed
   longint unsigned turn_cyc_now;
   logic            walk_was_q;
   logic            arm_was_q;
@@ -246,8 +248,8 @@ module sptr_oe_rtx_checker #(
   assign turn_now = started ? spare_q : turn_q;
   assign turn_cyc_now = started ? spare_cyc_q : turn_cyc_q;
   assign spare_now = spare_q && !(started && !arm_was_q);
-  assign walk_hold_may = turn_now && (cycle_q - turn_cyc_now <= HOLD_MAX);
-  assign pend_hold_may = spare_now && (cycle_q - spare_cyc_q <= HOLD_MAX);
+  assign walk_hold_may = turn_now && (cycle_q - turn_cyc_now + GO_DELAY <= HOLD_MAX);
+  assign pend_hold_may = spare_now && (cycle_q - spare_cyc_q + GO_DELAY <= HOLD_MAX);
 
   assign due_waits = (walk_due && first_q) || (pend_due && !walk_due);
   assign due_waits_any = (walk_due && first_q) || (pend_due_any && !walk_due);
@@ -291,8 +293,8 @@ module sptr_oe_rtx_checker #(
   assert property (rtx_due_wait |-> !rtx_valid);
 
   // Two bounds that need none of the model above: rtx_due_wait is low from the 9th cycle after
-  // the last RTX take or higher go, and a turn that started with no hand-over since the turn
-  // before holds nothing until one comes.
+  // the hand-over of the last RTX take or higher go, and a turn that started with no hand-over
+  // since the turn before holds nothing until one comes. since_q counts from the go.
   logic [4:0] since_q;
   logic       handover;
   logic       handover_q;
@@ -320,7 +322,7 @@ module sptr_oe_rtx_checker #(
   end
 
   a_due_wait_bounded :
-  assert property (rtx_due_wait |-> since_q <= 5'(HOLD_MAX));
+  assert property (rtx_due_wait |-> since_q + 5'(GO_DELAY) <= 5'(HOLD_MAX));
   a_due_wait_after_handover :
   assert property (rtx_due_wait |-> handover_seen_now || (walk_q && turn_handover_now));
 

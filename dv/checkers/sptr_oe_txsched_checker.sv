@@ -224,11 +224,21 @@ module sptr_oe_txsched_checker #(
 
   // OFFERS WITH DUE FLAGS
   // A due flag comes only with its offer, and a due wait only while no offer is shown. The
-  // walker decides the first read of a due turn within 8 cycles, and the host FIFO offers the
-  // frame behind a HOST go two cycles after the go.
-  localparam int DUE_WAIT_MAX = 8;
+  // walker holds no decision past the 8th cycle after the hand-over of the last RTX, MSG or
+  // CTL go, and the host FIFO offers the frame behind a HOST go two cycles after the go.
+  localparam int DUE_WAIT_MAX = 8;  // cycles after the hand-over
   logic go_host;
+  logic handover_go;
+  logic [3:0] handover_age_q;  // cycles since the decision of the last such go, saturated
+  logic [3:0] handover_age;
   assign go_host = sched_go && sched_cls == OE_CLS_HOST;
+  assign handover_go = sched_go && sched_cls != OE_CLS_HOST;
+  assign handover_age = handover_go ? 4'd1 : handover_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) handover_age_q <= 4'd15;
+    else handover_age_q <= handover_age + 4'(handover_age != 4'd15);
+  end
 
   a_rtx_due_offered :
   assert property (rtx_due |-> rtx_valid);
@@ -239,7 +249,7 @@ module sptr_oe_txsched_checker #(
   a_host_due_wait_no_offer :
   assert property (host_due_wait |-> !host_valid);
   a_rtx_due_wait_bounded :
-  assert property (rtx_due_wait [* DUE_WAIT_MAX] |=> !rtx_due_wait);
+  assert property (rtx_due_wait |-> handover_age <= 4'(DUE_WAIT_MAX));
   a_host_due_wait_after_go :
   assert property (host_due_wait |-> $past(go_host));
   a_host_due_wait_offer :
