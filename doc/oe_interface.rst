@@ -269,9 +269,10 @@ whole, as follows:
 * a FIN sent again, a SYN sent again and a window probe: by 8 cycles after the expiry is
   taken, or after the walk that the expiry started ends when data is in flight;
 * a retransmission: the retransmissions of a session wait together, from the expiry or third
-  duplicate ACK that owes one while none is owed, until the session has none waiting to be
-  resent, so a later expiry or fast retransmission of the same session does not start a new
-  wait;
+  duplicate ACK that owes one while none is owed (by 8 cycles after the expiry is taken, or by
+  ``t + 8`` of the segment that brings the third duplicate ACK), until the engine has handed
+  over or read past the last segment it owes the session, or the session reaches CLOSED. A
+  later expiry or fast retransmission of the same session meanwhile does not start a new wait;
 * a host frame: from the cycle after its last beat is accepted on ``s_host``.
 
 There are three exceptions to this order:
@@ -284,12 +285,14 @@ There are three exceptions to this order:
   yet (see Wire time and Transmit scheduling in the microarchitecture) does the same.
 * The engine finds the segments to resend by reading a session's sent segments in order, one
   a cycle. Sessions with retransmissions owed take turns, one segment a turn, and sessions
-  that are due go before the others. When the turn of a due session starts after a hand-over
-  (the one that ends the turn before, or the one that makes the session due), no other frame
-  is handed over until the first segment it reads is decided, and never longer than 8 cycles
-  after that hand-over. Turns that follow without a hand-over between them hold nothing back.
-  While the engine reads past segments that need no resending, or once those 8 cycles have run
-  out, it holds nothing back.
+  that are due go before the others. A hold follows each retransmission handed over and each
+  frame of a higher class that makes a session due: while a due session waits for its turn,
+  and in the next due turn to start until the first segment it reads is decided, no other
+  frame is handed over, and never past the 8th cycle after that hand-over. A turn under way
+  whose own session becomes due holds in the same way until its first segment is decided. A
+  turn that starts with no such hand-over since the turn before it started holds nothing
+  back. While the engine reads past segments that need no resending, or once those 8 cycles
+  have run out, it holds nothing back.
 
 While ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken
 and queued, and those that resolve without a frame still resolve. A message resolved without a
@@ -560,14 +563,17 @@ check clears the count.
 
 With data in flight, the third ACK in a row equal to ``snd_una`` without payload resends the
 oldest segment unacknowledged at the retransmission's hand-over once, without touching the
-timer or ``RTO``; the count of duplicates then starts again. An ACK that advances ``snd_una``
-clears it. A duplicate is an acceptable segment without payload (a bare FIN included) whose
-ACK is ``snd_una`` while data other than the FIN is in flight, in any state that takes ACKs; a
+timer or ``RTO``; the count of duplicates then starts again, and an ACK that advances
+``snd_una`` clears it. Only a segment below ``snd_nxt`` as it stood at the third duplicate ACK
+is resent this way, so when the peer has acknowledged all of them by the hand-over nothing is
+resent. A duplicate is an acceptable segment without payload (a bare FIN included) whose ACK
+is ``snd_una`` while data other than the FIN is in flight, in any state that takes ACKs; a
 segment with payload and a dropped segment leave the count alone. When an expiry's walk starts
 or goes on before a fast retransmission has been sent, the walk resends the oldest
-unacknowledged segment first, even one sent after the expiry, and the fast retransmission is
-no longer owed. An expiry with only the FIN in flight sends the FIN again and nothing else.
-The SYN-ACK leaves ``RTO`` as the SYN's expiries doubled it, until the first RTT sample.
+unacknowledged segment first, wherever it lies (even after the expiry's or the third duplicate
+ACK's ``snd_nxt``), and the fast retransmission is no longer owed. An expiry with only the FIN
+in flight sends the FIN again and nothing else. The SYN-ACK leaves ``RTO`` as the SYN's
+expiries doubled it, until the first RTT sample.
 
 When the peer's window is zero in ESTABLISHED or CLOSE_WAIT with nothing in flight, the
 timer runs for window probes: each expiry sends a probe, a zero-length segment at

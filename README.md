@@ -397,17 +397,19 @@ in the lists fails.
   hand-over is not resent is checked at the ports only where `rtx_ack_race` pins the
   hand-over, and elsewhere by the walker checker against `snd_una` as session control shows
   it. The model judges an ACK against `snd_nxt` when it arrives rather than when it takes
-  effect, so `ack_once` stops its ACK at the frame's end 8 cycles before `T`; it reads an ACK
-  that advances `snd_una` as cancelling a fast retransmission not yet handed over, which the
-  specification does not state; and after an expiry that came just before an ACK it allows the
-  RTO both with and without the doubling. The timer checker bounds the wait of each expiry
-  offer; an offer withdrawn and replaced by another is bounded only by the tests' port checks.
-  The reopen tests keep the earlier incarnation's venue silent, and the model checks an old
-  frame only against the state at its launch. Partial byte strobes on the register port are
-  not tested. No run flips a parity bit in the walker's copy of the descriptor RAM alone.
-  Where a dropped segment and its retransmission could both explain an `m_rx` packet the
-  testbench credits the dropped copy. The writer of the C model also wrote the Python engine
-  it is checked against, so only the codec's reference is independent.
+  effect, so `ack_once` stops its ACK at the frame's end 8 cycles before `T`; it reads any ACK
+  that advances `snd_una` as cancelling a fast retransmission not yet handed over, where the
+  specification cancels it only once every segment below the third duplicate ACK's `snd_nxt`
+  is acknowledged, so a missing resend after a partial ACK is not reported; and after an
+  expiry that came just before an ACK it allows the RTO both with and without the doubling.
+  The timer checker bounds the wait of each expiry offer; an offer withdrawn and replaced by
+  another is bounded only by the tests' port checks. The reopen tests keep the earlier
+  incarnation's venue silent, and the model checks an old frame only against the state at its
+  launch. Partial byte strobes on the register port are not tested. No run flips a parity bit
+  in the walker's copy of the descriptor RAM alone. Where a dropped segment and its
+  retransmission could both explain an `m_rx` packet the testbench credits the dropped copy.
+  The writer of the C model also wrote the Python engine it is checked against, so only the
+  codec's reference is independent.
 - The protocol models are cut down to finish in minutes: one session, the pipeline model with
   a launch queue and a verdict FIFO of one entry, and no progress (deadlock) check in the
   pipeline model, whose check did not finish; `formal/murphi/README.rst` lists what each
