@@ -285,14 +285,13 @@ There are three exceptions to this order:
   yet (see Wire time and Transmit scheduling in the microarchitecture) does the same.
 * The engine finds the segments to resend by reading a session's sent segments in order, one
   a cycle. Sessions with retransmissions owed take turns, one segment a turn, and sessions
-  that are due go before the others. A hold follows each retransmission handed over and each
-  frame of a higher class that makes a session due: while a due session waits for its turn,
-  and in the next due turn to start until the first segment it reads is decided, no other
-  frame is handed over, and never past the 8th cycle after that hand-over. A turn under way
-  whose own session becomes due holds in the same way until its first segment is decided. A
-  turn that starts with no such hand-over since the turn before it started holds nothing
-  back. While the engine reads past segments that need no resending, or once those 8 cycles
-  have run out, it holds nothing back.
+  that are due go before the others. While a due session waits for its turn with no due turn
+  under way, or a due turn has not yet decided the first segment it reads, the engine may hold
+  back every frame but a due host frame, and never past the 8th cycle after the latest
+  retransmission handed over or frame of a higher class that made a session due. A due turn
+  that follows the one before it with no such hand-over in between holds nothing back (the
+  Retransmission walker section of the microarchitecture gives the exact rule). While a due
+  turn reads past segments that need no resending, it holds nothing back.
 
 While ``CONTROL`` bit 0 (transmit enable) is clear no frame starts; messages are still taken
 and queued, and those that resolve without a frame still resolve. A message resolved without a
@@ -350,8 +349,8 @@ nothing ahead in the launch queue:
 * frames that are free to leave leave back to back: when the MAC can take the first beat of
   the next frame and that frame is free to leave, the beat is offered in that cycle, unless
   messages resolved without a frame held the choice, or a due frame held it as Launch order
-  allows (a due walk's first read for at most 8 cycles, a due frame kept by the wire-time
-  guard until it can go).
+  allows (a due retransmission turn, a due frame kept by the wire-time guard until it can
+  go).
 
 ``m_mac_tvalid`` never falls inside a frame, except in reset.
 
@@ -568,12 +567,15 @@ timer or ``RTO``; the count of duplicates then starts again, and an ACK that adv
 is resent this way, so when the peer has acknowledged all of them by the hand-over nothing is
 resent. A duplicate is an acceptable segment without payload (a bare FIN included) whose ACK
 is ``snd_una`` while data other than the FIN is in flight, in any state that takes ACKs; a
-segment with payload and a dropped segment leave the count alone. When an expiry's walk starts
-or goes on before a fast retransmission has been sent, the walk resends the oldest
-unacknowledged segment first, wherever it lies (even after the expiry's or the third duplicate
-ACK's ``snd_nxt``), and the fast retransmission is no longer owed. An expiry with only the FIN
-in flight sends the FIN again and nothing else. The SYN-ACK leaves ``RTO`` as the SYN's
-expiries doubled it, until the first RTT sample.
+segment with payload and a dropped segment leave the count alone. When a fast retransmission
+is owed while an expiry's walk waits, is parked or is under way, or an expiry comes while a
+fast retransmission is owed, one walk serves both and the fast retransmission is no longer
+owed. The walk goes on in order from where it stands (a walk that has not started yet, from
+the oldest unacknowledged segment), resends the unacknowledged segments below the expiry's
+``snd_nxt``, and resends at least one segment after the fast retransmission became owed: when
+it would otherwise end with nothing more resent, it resends the next unacknowledged segment,
+wherever it lies. An expiry with only the FIN in flight sends the FIN again and nothing else.
+The SYN-ACK leaves ``RTO`` as the SYN's expiries doubled it, until the first RTT sample.
 
 When the peer's window is zero in ESTABLISHED or CLOSE_WAIT with nothing in flight, the
 timer runs for window probes: each expiry sends a probe, a zero-length segment at
