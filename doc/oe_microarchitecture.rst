@@ -394,6 +394,19 @@ cycles ``T`` and ``T + 1`` of a committed frame of the head's session the commit
 added to the head's length, because the room registers show the new ``snd_nxt`` only from
 ``T + 2``.
 
+The window and cap rooms are sums modulo 2\ :sup:`32`, and a sum with bit 31 set gives no
+room. We split each sum at bit 16 so that no carry runs through the whole word. The low
+halves are added with 2\ :sup:`16`, which makes their carry out 0, 1 or 2. The upper half,
+``snd_una − frm_snd_nxt − 1`` plus that carry, is formed beside the low add for each of the
+three carries, and the carry picks one. This gives the room of the 32-bit sum in every state.
+
+While a session may send, ``frm_snd_nxt − snd_una`` lies between 0 and 65,536, because the
+launch checks hold it to the 16-bit window and in-flight cap and the FIN adds one. The
+scheduler checker asserts this bound. It holds from the SYN's ``T`` on, so it needs a venue
+that acknowledges no SYN before receiving it. The rooms do not rely on the bound. In
+SYN_SENT before the SYN's ``T``, ``snd_una`` is already the ISS while ``frm_snd_nxt`` still
+holds its value from before the open.
+
 Wire time
 ~~~~~~~~~
 

@@ -297,38 +297,89 @@ module sptr_oe_txsched #(
 
   // SESSION ROOM
   // Room in the peer's window and under the in-flight cap, per session, one cycle behind
-  // the session variables. Each is one three-input 32-bit add.
+  // the session variables. Each is una + limit - nxt modulo 2^32, none when bit 31 is set,
+  // and held to 1,024 bytes.
+  //
+  // The sum is split at bit 16 so that no carry runs the whole word. The low halves are added
+  // with 2^16 so that their carry out is 0, 1 or 2, and the upper half, una - nxt - 1 plus
+  // that carry, is decided for each of the three carries beside the low add.
+  localparam LOW_W = OE_WND_W;
+  localparam HIGH_W = OE_SEQ_W - LOW_W;
+
   reg [ROOM_W-1:0] wnd_room_q[0:NS-1];
   reg [ROOM_W-1:0] cap_room_q[0:NS-1];
   reg [ROOM_W-1:0] mss_room_q[0:NS-1];
 
-  function [ROOM_W-1:0] room_clamp;
-    input [31:0] room;
+  function [ROOM_W-1:0] room_limit;
+    input [LOW_W-1:0] room;
     begin
-      if (room[31]) begin
-        room_clamp = {ROOM_W{1'b0}};
-      end else if (room[30:10] != 21'd0) begin
-        room_clamp = ROOM_CAP;
+      if (room[LOW_W-1:10] != {(LOW_W - 10) {1'b0}}) begin
+        room_limit = ROOM_CAP;
       end else begin
-        room_clamp = {1'b0, room[9:0]};
+        room_limit = {1'b0, room[9:0]};
+      end
+    end
+  endfunction
+
+  function [ROOM_W-1:0] room_split;
+    input [LOW_W+1:0] low;  // 2^16 + una + limit - nxt on the low halves
+    input [2:0] high_zero;  // upper half zero, for a carry of 0, 1 and 2
+    input [2:0] high_neg;  // upper half negative, likewise
+    reg zero;
+    reg neg;
+    begin
+      case (low[LOW_W+1:LOW_W])
+        2'd0: begin
+          zero = high_zero[0];
+          neg  = high_neg[0];
+        end
+        2'd1: begin
+          zero = high_zero[1];
+          neg  = high_neg[1];
+        end
+        default: begin
+          zero = high_zero[2];
+          neg  = high_neg[2];
+        end
+      endcase
+      if (neg) begin
+        room_split = {ROOM_W{1'b0}};
+      end else if (!zero) begin
+        room_split = ROOM_CAP;
+      end else begin
+        room_split = room_limit(low[LOW_W-1:0]);
       end
     end
   endfunction
 
   genvar sess_index;
+  genvar carry;
   generate
     for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_room
-      wire [31:0] una;
-      wire [31:0] nxt;
-      wire [31:0] wnd_room;
-      wire [31:0] cap_room;
-      wire [15:0] mss;
+      wire [OE_SEQ_W-1:0] una;
+      wire [OE_SEQ_W-1:0] nxt;
+      wire [   LOW_W+1:0] wnd_low;
+      wire [   LOW_W+1:0] cap_low;
+      wire [         2:0] high_zero;
+      wire [         2:0] high_neg;
+      wire [        15:0] mss;
 
       assign una = ctl_snd_una[32*sess_index+:32];
       assign nxt = frm_snd_nxt[32*sess_index+:32];
       assign mss = ctl_peer_mss[16*sess_index+:16];
-      assign wnd_room = una + {16'd0, ctl_snd_wnd[16*sess_index+:16]} - nxt;
-      assign cap_room = una + {16'd0, csr_inflight[16*sess_index+:16]} - nxt;
+      assign wnd_low = {2'b01, una[LOW_W-1:0]} + {2'b00, ctl_snd_wnd[16*sess_index+:16]} -
+          {2'b00, nxt[LOW_W-1:0]};
+      assign cap_low = {2'b01, una[LOW_W-1:0]} + {2'b00, csr_inflight[16*sess_index+:16]} -
+          {2'b00, nxt[LOW_W-1:0]};
+
+      for (carry = 0; carry < 3; carry = carry + 1) begin : g_carry
+        localparam [HIGH_W-1:0] CARRY = carry;
+        wire [HIGH_W-1:0] high;
+
+        assign high = una[OE_SEQ_W-1:LOW_W] + ~nxt[OE_SEQ_W-1:LOW_W] + CARRY;
+        assign high_zero[carry] = high == {HIGH_W{1'b0}};
+        assign high_neg[carry] = high[HIGH_W-1];
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -336,9 +387,9 @@ module sptr_oe_txsched #(
           cap_room_q[sess_index] <= {ROOM_W{1'b0}};
           mss_room_q[sess_index] <= {ROOM_W{1'b0}};
         end else begin
-          wnd_room_q[sess_index] <= room_clamp(wnd_room);
-          cap_room_q[sess_index] <= room_clamp(cap_room);
-          mss_room_q[sess_index] <= room_clamp({16'd0, mss});
+          wnd_room_q[sess_index] <= room_split(wnd_low, high_zero, high_neg);
+          cap_room_q[sess_index] <= room_split(cap_low, high_zero, high_neg);
+          mss_room_q[sess_index] <= room_limit(mss);
         end
       end
     end

@@ -57,5 +57,8 @@ bind sptr_oe_txsched sptr_oe_txsched_checker #(
     .frm_queued_cls   (frm_queued_cls),
     .frm_withdrawn    (frm_withdrawn),
     .head_go          (head_go),
-    .ctl_due_pend     (ctl_due_pend)
+    .ctl_due_pend     (ctl_due_pend),
+    .ctl_send_ok      (ctl_send_ok),
+    .ctl_snd_una      (ctl_snd_una),
+    .frm_snd_nxt      (frm_snd_nxt)
 );

@@ -63,7 +63,11 @@ module sptr_oe_txsched_checker #(
     input logic [ 1:0] frm_queued_cls,
     input logic        frm_withdrawn,
     input logic        head_go,
-    input logic        ctl_due_pend
+    input logic        ctl_due_pend,
+
+    input logic [ (1<<SESS_AW)-1:0] ctl_send_ok,
+    input logic [(32<<SESS_AW)-1:0] ctl_snd_una,
+    input logic [(32<<SESS_AW)-1:0] frm_snd_nxt
 );
 
   `include "sptr_oe_defs.vh"
@@ -360,6 +364,20 @@ module sptr_oe_txsched_checker #(
   assert property (sched_res && $past(
       lq_stale && lq_outcome == OE_OUT_SENT && !known_drop && !known_pairing
   ) |-> sched_res_outcome == OE_OUT_CLOSED);
+
+  // BYTES IN FLIGHT
+  // While a session may send, snd_nxt is never behind snd_una and at most a full 16-bit window
+  // and the FIN ahead of it. The launch checks keep this from the SYN's T on.
+  localparam logic [31:0] FLIGHT_MAX = 32'd65536;
+
+  for (genvar sess = 0; sess < NS; sess++) begin : g_flight
+    logic [31:0] flight;
+
+    assign flight = frm_snd_nxt[32*sess+:32] - ctl_snd_una[32*sess+:32];
+
+    a_flight_bound :
+    assert property (ctl_send_ok[sess] |-> flight <= FLIGHT_MAX);
+  end
 
   // CYCLE COUNT
   a_cycle_count :
