@@ -20,59 +20,60 @@ descriptor fate RAM sits inside the framer. Every RAM is behind the project's wr
              └─ segment events ─► ctl (session state, timers) ◄── commands ── csr ◄─► s_axil
                                    └─ delivery commands to rxdel, events, read-back ─► csr ─► irq
 
-======================= ================= ===============================================
-module                  instantiated in   job
-======================= ================= ===============================================
-``sptr_oe_txin``        ``sptr_oe``       message intake and checks, payload sum,
-                                          pending-word queue, launch queue, verdict FIFO
-                                          with the owed count, verdict view behind open
-                                          frames, buffer and descriptor free counts,
-                                          queued messages per session
-``sptr_oe_sbuf``        ``sptr_oe``       send buffer RAM, byte parity, write and read
-                                          phases
-``sptr_oe_txsched``     ``sptr_oe``       frame choice, launch cycle, wire-time count,
-                                          launch checks, no-frame resolutions
-``sptr_oe_txfrm``       ``sptr_oe``       two frame slots, beat sequence, fate, IP
-                                          identification, host frame stream
-``sptr_oe_txfrm_hdr``   ``sptr_oe_txfrm`` IP header sum and TCP sum short of the sequence
-                                          and ACK numbers, one instance per slot
-``sptr_oe_txfrm_beat``  ``sptr_oe_txfrm`` header bytes of a beat, payload shifted by the
-                                          54-byte header
-``sptr_oe_txfrm_pay``   ``sptr_oe_txfrm`` send buffer reads into a four-word queue, parity
-                                          check
-``sptr_oe_txfrm_res``   ``sptr_oe_txfrm`` status FIFO, both copies of the descriptor fate
-                                          RAM, ``snd_nxt`` and the FIN flags, resolution
-                                          counts, verdict take, events and counter pulses
-``sptr_oe_rx``          ``sptr_oe``       frame parser and checks, session match, receive
-                                          buffer writes, segment events
-``sptr_oe_rx_opt``      ``sptr_oe_rx``    MSS option walker
-``sptr_oe_rbuf``        ``sptr_oe``       receive buffer RAM, byte parity, write and read
-                                          phases
-``sptr_oe_rxdel``       ``sptr_oe``       delivery command FIFO, receive buffer reads,
-                                          realignment, ``m_rx``, ring head
-``sptr_oe_hostrx``      ``sptr_oe``       receive-side host FIFO, frame lengths, parity,
-                                          ``m_host``
-``sptr_oe_hosttx``      ``sptr_oe``       transmit-side host FIFO from ``s_host``, frame
-                                          lengths, parity, offer and stream of host frames
-``sptr_oe_ctl``         ``sptr_oe``       session variables in flops, event pipeline,
-                                          ACK, control-frame and retransmission requests,
-                                          delivery commands, events
-``sptr_oe_ctl_arb``     ``sptr_oe_ctl``   segment stage, commit holding register, event
-                                          arbiter
-``sptr_oe_ctl_rule``    ``sptr_oe_ctl``   stage-2 rules
-``sptr_oe_ctl_tmr``     ``sptr_oe_ctl``   tick prescaler, RTT estimate, RTO, deadlines,
-                                          expiry scan
-``sptr_oe_ctl_ack``     ``sptr_oe_ctl``   age of the ACK number of the frame on the wire
-                                          and of the commit on its way, holds of the ACK
-                                          requests
-``sptr_oe_ctl_rcl``     ``sptr_oe``       descriptor reclaimer, head and word head per
-                                          session
-``sptr_oe_rtx``         ``sptr_oe``       retransmission walker, one waiting request per
-                                          session, reclaimer hold
-``sptr_oe_csr``         ``sptr_oe``       AXI4-Lite registers, session configuration,
-                                          commands, event FIFO, parity record
-``sptr_oe_csr_cnt``     ``sptr_oe_csr``   counter bank
-======================= ================= ===============================================
+======================== =================== =================================================
+module                   instantiated in     job
+======================== =================== =================================================
+``sptr_oe_txin``         ``sptr_oe``         message intake and checks, payload sum,
+                                             pending-word queue, launch queue, verdict FIFO
+                                             with the owed count, verdict view behind open
+                                             frames, buffer and descriptor free counts, queued
+                                             messages per session
+``sptr_oe_sbuf``         ``sptr_oe``         send buffer RAM, byte parity, write and read
+                                             phases
+``sptr_oe_txsched``      ``sptr_oe``         frame choice, launch cycle, wire-time count,
+                                             launch checks, no-frame resolutions
+``sptr_oe_txsched_room`` ``sptr_oe_txsched`` window, in-flight cap and MSS room per session
+``sptr_oe_txfrm``        ``sptr_oe``         two frame slots, beat sequence, fate, IP
+                                             identification, host frame stream
+``sptr_oe_txfrm_hdr``    ``sptr_oe_txfrm``   IP header sum and TCP sum short of the sequence
+                                             and ACK numbers, one instance per slot
+``sptr_oe_txfrm_beat``   ``sptr_oe_txfrm``   header bytes of a beat, payload shifted by the
+                                             54-byte header
+``sptr_oe_txfrm_pay``    ``sptr_oe_txfrm``   send buffer reads into a four-word queue, parity
+                                             check
+``sptr_oe_txfrm_res``    ``sptr_oe_txfrm``   status FIFO, both copies of the descriptor fate
+                                             RAM, ``snd_nxt`` and the FIN flags, resolution
+                                             counts, verdict take, events and counter pulses
+``sptr_oe_rx``           ``sptr_oe``         frame parser and checks, session match, receive
+                                             buffer writes, segment events
+``sptr_oe_rx_opt``       ``sptr_oe_rx``      MSS option walker
+``sptr_oe_rbuf``         ``sptr_oe``         receive buffer RAM, byte parity, write and read
+                                             phases
+``sptr_oe_rxdel``        ``sptr_oe``         delivery command FIFO, receive buffer reads,
+                                             realignment, ``m_rx``, ring head
+``sptr_oe_hostrx``       ``sptr_oe``         receive-side host FIFO, frame lengths, parity,
+                                             ``m_host``
+``sptr_oe_hosttx``       ``sptr_oe``         transmit-side host FIFO from ``s_host``, frame
+                                             lengths, parity, offer and stream of host frames
+``sptr_oe_ctl``          ``sptr_oe``         session variables in flops, event pipeline, ACK,
+                                             control-frame and retransmission requests,
+                                             delivery commands, events
+``sptr_oe_ctl_arb``      ``sptr_oe_ctl``     segment stage, commit holding register, event
+                                             arbiter
+``sptr_oe_ctl_rule``     ``sptr_oe_ctl``     stage-2 rules
+``sptr_oe_ctl_tmr``      ``sptr_oe_ctl``     tick prescaler, RTT estimate, RTO, deadlines,
+                                             expiry scan
+``sptr_oe_ctl_ack``      ``sptr_oe_ctl``     age of the ACK number of the frame on the wire
+                                             and of the commit on its way, holds of the ACK
+                                             requests
+``sptr_oe_ctl_rcl``      ``sptr_oe``         descriptor reclaimer, head and word head per
+                                             session
+``sptr_oe_rtx``          ``sptr_oe``         retransmission walker, one waiting request per
+                                             session, reclaimer hold
+``sptr_oe_csr``          ``sptr_oe``         AXI4-Lite registers, session configuration,
+                                             commands, event FIFO, parity record
+``sptr_oe_csr_cnt``      ``sptr_oe_csr``     counter bank
+======================== =================== =================================================
 
 Every unit runs on the synchronized reset. txin and txsched also keep a flop that rises one
 cycle after reset ends, so ``s_app_tready`` and ``s_vrd_tready`` are low and txsched decides

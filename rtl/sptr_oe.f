@@ -6,6 +6,7 @@ rtl/sptr_oe_csr_cnt.v
 rtl/sptr_oe_csr.v
 rtl/sptr_oe_txin.v
 rtl/sptr_oe_sbuf.v
+rtl/sptr_oe_txsched_room.v
 rtl/sptr_oe_txsched.v
 rtl/sptr_oe_txfrm_hdr.v
 rtl/sptr_oe_txfrm_pay.v

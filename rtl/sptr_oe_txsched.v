@@ -97,8 +97,7 @@ module sptr_oe_txsched #(
   localparam WIRE_W = 12;  // cycles, a 1,542-byte frame at the slowest rate fits
   localparam BYTES_W = 12;
   localparam PROD_W = BYTES_W + 16;
-  localparam ROOM_W = 11;  // bytes of room, 1,024 standing for anything larger
-  localparam [ROOM_W-1:0] ROOM_CAP = 11'd1024;
+  localparam ROOM_W = OE_ROOM_W;
   localparam [BYTES_W-1:0] CTL_WIRE_BYTES = OE_WIRE_MIN + OE_WIRE_EXTRA;
   localparam [BYTES_W-1:0] HDR_WIRE_BYTES = OE_HDR_BYTES + OE_WIRE_EXTRA;
   localparam [BYTES_W-1:0] MIN_BYTES = OE_WIRE_MIN;
@@ -296,104 +295,24 @@ module sptr_oe_txsched #(
   end
 
   // SESSION ROOM
-  // Room in the peer's window and under the in-flight cap, per session, one cycle behind
-  // the session variables. Each is una + limit - nxt modulo 2^32, none when bit 31 is set,
-  // and held to 1,024 bytes.
-  //
-  // The sum is split at bit 16 so that no carry runs the whole word. The low halves are added
-  // with 2^16 so that their carry out is 0, 1 or 2, and the upper half, una - nxt - 1 plus
-  // that carry, is decided for each of the three carries beside the low add.
-  localparam LOW_W = OE_WND_W;
-  localparam HIGH_W = OE_SEQ_W - LOW_W;
+  wire [(OE_ROOM_W<<SESS_AW)-1:0] room_wnd;
+  wire [(OE_ROOM_W<<SESS_AW)-1:0] room_cap;
+  wire [(OE_ROOM_W<<SESS_AW)-1:0] room_mss;
 
-  reg [ROOM_W-1:0] wnd_room_q[0:NS-1];
-  reg [ROOM_W-1:0] cap_room_q[0:NS-1];
-  reg [ROOM_W-1:0] mss_room_q[0:NS-1];
-
-  function [ROOM_W-1:0] room_limit;
-    input [LOW_W-1:0] room;
-    begin
-      if (room[LOW_W-1:10] != {(LOW_W - 10) {1'b0}}) begin
-        room_limit = ROOM_CAP;
-      end else begin
-        room_limit = {1'b0, room[9:0]};
-      end
-    end
-  endfunction
-
-  function [ROOM_W-1:0] room_split;
-    input [LOW_W+1:0] low;  // 2^16 + una + limit - nxt on the low halves
-    input [2:0] high_zero;  // upper half zero, for a carry of 0, 1 and 2
-    input [2:0] high_neg;  // upper half negative, likewise
-    reg zero;
-    reg neg;
-    begin
-      case (low[LOW_W+1:LOW_W])
-        2'd0: begin
-          zero = high_zero[0];
-          neg  = high_neg[0];
-        end
-        2'd1: begin
-          zero = high_zero[1];
-          neg  = high_neg[1];
-        end
-        default: begin
-          zero = high_zero[2];
-          neg  = high_neg[2];
-        end
-      endcase
-      if (neg) begin
-        room_split = {ROOM_W{1'b0}};
-      end else if (!zero) begin
-        room_split = ROOM_CAP;
-      end else begin
-        room_split = room_limit(low[LOW_W-1:0]);
-      end
-    end
-  endfunction
-
-  genvar sess_index;
-  genvar carry;
-  generate
-    for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_room
-      wire [OE_SEQ_W-1:0] una;
-      wire [OE_SEQ_W-1:0] nxt;
-      wire [   LOW_W+1:0] wnd_low;
-      wire [   LOW_W+1:0] cap_low;
-      wire [         2:0] high_zero;
-      wire [         2:0] high_neg;
-      wire [        15:0] mss;
-
-      assign una = ctl_snd_una[32*sess_index+:32];
-      assign nxt = frm_snd_nxt[32*sess_index+:32];
-      assign mss = ctl_peer_mss[16*sess_index+:16];
-      assign wnd_low = {2'b01, una[LOW_W-1:0]} + {2'b00, ctl_snd_wnd[16*sess_index+:16]} -
-          {2'b00, nxt[LOW_W-1:0]};
-      assign cap_low = {2'b01, una[LOW_W-1:0]} + {2'b00, csr_inflight[16*sess_index+:16]} -
-          {2'b00, nxt[LOW_W-1:0]};
-
-      for (carry = 0; carry < 3; carry = carry + 1) begin : g_carry
-        localparam [HIGH_W-1:0] CARRY = carry;
-        wire [HIGH_W-1:0] high;
-
-        assign high = una[OE_SEQ_W-1:LOW_W] + ~nxt[OE_SEQ_W-1:LOW_W] + CARRY;
-        assign high_zero[carry] = high == {HIGH_W{1'b0}};
-        assign high_neg[carry] = high[HIGH_W-1];
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wnd_room_q[sess_index] <= {ROOM_W{1'b0}};
-          cap_room_q[sess_index] <= {ROOM_W{1'b0}};
-          mss_room_q[sess_index] <= {ROOM_W{1'b0}};
-        end else begin
-          wnd_room_q[sess_index] <= room_split(wnd_low, high_zero, high_neg);
-          cap_room_q[sess_index] <= room_split(cap_low, high_zero, high_neg);
-          mss_room_q[sess_index] <= room_limit(mss);
-        end
-      end
-    end
-  endgenerate
+  sptr_oe_txsched_room #(
+      .SESS_AW(SESS_AW)
+  ) u_room (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctl_snd_una (ctl_snd_una),
+      .ctl_snd_wnd (ctl_snd_wnd),
+      .ctl_peer_mss(ctl_peer_mss),
+      .csr_inflight(csr_inflight),
+      .frm_snd_nxt (frm_snd_nxt),
+      .room_wnd    (room_wnd),
+      .room_cap    (room_cap),
+      .room_mss    (room_mss)
+  );
 
   // CONTROL REQUESTS
   // A request is masked from its launch until ctl drops it, so it is never served twice.
@@ -589,9 +508,9 @@ module sptr_oe_txsched #(
   assign head_waits_launch = lq_spec && !known_send && !lq_due && (lq_countdown != 8'd1);
   assign len_plain = {1'b0, lq_len};
   assign len_room = len_plain + head_bias;
-  assign head_fits = (len_room <= wnd_room_q[head_sess]) &&
-      (len_room <= cap_room_q[head_sess]) &&
-      (len_plain <= mss_room_q[head_sess]);
+  assign head_fits = (len_room <= room_wnd[ROOM_W*head_sess+:ROOM_W]) &&
+      (len_room <= room_cap[ROOM_W*head_sess+:ROOM_W]) &&
+      (len_plain <= room_mss[ROOM_W*head_sess+:ROOM_W]);
   // A stale head was queued before its session last went CLOSED.
   assign head_send_ok = ctl_send_ok[head_sess] && !lq_stale;
   assign head_ready = lq_valid && lq_complete && !busy;

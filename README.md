@@ -297,10 +297,10 @@ in the lists fails.
   top that is missing from the unused branch, but a simulator that resolves both branches
   needs the other top too.
 - `rtl/sptr_oot.v` has 709 lines with its declarations, above the 600 lines of logic at which a
-  module is split. In the engine, `rtl/sptr_oe_txsched.v` and `rtl/sptr_oe_txfrm.v` hold about
-  640 and 615 lines of logic (796 and 790 lines in all), and `rtl/sptr_oe_ctl.v`,
-  `rtl/sptr_oe_rtx.v` and `rtl/sptr_oe_hosttx.v` are between 620 and 740 lines with their
-  declarations.
+  module is split. In the engine, `rtl/sptr_oe_txsched.v` and `rtl/sptr_oe_txfrm.v` hold 621
+  and 675 lines that are neither blank nor comments, ports included (766 and 790 lines in all),
+  and `rtl/sptr_oe_ctl.v`, `rtl/sptr_oe_rtx.v` and `rtl/sptr_oe_hosttx.v` are between 620 and
+  740 lines with their declarations.
 - A SEQ_LAST write with some strobes clear keeps in its unstrobed bytes the value of the
   handshake cycle, so the sequence number of a message anchored from one cycle before to one
   cycle after the handshake is lost, and a later message that repeats it can pass. This is the
