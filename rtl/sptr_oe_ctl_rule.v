@@ -205,7 +205,9 @@ module sptr_oe_ctl_rule #(
         if (old_state == OE_ST_CLOSED) begin
           seg_drop = 1'b1;
         end else if (old_state == OE_ST_SYN_SENT) begin
-          if (p2_syn && p2_ackf && !p2_rst && ack_gap == 32'd1) begin
+          // The framer's snd_nxt keeps the previous incarnation's value until the SYN's T, so an
+          // answer that comes before the SYN has left fails ack_at_nxt and is dropped.
+          if (p2_syn && p2_ackf && !p2_rst && ack_gap == 32'd1 && ack_at_nxt) begin
             new_rec[CR_ST_LSB+:OE_ST_W]   = OE_ST_ESTABLISHED;
             new_rec[CR_RCV_LSB+:32]       = p2_seq_next;
             new_rec[CR_UNA_LSB+:32]       = p2_ack;
@@ -218,7 +220,7 @@ module sptr_oe_ctl_rule #(
             ev_code                       = OE_EV_OPENED;
             // A zero window with nothing in flight runs the probe timer from here.
             tmr_op                        = (p2_wnd == 16'd0) ? CR_TOP_START : CR_TOP_STOP;
-          end else if (p2_rst && p2_ackf && ack_gap == 32'd1) begin
+          end else if (p2_rst && p2_ackf && ack_gap == 32'd1 && ack_at_nxt) begin
             go_closed = 1'b1;
             ev_valid  = 1'b1;
             ev_code   = OE_EV_OPEN_FAILED;

@@ -319,7 +319,9 @@ module sptr_oe_ctl_checker #(
   generate
     for (sess_index = 0; sess_index < NS; sess_index = sess_index + 1) begin : g_sess
       wire [ 3:0] state = ctl_state[4*sess_index+:4];
-      wire [31:0] flight = frm_snd_nxt[32*sess_index+:32] - ctl_snd_una[32*sess_index+:32];
+      wire [31:0] snd_nxt = frm_snd_nxt[32*sess_index+:32];
+      wire [31:0] snd_una = ctl_snd_una[32*sess_index+:32];
+      wire [31:0] flight = snd_nxt - snd_una;
 
       a_state_legal :
       assert property (state <= OE_ST_LAST_ACK);
@@ -331,6 +333,15 @@ module sptr_oe_ctl_checker #(
       assert property (ctl_req_ack[sess_index] |-> state != OE_ST_CLOSED && state != OE_ST_SYN_SENT);
       a_syn_sent_state :
       assert property (ctl_req_syn[sess_index] |-> state == OE_ST_SYN_SENT);
+      // A SYN-ACK opens the session only at ISS + 1 and at the snd_nxt that stage 1 read for it,
+      // three cycles before the view shows ESTABLISHED. Before the SYN's T that snd_nxt is the
+      // previous incarnation's.
+      a_opened_at_snd_nxt :
+      assert property ($past(state) == OE_ST_SYN_SENT && state == OE_ST_ESTABLISHED |->
+                       snd_una == $past(snd_una) + 32'd1 && snd_una == $past(snd_nxt, 3));
+      // Holds with any venue, one that acknowledges a SYN before it was sent included: the
+      // session opens with snd_una at snd_nxt, an ACK beyond snd_nxt is dropped, and snd_nxt
+      // only moves forward while the session is synchronized.
       a_una_not_past_nxt :
       assert property (state == OE_ST_ESTABLISHED |-> !flight[31]);
       a_rst_closed :
