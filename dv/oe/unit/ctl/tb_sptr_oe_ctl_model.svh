@@ -160,6 +160,8 @@ typedef enum int {
   C_RTX_UNSENT_OWED,
   C_TAKE_AT_RISE,
   C_TAKE_UNDER_REQ,
+  C_SYNACK_EARLY,
+  C_RST_EARLY,
   C_COUNT
 } cover_e;
 int cover_hits[C_COUNT];
@@ -679,17 +681,19 @@ task automatic model_segment(int s, logic [7:0] flags, logic [31:0] seq, logic [
     return;
   end
 
+  // An answer counts only once the SYN has been sent: until then snd_nxt is not ISS + 1.
   if (st == OE_ST_SYN_SENT) begin
     if (rst) begin
-      if (ackf && ack == m_iss[s] + 32'd1) begin
+      if (ackf && ack == m_iss[s] + 32'd1 && ack == snd_nxt[s]) begin
         hit(C_RST_SYN_SENT);
         go_closed(s);
         ev_exp[s].push_back(OE_EV_OPEN_FAILED);
       end else begin
         hit(C_RST_SYN_SENT_BAD);
+        if (ackf && ack == m_iss[s] + 32'd1) hit(C_RST_EARLY);
         drop = 1;
       end
-    end else if (syn && ackf && ack == m_una[s] + 32'd1) begin
+    end else if (syn && ackf && ack == m_iss[s] + 32'd1 && ack == snd_nxt[s]) begin
       m_state[s] = OE_ST_ESTABLISHED;
       m_rcv[s]   = seq + 32'd1;
       m_una[s]   = ack;
@@ -706,6 +710,7 @@ task automatic model_segment(int s, logic [7:0] flags, logic [31:0] seq, logic [
     end else begin
       drop = 1;
       hit(C_SYNACK_BAD);
+      if (syn && ackf && ack == m_iss[s] + 32'd1) hit(C_SYNACK_EARLY);
     end
     return;
   end

@@ -966,6 +966,114 @@ task automatic test_syn_retry();
   settle(s);
 endtask
 
+// ANSWERS BEFORE THE SYN HAS LEFT
+// The SYN request is left up, as transmit enable would hold it, so the framer's snd_nxt keeps
+// its value from before the open. A SYN-ACK or an RST with the ACK of ISS + 1 must then be
+// dropped and counted, leaving the session in SYN_SENT with its SYN still requested.
+task automatic early_answer(int s, bit rst, logic [31:0] ack);
+  int drops;
+  drops = got_drops;
+  if (rst) peer_rst(s, $urandom, 1'b1, ack);
+  else drive_segment(s, tcp_flags(1, 0, 0, 1, 0), $urandom, ack, 16'd20000, 0, 16'd1460);
+  settle(s);
+  checks++;
+  if (ctl_state[4*s+:4] != OE_ST_SYN_SENT || ctl_snd_una[32*s+:32] != m_iss[s] ||
+      ctl_req_syn[s] !== 1'b1)
+    fail($sformatf(
+         "session %0d: %0s with ACK %0h before the SYN left: state %0d, snd_una %0h, SYN request %b",
+         s,
+         rst ? "RST" : "SYN-ACK",
+         ack,
+         ctl_state[4*s+:4],
+         ctl_snd_una[32*s+:32],
+         ctl_req_syn[s]
+         ));
+  if (got_drops != drops + 1)
+    fail($sformatf(
+         "session %0d: %0s before the SYN left not counted as a drop", s, rst ? "RST" : "SYN-ACK"));
+endtask
+
+// Opens the session with an ISS whose ISS + 1 differs from the snd_nxt left from before.
+task automatic open_with_iss(int s, logic [31:0] iss);
+  if (iss + 32'd1 == snd_nxt[s]) iss = iss + 32'd1000;
+  csr_iss[32*s+:32] = iss;
+  drive_command(s, OE_CMD_OPEN);
+  settle(s);
+endtask
+
+task automatic expect_opened_at(int s, logic [31:0] iss, int drops);
+  settle(s);
+  checks++;
+  if (ctl_state[4*s+:4] != OE_ST_ESTABLISHED || ctl_snd_una[32*s+:32] != iss + 32'd1 ||
+      ctl_req_syn[s] !== 1'b0 || ev_exp[s].size() != 0 || got_drops != drops)
+    fail($sformatf(
+         "session %0d: SYN-ACK after the SYN left: state %0d, snd_una %0h (ISS %0h), %0d events and %0d drops outstanding",
+         s,
+         ctl_state[4*s+:4],
+         ctl_snd_una[32*s+:32],
+         iss,
+         ev_exp[s].size(),
+         got_drops - drops
+         ));
+endtask
+
+task automatic test_synack_early();
+  int s;
+  int drops;
+  logic [31:0] iss;
+  set_timers(1, 400, 200, 2000, 8, 400);
+
+  // A first incarnation leaves snd_nxt beyond its own ISS + 1, and the second opens at the
+  // top of the sequence space so that ISS + 1 wraps to zero.
+  s = 0;
+  open_session(s, 16'd20000);
+  commit(s, 300);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  make_closed(s);
+  open_with_iss(s, 32'hFFFF_FFFF);
+  iss = m_iss[s];
+  early_answer(s, 1'b0, iss + 32'd1);
+  early_answer(s, 1'b1, iss + 32'd1);
+  // the ACK equals the snd_nxt from before, but not ISS + 1
+  early_answer(s, 1'b0, snd_nxt[s]);
+
+  // handed to the framer, not yet at T
+  req_mask[s][OE_CTL_SYN]   = 1'b1;
+  req_served[s][OE_CTL_SYN] = cyc + 64'd1_000_000;
+  drive_go(s, OE_CLS_CTL, OE_CTL_SYN);
+  step();
+  early_answer(s, 1'b0, iss + 32'd1);
+  drive_frame(s, OE_CLS_CTL, OE_CTL_SYN, 0, ctl_rcv_nxt[32*s+:32]);
+  req_served[s][OE_CTL_SYN] = last_frame;
+
+  // the same SYN-ACK after the SYN's T opens the session and owes its ACK at once
+  drops = got_drops;
+  peer_synack(s, 16'd20000, 16'd1460);
+  expect_opened_at(s, iss, drops);
+  serve(s, OE_CTL_ACK);
+  commit(s, 100);
+  peer_ack(s, snd_nxt[s], 16'd20000);
+  expect_state(s, OE_ST_ESTABLISHED);
+
+  // A session never opened since reset still holds the reset value of snd_nxt. After the
+  // early answers, the SYN's timer runs from its T and the RST with ACK closes the session.
+  s = NS - 1;
+  make_closed(s);
+  open_with_iss(s, csr_iss[32*s+:32]);
+  iss = m_iss[s];
+  early_answer(s, 1'b1, iss + 32'd1);
+  early_answer(s, 1'b0, iss + 32'd1);
+  serve(s, OE_CTL_SYN);
+  wait_expiry(s);
+  serve(s, OE_CTL_SYN);
+  drops = got_drops;
+  peer_rst(s, $urandom, 1'b1, iss + 32'd1);
+  expect_state(s, OE_ST_CLOSED);
+  checks++;
+  if (ctl_state[4*s+:4] != OE_ST_CLOSED || ev_exp[s].size() != 0 || got_drops != drops)
+    fail($sformatf("session %0d: RST with ACK after the SYN left did not close it uncounted", s));
+endtask
+
 // E5: ZERO WINDOW
 task automatic test_e5_probe();
   int s;
@@ -1768,6 +1876,8 @@ function automatic bit required(cover_e point);
                          C_RTX_UNSENT_OWED, C_PURE_ACK, C_FIN_SENT, C_FIN_EXPIRY, C_PROBE};
     "fast_rtx": return point inside {C_FAST_RTX};
     "syn_retry": return point inside {C_SYN_EXPIRY, C_OPEN_FAILED};
+    "synack_early":
+    return point inside {C_SYNACK_EARLY, C_RST_EARLY, C_OPENED, C_RST_SYN_SENT, C_SYN_EXPIRY};
     "e5_probe":
     return point inside {C_PROBE, C_PROBE_ANSWERED, C_PROBE_STOPPED, C_PROBE_RESET, C_RTO_BACKOFF_MAX};
     "proto":
@@ -1829,6 +1939,7 @@ initial begin
     "rto_crossed": test_rto_crossed();
     "fast_rtx": test_fast_rtx();
     "syn_retry": test_syn_retry();
+    "synack_early": test_synack_early();
     "e5_probe": test_e5_probe();
     "fin_race": test_fin_race();
     "ack_once": test_ack_once();
