@@ -661,11 +661,16 @@ Segments. Any segment clears the retry count.
 
 * In CLOSED the segment is dropped.
 * In SYN_SENT, a segment with SYN and ACK, without RST, whose ACK number is ``snd_una + 1``
-  moves the session to ESTABLISHED with ``rcv_nxt = seq + 1`` and ``snd_una`` at the ACK
-  number, takes the window and the MSS (536 when absent), owes an ACK at once, raises OPENED
-  and stops the timer, or runs it for probes when the window is zero. An RST with ACK whose
-  ACK number is ``snd_una + 1`` moves to CLOSED with OPEN_FAILED. Every other segment is
-  dropped.
+  and equals ``snd_nxt`` (``ack_at_nxt``) moves the session to ESTABLISHED with
+  ``rcv_nxt = seq + 1`` and ``snd_una`` at the ACK number, takes the window and the MSS (536
+  when absent), owes an ACK at once, raises OPENED and stops the timer, or runs it for probes
+  when the window is zero. An RST with ACK whose ACK number passes the same two tests moves to
+  CLOSED with OPEN_FAILED. Every other segment is dropped, and leaves the SYN request and the
+  timer alone. ``frm_snd_nxt`` keeps its value from before the open until the SYN's ``T``, so
+  the second test drops an answer that arrives before the SYN has left, for example while
+  transmit enable holds it back. The session therefore always opens with ``snd_una`` equal to
+  the ``snd_nxt`` that stage 1 read. When the old value happens to be ``ISS + 1`` already, such
+  an answer is taken.
 * In the other states an RST at ``rcv_nxt`` moves to CLOSED with PEER_RST. Any other RST is
   dropped, and it owes an ACK at once when ``rcv_nxt < seq < rcv_nxt + RCV_WND``.
 * A SYN, a segment outside the window, and payload in CLOSE_WAIT, CLOSING, LAST_ACK or
