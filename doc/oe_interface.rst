@@ -468,13 +468,15 @@ Open
 The open command, accepted only in CLOSED, sends a SYN with sequence number ``ISS`` and the
 MSS option, and moves to SYN_SENT with ``snd_una = ISS``; ``snd_nxt`` becomes ``ISS + 1`` when
 the SYN frame has been sent, and SND_NXT reads its old value until then. A SYN-ACK whose ACK
-number is ``ISS + 1`` and equals ``snd_nxt`` (so one that arrives before the SYN was sent is
-dropped) moves the session to ESTABLISHED with ``rcv_nxt = seq + 1``, ``snd_una = ISS + 1``,
-the peer's window and MSS (536 when the option is absent), sends an ACK at once and raises the
-OPENED event. The SYN runs the retransmission timer from ``RTO_INIT``: each expiry sends the
-SYN again and doubles the timeout up to ``RTO_MAX``, and the expiry that brings the count of
-expiries to ``RETRY_MAX`` sends nothing, returns the session to CLOSED and raises OPEN_FAILED
-(a ``RETRY_MAX`` of 0 acts as 1). So ``RETRY_MAX`` SYNs are sent in all. A segment in SYN_SENT
+number is ``ISS + 1`` and equals ``snd_nxt`` moves the session to ESTABLISHED with
+``rcv_nxt = seq + 1``, ``snd_una = ISS + 1``, the peer's window and MSS (536 when the option
+is absent), sends an ACK at once and raises the OPENED event. A SYN-ACK that arrives before
+the SYN has been sent is dropped, unless ``snd_nxt`` still holds ``ISS + 1`` from before the
+open, in which case it opens the session and a SYN not yet handed over is not sent. The SYN
+runs the retransmission timer from ``RTO_INIT``: each expiry sends the SYN again and doubles
+the timeout up to ``RTO_MAX``, and the expiry that brings the count of expiries to
+``RETRY_MAX`` sends nothing, returns the session to CLOSED and raises OPEN_FAILED (a
+``RETRY_MAX`` of 0 acts as 1). So ``RETRY_MAX`` SYNs are sent in all. A segment in SYN_SENT
 that is not such a SYN-ACK is dropped; an RST with the ACK flag whose ACK number is
 ``ISS + 1`` and equals ``snd_nxt`` closes the session with OPEN_FAILED.
 

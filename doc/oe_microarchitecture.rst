@@ -403,8 +403,9 @@ three carries, and the carry picks one. This gives the room of the 32-bit sum in
 
 While a session may send, ``frm_snd_nxt − snd_una`` lies between 0 and 65,536, because the
 launch checks hold it to the 16-bit window and in-flight cap and the FIN adds one. The
-scheduler checker asserts this bound. It holds from the SYN's ``T`` on, so it needs a venue
-that acknowledges no SYN before receiving it. The rooms do not rely on the bound. In
+scheduler checker asserts this bound. It holds from the session's open on, because a
+SYN-ACK counts only when its ACK number equals ``frm_snd_nxt``. The rooms do not rely on the
+bound. In
 SYN_SENT before the SYN's ``T``, ``snd_una`` is already the ISS while ``frm_snd_nxt`` still
 holds its value from before the open.
 

@@ -367,7 +367,7 @@ module sptr_oe_txsched_checker #(
 
   // BYTES IN FLIGHT
   // While a session may send, snd_nxt is never behind snd_una and at most a full 16-bit window
-  // and the FIN ahead of it. The launch checks keep this from the SYN's T on.
+  // and the FIN ahead of it. A session opens only at snd_nxt, and the launch checks keep it.
   localparam logic [31:0] FLIGHT_MAX = 32'd65536;
 
   for (genvar sess = 0; sess < NS; sess++) begin : g_flight
