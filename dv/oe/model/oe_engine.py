@@ -256,7 +256,6 @@ class Engine:
         self.write(0x400 + 64 * s.index + 0x20, 1)
         s.state = S_SYN_SENT
         s.snd_una = s.iss
-        s.snd_nxt = (s.iss + 1) & 0xFFFFFFFF
         s.syn_due = True
         s.rst_due = False
         s.syn_barred = False
@@ -750,6 +749,9 @@ class Engine:
                 # The SYN's timer starts when the first SYN has been sent (its last beat);
                 # expiries restart it
                 self.send_frame(self.header(s, s.iss, SYN, mss=1460))
+                # snd_nxt keeps its old value until the SYN has been sent
+                self.later.append((c + len(self.tx), lambda s=s: s.state == S_SYN_SENT
+                                   and setattr(s, "snd_nxt", (s.iss + 1) & 0xFFFFFFFF)))
                 if s.timer != "syn":
                     s.timer = "starting"
                     self.later.append((c + len(self.tx), lambda s=s: s.timer == "starting"
@@ -838,8 +840,9 @@ class Engine:
             return
         c = self.cycle
         if s.state == S_SYN_SENT:
-            if (f["flags"] & (SYN | ACK) == SYN | ACK and not f["flags"] & RST
-                    and f["ack"] == (s.iss + 1) & 0xFFFFFFFF):
+            answers = f["ack"] == (s.iss + 1) & 0xFFFFFFFF and (
+                f["ack"] == s.snd_nxt or self.fault == "early_answer_taken")
+            if f["flags"] & (SYN | ACK) == SYN | ACK and not f["flags"] & RST and answers:
                 s.state = S_ESTABLISHED
                 s.rcv_nxt = (f["seq"] + 1) & 0xFFFFFFFF
                 s.snd_una = (s.iss + 1) & 0xFFFFFFFF
@@ -849,7 +852,7 @@ class Engine:
                 s.timer, s.retries, s.syn_due = None, 0, False
                 self.event(s, EV_OPENED)
                 self.probe_timer(s)
-            elif f["flags"] & RST and f["flags"] & ACK and f["ack"] == (s.iss + 1) & 0xFFFFFFFF:
+            elif f["flags"] & RST and f["flags"] & ACK and answers:
                 s.state, s.timer, s.syn_due = S_CLOSED, None, False
                 self.event(s, EV_OPEN_FAILED)
             else:

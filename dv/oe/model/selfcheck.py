@@ -112,6 +112,7 @@ def load(library):
         "sptr_oe_v_set_probe_answer": (None, [i32, i32]),
         "sptr_oe_v_send_rst": (None, [i32, i32, i32, u64]),
         "sptr_oe_v_send_syn": (None, [i32, u64]),
+        "sptr_oe_v_send_answer": (None, [i32, i32, u32, u64]),
         "sptr_oe_v_send_stray": (None, [i32, i32, i32, u64]),
         "sptr_oe_v_set_refuse": (None, [i32, i32]),
         "sptr_oe_v_host_frame": (None, [i32, i32, u64]),
@@ -620,7 +621,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
 # SESSION CONTROL SCENARIOS
 
 SESSION_KINDS = ["retry_reset", "open_failed", "probes", "rfc5961", "close_paths", "host", "fast",
-                 "impairments", "refused"]
+                 "impairments", "refused", "early"]
 
 
 def run_session(lib, seed, kind, fault=None, hook=None):
@@ -653,6 +654,15 @@ def run_session(lib, seed, kind, fault=None, hook=None):
         # dropped, the SYN sent again and answered)
         for session in (1, 2, 3):
             lib.sptr_oe_v_set_refuse(session, session)
+    if kind == "early":
+        # Transmit holds every SYN while answers for ISS + 1 arrive: SYN-ACKs on sessions 1
+        # and 3, an RST ACK on session 2. All three are dropped, and the SYNs then open.
+        engine.write(0x004, 2)
+        for session, rst in ((1, 0), (2, 1), (3, 0)):
+            ack = (engine.sessions[session].iss + 1) & 0xFFFFFFFF
+            engine.later.append((300 + 200 * session, lambda s=session, r=rst, a=ack:
+                                 lib.sptr_oe_v_send_answer(s, r, a, engine.cycle)))
+        engine.later.append((1500, lambda: engine.write(0x004, 3)))
     engine.open_all()
     if kind == "retry_reset":
         # Sessions 1 and 2 fall silent in traffic: their data and FIN go unanswered
@@ -770,6 +780,8 @@ def check_session_scenarios(lib, chk, seeds):
                 ok = engine.fast_sent > 0
             elif kind == "refused":
                 ok = closed == [1] and states[2:] == [oe_engine.S_ESTABLISHED] * 2
+            elif kind == "early":
+                ok = states == [oe_engine.S_ESTABLISHED] * 4 and engine.drops["segment"] >= 3
             else:
                 ok = sum(lib.sptr_oe_v_count(s, 13) for s in range(4)) > 0 and sum(engine.retransmits) > 0
             chk.check(group, ok, f"seed {seed}: scenario did not act: closed {closed}, venue counts "
@@ -780,7 +792,8 @@ def check_session_scenarios(lib, chk, seeds):
 SESSION_FAULTS = [("no_backoff", "retry_reset"), ("retry_reset_early", "retry_reset"),
                   ("syn_extra", "open_failed"), ("probe_counts_answered", "probes"),
                   ("fast_never", "fast"), ("rst_after_syn_abort", "open_failed"),
-                  ("time_wait_short", "close_paths"), ("peer_rst_ignored", "rfc5961")]
+                  ("time_wait_short", "close_paths"), ("peer_rst_ignored", "rfc5961"),
+                  ("early_answer_taken", "early")]
 
 
 def check_session_faults(lib, chk, seeds):

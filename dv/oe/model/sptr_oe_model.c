@@ -639,7 +639,6 @@ static void command(int index, session_t *s, uint32_t data, uint64_t cycle)
         s->now.snd_wnd = 0;
         s->now.closing = 0;
         s->now.by_fin = 0;
-        s->snd_nxt = s->iss + 1;
         s->fin_sent = 0;
         s->stream_length = 0;
         s->segment_count = 0;
@@ -2070,6 +2069,10 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         if (s->now.state != S_SYN_SENT || hdr->seq != s->iss) {
             oe_error("session %d: SYN at %u in state %d", index, hdr->seq, s->now.state);
         } else if (s->syns++ == 0) {
+            /* snd_nxt keeps its old value until the SYN has been sent */
+            s->snd_nxt_before = s->snd_nxt;
+            s->snd_nxt_changed = offered_last;
+            s->snd_nxt = s->iss + 1;
             s->start_lo = offered_last;
             s->start_hi = offered_last + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
         } else {
@@ -2317,8 +2320,11 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
     int changed = 0;
 
     if (now->state == S_SYN_SENT) {
+        /* An answer counts only once the SYN has been sent and snd_nxt is ISS + 1 */
+        int answers = hdr->ack == s->iss + 1 && hdr->ack == s->snd_nxt;
+
         if ((hdr->flags & (SPTR_OE_SYN | SPTR_OE_ACK)) == (SPTR_OE_SYN | SPTR_OE_ACK) &&
-            !(hdr->flags & SPTR_OE_RST) && hdr->ack == s->iss + 1) {
+            !(hdr->flags & SPTR_OE_RST) && answers) {
             now->state = S_ESTABLISHED;
             now->rcv_nxt = hdr->seq + 1;
             now->snd_una = s->iss + 1;
@@ -2329,7 +2335,7 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
             probe_timer(s, cycle);
             raise_event(index, EV_OPENED, cycle + 1, late + EVENT_LATENCY);
             record(s, cycle);
-        } else if ((hdr->flags & SPTR_OE_RST) && (hdr->flags & SPTR_OE_ACK) && hdr->ack == s->iss + 1) {
+        } else if ((hdr->flags & SPTR_OE_RST) && (hdr->flags & SPTR_OE_ACK) && answers) {
             now->state = S_CLOSED;
             close_session(s);
             s->reset_closed = 1;
@@ -3558,12 +3564,10 @@ int sptr_oe_reg_read(int address, uint32_t data, uint64_t cycle, uint32_t *expec
                 ok = ok || data == s->history[k].snd_una;
             break;
         case 0x2C:
-            /* SND_NXT reads ISS until the SYN has been sent */
+            /* SND_NXT reads its old value until the SYN has been sent */
             *expected = s->snd_nxt;
             ok = data == s->snd_nxt ||
-                 (cycle <= s->snd_nxt_changed + 8 && data == s->snd_nxt_before) ||
-                 (s->now.state == S_SYN_SENT && data == s->iss &&
-                  (s->syns == 0 || cycle <= s->start_hi));
+                 (cycle <= s->snd_nxt_changed + 8 && data == s->snd_nxt_before);
             break;
         case 0x30:
             *expected = s->now.rcv_nxt;

@@ -135,6 +135,10 @@ void sptr_oe_v_set_silent(int session, int on);             /* takes nothing, se
 void sptr_oe_v_set_probe_answer(int session, int on);       /* on by default */
 void sptr_oe_v_send_rst(int session, int offset, int with_ack, uint64_t cycle);
 void sptr_oe_v_send_syn(int session, uint64_t cycle);
+/* One answer to a SYN that the listening venue has not taken: a SYN-ACK at its ISS with its MSS
+   and window, or with rst set an RST ACK at sequence 0, carrying the given ACK number. It leaves
+   ahead of the venue's own frames, and the venue goes on listening. */
+void sptr_oe_v_send_answer(int session, int rst, uint32_t ack, uint64_t cycle);
 /* One segment that session control must drop and answer at once, sent ahead of the venue's own
    frames and built from its state as it leaves; the venue's state is left as it was */
 void sptr_oe_v_send_stray(int session, int kind, int offset, uint64_t cycle);

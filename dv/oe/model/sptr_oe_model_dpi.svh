@@ -38,6 +38,9 @@ import "DPI-C" function void sptr_oe_v_send_rst(input int session, input int off
                                                input int with_ack, input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_v_set_refuse(input int session, input int mode);
 import "DPI-C" function void sptr_oe_v_send_syn(input int session, input longint unsigned cycle);
+import "DPI-C" function void sptr_oe_v_send_answer(input int session, input int rst,
+                                                  input int unsigned ack,
+                                                  input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_v_send_stray(input int session, input int kind,
                                                  input int offset, input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_v_host_frame(input int kind, input int length,

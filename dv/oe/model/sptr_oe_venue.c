@@ -76,6 +76,9 @@ typedef struct {
     int stray_offset;
     int tx_drawn;           /* stream bytes drawn ahead of tx_length for a stray segment */
     int refuse;             /* how the next SYN is refused, 0 when it is not */
+    int answer_now;         /* a SYN-ACK or RST ACK for a SYN not taken yet */
+    int answer_rst;
+    uint32_t answer_ack;
     int impair[2][SPTR_OE_IMP_KINDS];
     int drop_next[2];
     uint32_t counts[SPTR_OE_VC_COUNT];
@@ -239,6 +242,20 @@ void sptr_oe_v_set_refuse(int session, int mode)
 {
     if (venue_at(session))
         venues[session].refuse = mode < 0 || mode > 3 ? 0 : mode;
+}
+
+void sptr_oe_v_send_answer(int session, int rst, uint32_t ack, uint64_t cycle)
+{
+    venue_t *v = venue_at(session);
+
+    (void)cycle;
+    if (!v || !v->configured || v->state != V_LISTEN) {
+        oe_error("venue %d: an answer ahead of the SYN needs a listening venue", session);
+        return;
+    }
+    v->answer_now = 1;
+    v->answer_rst = rst != 0;
+    v->answer_ack = ack;
 }
 
 void sptr_oe_v_send_syn(int session, uint64_t cycle)
@@ -413,7 +430,7 @@ int venue_quiet(int session)
     venue_t *v = &venues[session];
 
     return v->snd_una == v->snd_nxt && !v->ack_owed && !v->ack_now && !v->rst_now &&
-           !v->synack_now && !v->stray_now;
+           !v->synack_now && !v->stray_now && !v->answer_now;
 }
 
 int venue_match(const sptr_oe_hdr_t *hdr)
@@ -866,6 +883,21 @@ static int build_stray(venue_t *v, uint8_t *frame)
     return sptr_oe_p_encode(&hdr, length ? v->tx + from : NULL, length, frame);
 }
 
+/* The answer to a SYN that has not arrived: the venue stays in LISTEN, so the SYN that
+   follows is answered as usual, with the same ISS */
+static int build_answer(venue_t *v, uint8_t *frame)
+{
+    sptr_oe_hdr_t hdr;
+
+    if (v->answer_rst)
+        header(v, &hdr, 0, SPTR_OE_RST | SPTR_OE_ACK, 0);
+    else
+        header(v, &hdr, v->iss, SPTR_OE_SYN | SPTR_OE_ACK, 1);
+    hdr.ack = v->answer_ack;
+    hdr.window = v->answer_rst ? 0 : (uint16_t)v->window;
+    return sptr_oe_p_encode(&hdr, NULL, 0, frame);
+}
+
 static int segment_limit(const venue_t *v)
 {
     int limit = v->peer_mss;
@@ -891,6 +923,10 @@ static int send_one(venue_t *v, uint64_t cycle, uint8_t *frame)
     if (v->stray_now) {
         v->stray_now = 0;
         return build_stray(v, frame);
+    }
+    if (v->answer_now) {
+        v->answer_now = 0;
+        return build_answer(v, frame);
     }
     if (v->rst_now) {
         v->rst_now = 0;
