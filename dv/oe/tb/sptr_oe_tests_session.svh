@@ -2079,6 +2079,233 @@ task automatic t_reopen_twice_queued();
   sess_finish("reopen_twice_queued");
 endtask
 
+// AN ANSWER THAT COMES BEFORE THE SYN
+
+// Round kinds and the session's history
+localparam SE_SYNACK = 0;     // a SYN-ACK for ISS + 1 while transmit holds the SYN
+localparam SE_RST = 1;        // an RST ACK for ISS + 1 while transmit holds the SYN
+localparam SE_CONTROL = 2;    // the venue's own SYN-ACK right after the SYN
+localparam SE_KINDS = 3;
+
+// cycles from the SYN's last beat to the first beat of a control round's SYN-ACK, at most
+localparam SE_CONTROL_LEAD = 4;
+
+int se_ran[SE_KINDS][2];      // rounds completed, by kind and by fresh (0) or reopened (1)
+
+function automatic string se_kind_name(int kind);
+  case (kind)
+    SE_SYNACK: return "early SYN-ACK";
+    SE_RST: return "early RST";
+    default: return "control";
+  endcase
+endfunction
+
+function automatic int unsigned se_drops();
+  int unsigned least, most;
+  sptr_oe_m_drops(OE_DROP_SEGMENT, least, most);
+  return least;
+endfunction
+
+// An early answer on s_mac with the given ACK number, then the state it must have left alone.
+// held is cleared when the session left SYN_SENT.
+task automatic se_answer(int s, int kind, int unsigned ack, int unsigned snd_nxt, string what,
+                         output longint last, output int unsigned dropped, output bit held);
+  oe_seg g;
+  bit valid;
+  int rmark, index, es, ec, st;
+  int unsigned count_before, count_after, nxt, una;
+  bit [7:0] flags;
+  flags = kind == SE_RST ? F_RST : (F_SYN | F_ACK);
+  reg_rd(OE_REG_CNT_DROP + 4 * OE_DROP_SEGMENT, count_before);
+  rmark = rx_segs.size();
+  sptr_oe_v_send_answer(s, kind == SE_RST, ack, cyc);
+  venue_wait(s, 8'hFF, flags, rmark, 2000, what, g, index);
+  last = g == null ? -1 : g.last;
+  if (g != null && g.ack != ack)
+    tb_fail($sformatf("%s: the answer carries ACK %h, %h was asked for", what, g.ack, ack));
+  repeat (40) @(posedge clk);
+
+  // dropped, counted, and nothing else
+  reg_rd(OE_REG_CNT_DROP + 4 * OE_DROP_SEGMENT, count_after);
+  ev_pop(valid, es, ec, what);
+  state_read(s, st);
+  reg_rd(sreg(s, OE_SR_SND_NXT), nxt);
+  reg_rd(sreg(s, OE_SR_SND_UNA), una);
+  dropped = count_after - count_before;
+  held = st == OE_ST_SYN_SENT;
+  $display("%s: last beat at %0d, DROP_SEGMENT %0d to %0d, event %s, %s, SND_NXT %h, SND_UNA %h",
+           what, last, count_before, count_after, valid ? event_name(ec) : "none", state_name(st),
+           nxt, una);
+  if (dropped != 1)
+    tb_fail($sformatf("%s: DROP_SEGMENT went from %0d to %0d, expected one drop", what,
+                      count_before, count_after));
+  if (valid)
+    tb_fail($sformatf("%s: event %s of session %0d raised by a segment that must be dropped",
+                      what, event_name(ec), es));
+  if (!held)
+    tb_fail($sformatf("%s: session %0d is %s, expected SYN_SENT", what, s, state_name(st)));
+  if (nxt != snd_nxt)
+    tb_fail($sformatf("%s: SND_NXT reads %h, expected the old %h", what, nxt, snd_nxt));
+  if (una != sess_iss[s])
+    tb_fail($sformatf("%s: SND_UNA reads %h, expected ISS %h", what, una, sess_iss[s]));
+endtask
+
+// One round on a CLOSED session whose venue listens. Early rounds open with transmit held,
+// present the answer for ISS + 1 and then one for the old snd_nxt, and only then let the SYN
+// go; the control round opens with transmit on. Every round then completes the open with the
+// venue's own SYN-ACK and sends three messages and a report. A session that an answer moved
+// out of SYN_SENT is aborted instead, and opened is cleared.
+task automatic se_round(int s, int kind, bit reopened, int unsigned iss, int unsigned viss,
+                        output bit opened);
+  oe_seg syn, synack;
+  oe_msg m;
+  int mark, rmark, index;
+  int unsigned old_nxt, next_seq, dropped, total_dropped, drops_before;
+  longint answer_last, old_last;
+  bit held;
+  string what;
+  what = $sformatf("session %0d %s %s", s, reopened ? "reopened" : "fresh", se_kind_name(kind));
+  opened = 0;
+
+  // the old snd_nxt, which the ACK number ISS + 1 must not match
+  reg_rd(sreg(s, OE_SR_SND_NXT), old_nxt);
+  if (iss + 1 == old_nxt) iss += 32'h100;
+  config_session(s, iss, 65535, sess_inflight[s]);
+  sptr_oe_v_config(s, sess_rmac[s], sess_rip[s], sess_rport[s], viss, venue_mss[s],
+                   venue_window[s]);
+  sent_list[s].delete();
+  rx_base_known[s] = 0;
+  rx_delivered[s] = 0;
+  total_dropped = 0;
+  answer_last = -1;
+  old_last = -1;
+  drops_before = se_drops();
+
+  // open, held or not
+  if (kind != SE_CONTROL) reg_wr(OE_REG_CONTROL, 1 << OE_CTRL_RX_EN);
+  mark = tx_segs.size();
+  rmark = rx_segs.size();
+  sess_epoch[s] = cyc;
+  cmd_open(s);
+  if (kind != SE_CONTROL) begin
+    repeat (40) @(posedge clk);
+    state_check(s, OE_ST_SYN_SENT, $sformatf("%s: after the open", what));
+    reg_check(sreg(s, OE_SR_SND_NXT), 32'hFFFF_FFFF, old_nxt,
+              $sformatf("%s: SND_NXT with the SYN held", what));
+    se_answer(s, kind, iss + 1, old_nxt, $sformatf("%s for ISS + 1", what), answer_last, dropped,
+              held);
+    total_dropped += dropped;
+    if (held) begin
+      se_answer(s, kind, old_nxt, old_nxt, $sformatf("%s for the old snd_nxt", what), old_last,
+                dropped, held);
+      total_dropped += dropped;
+    end
+    if (tx_segs.size() != mark) tb_fail($sformatf("%s: a frame left with transmit disabled", what));
+    if (!held) begin
+      int st;
+      state_read(s, st);
+      if (st != OE_ST_CLOSED) begin
+        ev_expect(s, OE_EV_ABORTED);
+        cmd_abort(s);
+        ev_wait(s, OE_EV_ABORTED, 2000, $sformatf("%s: abort after the failed round", what));
+      end
+      sess_reset_seen(s);
+      reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
+      repeat (400) @(posedge clk);
+      ev_drain($sformatf("%s: after the failed round", what));
+      return;
+    end
+    rmark = rx_segs.size();
+    reg_wr(OE_REG_CONTROL, (1 << OE_CTRL_TX_EN) | (1 << OE_CTRL_RX_EN));
+  end
+
+  // the SYN and the venue's SYN-ACK
+  ev_expect(s, OE_EV_OPENED);
+  tx_wait(s, F_SYN, mark, 2000, $sformatf("%s: SYN", what), syn, index);
+  if (syn != null && (syn.seq != iss || syn.ack != 0))
+    tb_fail($sformatf("%s: SYN at %h with ACK number %h, ISS %h", what, syn.seq, syn.ack, iss));
+  venue_wait(s, 8'hFF, F_SYN | F_ACK, rmark, 2000, $sformatf("%s: SYN-ACK", what), synack, index);
+  ev_wait(s, OE_EV_OPENED, 4000, what);
+  state_check(s, OE_ST_ESTABLISHED, $sformatf("%s: after OPENED", what));
+  reg_check(sreg(s, OE_SR_SND_NXT), 32'hFFFF_FFFF, iss + 1, $sformatf("%s: SND_NXT open", what));
+  reg_check(sreg(s, OE_SR_SND_UNA), 32'hFFFF_FFFF, iss + 1, $sformatf("%s: SND_UNA open", what));
+  reg_check(sreg(s, OE_SR_RCV_NXT), 32'hFFFF_FFFF, viss + 1, $sformatf("%s: RCV_NXT open", what));
+  if (tx_count(s, F_SYN, mark) != 1 || tx_count(s, F_RST, mark) != 0)
+    tb_fail($sformatf("%s: %0d SYNs and %0d RSTs for one open", what, tx_count(s, F_SYN, mark),
+                      tx_count(s, F_RST, mark)));
+  if (kind == SE_CONTROL && se_drops() != drops_before)
+    tb_fail($sformatf("%s: the model counts %0d segments dropped", what, se_drops() - drops_before));
+  sent_seq_next[s] = iss + 1;
+  frame_seq_next[s] = iss + 1;
+  sess_known[s] = 1;
+  opened = 1;
+
+  // messages at ISS + 1 on
+  next_seq = iss + 1;
+  for (int i = 0; i < 3; i++) begin
+    send_one(s, 1 + $urandom % 300, m, i == 1);
+    if (m.outcome != OE_OUT_SENT || m.rec_seq != next_seq)
+      tb_fail($sformatf("%s: message %0d is %s at %h, expected SENT at %h", what, i,
+                        outcome_name(m.outcome), m.rec_seq, next_seq));
+    next_seq = m.rec_seq + m.payload.size();
+  end
+  sptr_oe_v_send(s, 100 + $urandom % 200, cyc);
+  wait_quiet();
+
+  if (syn != null && synack != null) begin
+    $display("%s: old SND_NXT %h, ISS %h, %0d answers dropped, SYN %0d to %0d, SYN-ACK %0d to %0d (%0d after the SYN), messages from %h",
+             what, old_nxt, iss, total_dropped, syn.offered, syn.last, synack.offered, synack.last,
+             synack.offered - syn.last, iss + 1);
+    if (kind == SE_CONTROL && synack.offered - syn.last > SE_CONTROL_LEAD)
+      tb_fail($sformatf("%s: the SYN-ACK started %0d cycles after the SYN's last beat, more than %0d",
+                        what, synack.offered - syn.last, SE_CONTROL_LEAD));
+    else if (kind == SE_CONTROL || (answer_last >= 0 && old_last >= 0 && old_last < syn.offered))
+      se_ran[kind][reopened]++;
+  end
+endtask
+
+// The session closes by abort, so that its snd_nxt stays where the data left it
+task automatic se_close(int s);
+  ev_expect(s, OE_EV_ABORTED);
+  cmd_abort(s);
+  ev_wait(s, OE_EV_ABORTED, 2000, $sformatf("abort of session %0d", s));
+  sess_reset_seen(s);
+  repeat (200) @(posedge clk);
+endtask
+
+// Three passes over three sessions, each kind on each session once: fresh sessions first,
+// then reopened with the same ISS, then reopened with another.
+task automatic t_synack_early();
+  int unsigned iss[3], viss[3];
+  int missing;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  timers_set(40, 20, 120, 6, 50);
+  reg_wr(OE_REG_ACK_DELAY, 2000);
+  config_global();
+  ev_drain("before the first open");
+  for (int s = 0; s < 3; s++) begin
+    iss[s] = $urandom;
+    viss[s] = $urandom;
+  end
+  for (int pass = 0; pass < 3; pass++)
+    for (int s = 0; s < 3; s++) begin
+      bit opened;
+      if (pass == 2) iss[s] = $urandom;
+      se_round(s, (s + pass) % SE_KINDS, pass > 0, iss[s], viss[s] + pass, opened);
+      if (pass < 2 && opened) se_close(s);
+    end
+
+  missing = 0;
+  for (int k = 0; k < SE_KINDS; k++)
+    for (int r = 0; r < 2; r++) begin
+      $display("synack_early: %s on a %s session, %0d rounds", se_kind_name(k),
+               r ? "reopened" : "fresh", se_ran[k][r]);
+      if (se_ran[k][r] == 0) missing++;
+    end
+  if (missing != 0) tb_fail($sformatf("synack_early: %0d kinds of round did not run", missing));
+  sess_finish("synack_early");
+endtask
+
 task automatic run_session(input string name, output bit found);
   found = 1;
   case (name)
@@ -2105,6 +2332,7 @@ task automatic run_session(input string name, output bit found);
     "rto_limits": t_rto_limits();
     "rst_across_open": t_rst_across_open();
     "reopen_twice_queued": t_reopen_twice_queued();
+    "synack_early": t_synack_early();
     default: found = 0;
   endcase
 endtask
