@@ -486,6 +486,21 @@ builds.
        again at ``ISS`` after ``RTO_INIT`` opens it. The drop counters are judged by the
        model. Run at 4 and at 16 sessions.
      -
+   * - synack_early
+     - Answers that arrive before the SYN has left. Transmit enable is cleared, the session is
+       opened, and a SYN-ACK (in other rounds an RST with ACK) whose ACK number is ``ISS`` + 1
+       arrives, then one whose ACK number is the old ``snd_nxt``. Each must be dropped:
+       ``DROP_SEGMENT`` up by one, no event, SYN_SENT, ``SND_NXT`` at its old value and
+       ``SND_UNA`` at ``ISS``. Once transmit is enabled, one SYN leaves at ``ISS``, the venue's
+       SYN-ACK opens the session with OPENED, ``SND_NXT`` and ``SND_UNA`` are ``ISS`` + 1, and
+       three messages are SENT from ``ISS`` + 1 on. In a control round the session opens with
+       transmit enabled and the venue's SYN-ACK starts at most 4 cycles after the SYN's last
+       beat, and it must open the session with no drop. Three sessions take each kind once
+       fresh after reset, once reopened after an abort with the same ``ISS`` and once with a
+       new one. The ``ISS`` is moved on when it would make ``ISS`` + 1 equal the old
+       ``snd_nxt``. Each round prints what it read. Fails unless every kind ran on a fresh and
+       on a reopened session. Run at 4 sessions with small buffers and at full size.
+     -
    * - event_overflow
      - Twenty PAIRING events raised with nobody reading ``EVENT``: ``STATUS`` shows an event
        waiting and one lost, ``irq`` follows ``IRQ_ENABLE`` both ways, the first 16 events
@@ -1301,6 +1316,11 @@ Not covered
   first beat is offered at most 8 cycles after the abort's write or the RST's last beat,
   because the ports do not show the cycle in which the session reached CLOSED. The retry
   reset and the parity reset, the other paths to CLOSED, are not swept.
+* synack_early holds the SYN only through transmit enable, long before it could leave. An
+  answer whose last beat comes while the SYN is on the wire or in the 4 cycles before its
+  last beat, where the specification judges it at ``t + 4``, is not swept, and neither is a
+  SYN held back by the launch order. No round has an old ``snd_nxt`` equal to ``ISS`` + 1,
+  because the rule of Open then takes the answer although it came before the SYN.
 * fast_after_expiry shows a walk waiting or parked through the turn rule of Launch order, read
   as follows: a turn ends with the hand-over of its segment or with the end of the session's
   walk, no session that is not due gets a turn while a due session has retransmissions owed,
