@@ -828,7 +828,7 @@ offset name           type description
 0x20   COMMAND        WO   1 open, 2 close, 3 abort; a command the state does not take is ignored
 0x24   STATE          RO   state 3:0
 0x28   SND_UNA        RO
-0x2C   SND_NXT        RO
+0x2C   SND_NXT        RO   0 after reset
 0x30   RCV_NXT        RO
 0x34   WINDOW         RO   peer window 15:0, peer MSS 31:16
 ====== ============== ==== =========================================================================
