@@ -92,7 +92,7 @@ module sptr_oe_rtx #(
   reg  [SESS_AW-1:0] walk_sess_q;
   reg  [       31:0] walk_limit_q;
   reg                walk_one_q;
-  reg                walk_oldest_q;  // owes the oldest unacknowledged segment, whatever the limit
+  reg                walk_oldest_q;  // owes one resend, whatever the limit
   reg                load_q;  // pointers are taken from the reclaimer in this cycle
   reg                first_q;  // the first read of this turn is not yet decided
   reg  [  CNT_W-1:0] rd_ptr_q;
@@ -107,10 +107,18 @@ module sptr_oe_rtx #(
   reg                offer_last_q;  // the offer ends at or beyond the limit
   wire [SESS_AW-1:0] req_sess;
   wire               req_hit_walk;
+  wire               walk_keep;
+  wire               keep_hit;
+  wire               restart;
   wire               walk_closed;
 
+  // A fast-retransmit request that meets an expiry's walk keeps its place and limit, and only
+  // owes one more resend. Any other request for the walked session restarts the walk.
   assign req_sess = ctl_rtx_sess[SESS_AW-1:0];
   assign req_hit_walk = ctl_rtx_valid && walk_q && req_sess == walk_sess_q;
+  assign walk_keep = ctl_rtx_one && !walk_one_q;
+  assign keep_hit = req_hit_walk && walk_keep;
+  assign restart = req_hit_walk && !walk_keep;
   assign walk_closed = walk_q && closed[walk_sess_q];
 
   // READ PIPELINE
@@ -146,7 +154,7 @@ module sptr_oe_rtx #(
   wire [     31:0] d_gap;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign flush = req_hit_walk || walk_closed;
+  assign flush = restart || walk_closed;
 
   // The segment is wholly acknowledged when snd_una is at or past its end, modulo 2^32.
   assign c_gap = una_q - c_end_q;
@@ -173,15 +181,20 @@ module sptr_oe_rtx #(
   // restarts or ends in this cycle. Its place is the oldest segment not yet decided, so the
   // offer it withdraws or the read it drops is read again when it resumes.
   wire               take_park;
+  wire               end_park;
   wire               park;
   wire [  CNT_W-1:0] yield_ptr;
   wire [SBUF_AW-1:0] yield_word;
 
   assign take_end = rtx_take && offer_q;
   assign walk_end = walk_closed || c_bad || c_last || walk_done || take_end;
-  assign yield = yield_q && walk_q && !req_hit_walk && !walk_end;
-  assign take_park = take_end && !walk_one_q && !offer_last_q && !flush;
-  assign park = take_park || yield;
+  assign yield = yield_q && walk_q && !restart && !walk_end;
+  assign take_park = take_end && !walk_one_q && (!offer_last_q || keep_hit) && !flush;
+
+  // A kept request in the cycle a walk would end parks it at its place instead, because the
+  // resend it owes has not been decided yet.
+  assign end_park = keep_hit && !walk_closed && (c_last || walk_done);
+  assign park = take_park || yield || end_park;
 
   // Fate word
   wire [31:0] fate_seq;
@@ -253,10 +266,9 @@ module sptr_oe_rtx #(
   assign yield_word = offer_q ? rtx_start : c_pass ? word_after : word_ptr_q;
 
   // REQUESTS
-  // One request waits per session. A newer one replaces it, and one for the session being
-  // walked restarts that walk from the reclaimer's head. After each offer taken the walk
-  // steps aside: its place is kept and the session waits again behind the others, so that
-  // every session with an expiry gets its first segment out in turn.
+  // One request waits per session, and a newer one replaces it unless it is kept (below).
+  // After each offer taken the walk steps aside: its place is kept and the session waits again
+  // behind the others, so that every session with an expiry gets its first segment out in turn.
   reg     [     NS-1:0] pend_q;
   wire    [     NS-1:0] pend_next;
   reg     [     NS-1:0] resume_q;
@@ -296,20 +308,19 @@ module sptr_oe_rtx #(
   assign start = !walk_q && scan_hit;
   assign start_req = ctl_rtx_valid && req_sess == scan_q;
 
-  // A fast-retransmit request that meets a waiting, parked or running expiry walk of its
-  // session keeps that walk's limit and only restarts it from the head, whose first segment is
-  // the oldest unacknowledged one. Taking its flag would cut the expiry's walk short. The walk
-  // then owes that segment even when it starts at or beyond the limit, because everything
-  // below the limit may have been acknowledged and newer data sent meanwhile. The debt ends
-  // with the first offer taken, and the limit applies again after it.
+  // A fast request and an expiry's request or walk of one session, met in either order, make
+  // one walk that owes a resend beyond the limit until its next take, so that a walk left with
+  // nothing below the limit still resends the next unacknowledged segment.
   wire start_keep;
-  wire walk_keep;
+  wire start_join;
+  wire walk_join;
   wire walk_oldest_next;
 
   assign start_keep = ctl_rtx_one && !pend_one_q[scan_q];
-  assign walk_keep = ctl_rtx_one && !walk_one_q;
-  assign walk_oldest_next = req_hit_walk ? walk_keep || (walk_oldest_q && !take_end) :
-      walk_oldest_q && !take_end;
+  assign start_join = !ctl_rtx_one && pend_one_q[scan_q];
+  assign walk_join = !ctl_rtx_one && walk_one_q && !take_end;
+  assign walk_oldest_next = (req_hit_walk && (walk_keep || walk_join)) ||
+      (walk_oldest_q && !take_end);
 
   // The reclaimer may pass a parked walk once its retransmissions have reached T. Everything it
   // freed was acknowledged, dead or of an earlier incarnation, so such a walk goes on from the
@@ -325,11 +336,13 @@ module sptr_oe_rtx #(
       localparam [SESS_AW-1:0] SESS_ID = sess_index;
       wire req_here;
       wire keep_here;
+      wire join_here;
       wire start_here;
       wire park_here;
 
       assign req_here = ctl_rtx_valid && req_sess == SESS_ID && !req_hit_walk;
       assign keep_here = ctl_rtx_one && pend_q[sess_index] && !pend_one_q[sess_index];
+      assign join_here = !ctl_rtx_one && pend_q[sess_index] && pend_one_q[sess_index];
       assign start_here = start && scan_q == SESS_ID;
       assign park_here = park && walk_sess_q == SESS_ID;
       assign pend_next[sess_index] = (closed[sess_index] || start_here) ? 1'b0 :
@@ -343,7 +356,7 @@ module sptr_oe_rtx #(
           resume_q[sess_index]      <= 1'b0;
         end else begin
           pend_q[sess_index] <= pend_next[sess_index];
-          if (closed[sess_index] || start_here || req_here) begin
+          if (closed[sess_index] || start_here || (req_here && !keep_here)) begin
             resume_q[sess_index] <= 1'b0;
           end else if (park_here) begin
             resume_q[sess_index] <= !load_q;
@@ -355,7 +368,7 @@ module sptr_oe_rtx #(
           end
           if (closed[sess_index] || start_here) begin
             pend_oldest_q[sess_index] <= 1'b0;
-          end else if (req_here && keep_here) begin
+          end else if (req_here && (keep_here || join_here)) begin
             pend_oldest_q[sess_index] <= 1'b1;
           end else if (park_here) begin
             pend_oldest_q[sess_index] <= walk_oldest_next;
@@ -445,15 +458,13 @@ module sptr_oe_rtx #(
       walk_sess_q  <= scan_q;
       walk_limit_q <= (start_req && !start_keep) ? ctl_rtx_limit : pend_limit_q[scan_q];
       walk_one_q   <= (start_req && !start_keep) ? ctl_rtx_one : pend_one_q[scan_q];
-      load_q       <= start_req || !resume_q[scan_q] || resume_behind;
+      load_q       <= (start_req && !start_keep) || !resume_q[scan_q] || resume_behind;
       rd_ptr_q     <= resume_ptr_q[scan_q];
       word_ptr_q   <= resume_word_q[scan_q];
-    end else if (req_hit_walk) begin
-      if (!walk_keep) begin
-        walk_limit_q <= ctl_rtx_limit;
-        walk_one_q   <= ctl_rtx_one;
-      end
-      load_q <= 1'b1;
+    end else if (restart) begin
+      walk_limit_q <= ctl_rtx_limit;
+      walk_one_q   <= ctl_rtx_one;
+      load_q       <= 1'b1;
     end else if (walk_end || yield) begin
       walk_q <= 1'b0;
       load_q <= 1'b0;
@@ -480,7 +491,7 @@ module sptr_oe_rtx #(
   wire walk_next;
   wire first_next;
 
-  assign walk_next  = start || (walk_q && (req_hit_walk || !(walk_end || yield)));
+  assign walk_next  = start || (walk_q && (restart || !(walk_end || yield)));
   assign first_next = start || (walk_next && first_q && !(c_q && !flush && !yield));
 
   always @(posedge clk or negedge rst_n) begin
@@ -489,7 +500,8 @@ module sptr_oe_rtx #(
       walk_oldest_q <= 1'b0;
     end else begin
       first_q <= first_next;
-      walk_oldest_q <= start ? pend_oldest_q[scan_q] || (start_req && start_keep) :
+      walk_oldest_q <= start ?
+          pend_oldest_q[scan_q] || (start_req && (start_keep || start_join)) :
           walk_next && walk_oldest_next;
     end
   end
@@ -574,12 +586,9 @@ module sptr_oe_rtx #(
   assign rtx_due   = rtx_valid && due[offer_sess_q];
 
   // HOLD BUDGET
-  // A hand-over arms the hold of the next due turn: an RTX take, or a message or control go
-  // that makes a session due. The turn that starts next claims the budget, so turns that
-  // follow one another without a hand-over get none, and restarts of a walk cannot stretch it.
-  // A walk whose own session becomes due claims the go that made it due. The budget is counted
-  // from the go, which txsched registers a cycle after its hand-over, so 7 cycles here end the
-  // hold with the 8th cycle after the hand-over.
+  // An RTX take, or a message or control go that makes a session due, arms the hold for the
+  // next turn to start, and one that makes the walked session due renews the walk's own too.
+  // The go comes a cycle after its hand-over, so 7 cycles end the hold with the 8th after it.
   localparam [3:0] HOLD_CYCLES = 4'd7;
 
   reg  [   3:0] arm_left_q;  // cycles left of a hand-over that no turn has claimed

@@ -94,8 +94,8 @@ module sptr_oe_rtx_checker #(
   assert property (rtx_valid |-> !closed[rtx_sess[SESS_AW-1:0]]);
   a_offer_length :
   assert property (rtx_valid |-> rtx_len >= 10'd1 && rtx_len <= 10'd512);
-  // Only segments that start below the limit of the walk are offered, but for the oldest
-  // unacknowledged one that a kept fast retransmission owes (see below).
+  // Only segments that start below the limit of the walk are offered, but for the resend that
+  // a fast retransmission met with an expiry owes (see below).
   logic [  31:0] limit_gap;
   logic [NS-1:0] kept_q;
   assign limit_gap = rtx_seq - walk_limit_q;
@@ -220,12 +220,11 @@ module sptr_oe_rtx_checker #(
   assert property (rtx_due |-> rtx_valid);
 
   // HOLD OF A DUE TURN
-  // A hand-over arms a hold: an RTX take, or a higher go that brings an owed session to 8. The
-  // next turn to start claims it, and a hand-over in the start cycle counts both for that turn
-  // and for the one after. A walk whose own session becomes due claims that go. The hold may
-  // run up to the 8th cycle after the hand-over: for a due walk until its first read is
-  // decided, and for a due session that waits with no due walk on. The go is seen here, and
-  // the hand-over is txsched's decision in the cycle before it.
+  // The go of a hand-over arms a hold: an RTX take, or a higher go that brings an owed session
+  // to 8. The next turn to start claims it, and a go in the start cycle arms both that turn and
+  // the one after. A go that brings the walked session to 8 arms the walk on and the next turn.
+  // The hold may run up to the 8th cycle after the hand-over, a cycle before the go: for a due
+  // walk until its first read is decided, and for a due session that waits with no due walk on.
   localparam int unsigned HOLD_MAX = 8;  // cycles after the hand-over
   localparam int unsigned GO_DELAY = 1;  // from the hand-over to its go
   longint unsigned cycle_q;
@@ -334,52 +333,103 @@ module sptr_oe_rtx_checker #(
   assert property (rtx_take && !$past(rtx_due) |-> !$past(pend_due || walk_due && first_q));
 
   // A turn's first read is open from the start of the walk until a read of it reaches stage C
-  // without a restart.
+  // without a restart. A fast request kept by an expiry's walk does not restart it.
   logic turn_open_q;
   logic req_hit_walk;
+  logic keep_hit;
+  logic restart;
 
   assign req_hit_walk = ctl_rtx_valid && walk_q && ctl_rtx_sess[SESS_AW-1:0] == walk_sess_q;
+  assign keep_hit = req_hit_walk && ctl_rtx_one && !walk_one_q;
+  assign restart = req_hit_walk && !keep_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_open_q <= 1'b0;
     else if (!walk_q) turn_open_q <= 1'b1;
-    else if (c_q && !req_hit_walk) turn_open_q <= 1'b0;
+    else if (c_q && !restart) turn_open_q <= 1'b0;
   end
 
   a_first_read :
   assert property (walk_q |-> first_q == turn_open_q);
 
   // KEPT FAST RETRANSMISSIONS
-  // A third duplicate ACK that meets an expiry's request or walk of its session keeps the
-  // expiry's limit and owes the oldest unacknowledged segment wherever it starts. kept_q holds
-  // that debt until an offer of the session is taken or the session is owed nothing more.
-  // Meanwhile the first live segment that stage C decides must be offered, unless a restart,
-  // a close or a yield comes first.
+  // A fast request that meets an expiry's request or walk of its session, or an expiry that
+  // meets a fast request or a fast walk not taken in that cycle, owes a resend wherever the
+  // segment starts. kept_q holds that debt until a later take of the walk's offer, or until
+  // the session is owed nothing more. Meanwhile the first live segment that stage C decides
+  // must be offered, unless a restart, a close or a yield comes first. A take in the cycle
+  // after a restart is of the offer withdrawn, which the walk no longer counts.
   logic c_live;
+  logic [31:0] shown_seq_q;
+  logic [31:0] shown_end_q;
+  logic [NS-1:0] series_q;  // a take was seen since the walk last started from its head
+  logic [31:0] series_end_q[NS];  // end of the latest take
 
   assign c_live = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked;
 
+  always_ff @(posedge clk) begin
+    shown_seq_q <= rtx_seq;
+    shown_end_q <= offer_end;
+  end
+
   generate
     for (sess_index = 0; sess_index < NS; sess_index++) begin : g_kept
+      logic req_here;
+      logic taken;
+      logic walk_taken;
       logic expiry_on;
+      logic fast_on;
       logic kept_req;
+      logic fresh_req;
+      logic fresh_was_q;
+      logic [31:0] back_gap;
+      assign req_here = ctl_rtx_valid && ctl_rtx_sess[SESS_AW-1:0] == sess_index &&
+          !closed[sess_index];
+      assign taken = rtx_take && shown_sess_q == sess_index;
+      assign walk_taken = taken && offer_q;
       assign expiry_on = pend_q[sess_index] && !pend_one_q[sess_index] ||
           walk_q && walk_sess_q == sess_index && !walk_one_q;
-      assign kept_req = ctl_rtx_valid && ctl_rtx_sess[SESS_AW-1:0] == sess_index &&
-          ctl_rtx_one && expiry_on && !closed[sess_index];
+      assign fast_on = pend_q[sess_index] && pend_one_q[sess_index] ||
+          walk_q && walk_sess_q == sess_index && walk_one_q && !walk_taken;
+      assign kept_req = req_here && (ctl_rtx_one ? expiry_on : fast_on);
+      assign fresh_req = req_here && !(ctl_rtx_one && expiry_on);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) kept_q[sess_index] <= 1'b0;
         else if (kept_req) kept_q[sess_index] <= 1'b1;
-        else if (!owed[sess_index] || rtx_take && shown_sess_q == sess_index)
-          kept_q[sess_index] <= 1'b0;
+        else if (!owed[sess_index] || walk_taken) kept_q[sess_index] <= 1'b0;
       end
+
+      // A request that is not kept starts the walk again from its head, and so does a walk
+      // owed again after it ended. A kept request goes on from where the walk stands, so no
+      // take of the series goes back to a segment taken before. A take in the cycle after a
+      // restart was decided before it, so it belongs to the walk that was restarted.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          series_q[sess_index] <= 1'b0;
+          fresh_was_q <= 1'b0;
+        end else begin
+          fresh_was_q <= fresh_req;
+          if (fresh_req || !owed[sess_index]) series_q[sess_index] <= 1'b0;
+          else if (taken && !fresh_was_q) series_q[sess_index] <= 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (taken && !fresh_was_q) series_end_q[sess_index] <= shown_end_q;
+      end
+
+      assign back_gap = shown_seq_q - series_end_q[sess_index];
+      a_place_forward :
+      assert property (taken && series_q[sess_index] && !fresh_was_q |-> !back_gap[31]);
     end
   endgenerate
 
   a_kept_offers_oldest :
-  assert property (walk_q && kept_q[walk_sess_q] && c_live && !req_hit_walk &&
+  assert property (walk_q && kept_q[walk_sess_q] && c_live && !restart &&
       !closed[walk_sess_q] && !yield_q |=> offer_q);
+  a_kept_no_reload :
+  assert property (keep_hit |=> !load_q);
 
   // FRAMES BETWEEN GO AND T
   generate
