@@ -911,23 +911,36 @@ Retransmission walker
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``sptr_oe_rtx`` takes ctl's requests (``ctl_rtx_valid`` with the session, the limit and the
-one-segment flag). One request waits per session, and a newer one replaces its limit and flag.
-A request for the session being walked restarts that walk from the reclaimer's head. A
-one-segment request that meets an expiry's request or walk of its session keeps that limit and
-only restarts the walk from the head, whose first segment is the oldest unacknowledged one,
-so a third duplicate ACK never cuts an expiry's walk short. Such a walk owes that segment
-(``walk_oldest_q``, kept with a parked or waiting request in ``pend_oldest_q``) and offers
-the first unacknowledged segment it finds even when that starts at or beyond the limit. This
-happens when the peer acknowledged everything below the limit while the walk waited and
-newer data has been sent since. The debt ends with the first offer taken, so the segments
-after it are again those below the limit, and an offer that ends at or beyond the limit ends
-the walk at its take. Whenever
-no walk is on, a rotating priority pick starts a waiting session that is not CLOSED, counting
-from the session after the last one started. It takes the first due session (see below) if
-there is one, and otherwise the first waiting one. One walk reads at a time, and after
-each offer taken it steps aside: its read and word pointers are kept, and the session waits
-again behind the others. So every session with an expiry gets its first segment out in turn,
-rather than after every other session's whole walk.
+one-segment flag). One request waits per session. A newer one replaces its limit and flag, and
+one for the session being walked restarts that walk from the reclaimer's head, except where an
+expiry and a fast retransmission meet:
+
+* A fast request (one-segment flag set) that meets an expiry's request or walk of its session,
+  waiting, parked or under way, is kept. The walk keeps its place and its limit and goes on from
+  where it stands, so no segment is resent twice for one expiry and the expiry's walk is not cut
+  short.
+* An expiry that meets a waiting fast request, or a fast walk whose offer is not taken in that
+  cycle, takes the expiry's limit and flag and restarts from the head. A fast walk resends
+  nothing before its take, so this only reads again segments that need no resending.
+
+In both cases the walk owes one more resend (``walk_oldest_q``, kept with a parked or waiting
+request in ``pend_oldest_q``). While it is owed, the walk offers the first unacknowledged
+segment it finds even when that starts at or beyond the limit. This happens when the peer
+acknowledged everything below the limit while the walk waited, or the walk had already passed
+the limit, and newer data has been sent since. The debt ends with the next take of the
+session's offer. A take in the cycle of the kept request was decided before it and does not
+end the debt. After the debt the segments offered are again those below the limit, and an
+offer that ends at or beyond the limit ends the walk at its take. A kept request that comes in
+the cycle in which the walk would end parks the walk at its place instead, so that the resend
+it owes is decided when the walk resumes. This covers a take of an offer that reaches the
+limit, a segment in stage C at or beyond the limit, and a walk with nothing left to read.
+
+Whenever no walk is on, a rotating priority pick starts a waiting session that is not CLOSED,
+counting from the session after the last one started. It takes the first due session (see
+below) if there is one, and otherwise the first waiting one. One walk reads at a time, and
+after each offer taken it steps aside: its read and word pointers are kept, and the session
+waits again behind the others. So every session with an expiry gets its first segment out in
+turn, rather than after every other session's whole walk.
 
 Each session has a starvation count of 4 bits. A session is owed a retransmission while its
 request waits, its walk is parked or on, and it is not CLOSED. A request that finds the
@@ -943,38 +956,51 @@ A walk of a session that is not due steps aside as soon as a due session waits. 
 after a take, but its kept place is the oldest segment not yet decided: the offered one, the
 one in stage C unless that one is passed over, the one in stage D, or the read pointer. That
 segment is read again when the walk resumes. A restart or an end in the same cycle goes
-first, and a walk whose request is restarted steps aside in the next cycle. We hide the
-offer of such a walk from ``rtx_valid`` from the first cycle the yield is pending, so that
+first, and a walk that is restarted steps aside in the next cycle. A kept request restarts
+nothing, so the walk steps aside in that cycle and its parked request takes the debt. We hide
+the offer of such a walk from ``rtx_valid`` from the first cycle the yield is pending, so that
 txsched cannot take an offer as it is withdrawn. The flag behind this (``yield_q``) is
 registered from the next state, so it is up in the first cycle a session is due. Because a
 session only becomes due through a go, and txsched decides nothing in that cycle, no take of
 a walk that is not due can meet its yield.
 
 ``rtx_due`` is high with ``rtx_valid`` when the offer's session is due. ``rtx_due_wait`` is
-the hold of a due turn. It is registered from the next state and is high while a due session
-waits and the walk on, if any, is not due, or while a due walk has not decided the first read
-of its turn, in both cases only while the hand-over behind the turn leaves it time. It is
-never high while an offer is shown.
+the hold of a due turn. It is registered from the next state, is never high while an offer is
+shown, and is high in a cycle exactly when one of these holds:
 
-A hand-over arms the hold. It is either an RTX take or a go of class MSG or CTL that brings a
-session to 8, and it gives the next due turn the cycles up to and including the 8th after it.
-The walker sees the go, which txsched registers in the cycle after its decision, so this time
-runs through the 7th cycle after the go. Two 4-bit down counters keep it. ``arm_left_q`` holds
-what is left of the latest hand-over that no turn has claimed, and it covers a due session
-that waits for its turn. A start claims it into ``turn_left_q``, which covers the first read
-of the walk on. A walk whose own session becomes due claims the go that made it due, and a
-hand-over in the cycle of a start counts both for the turn that starts and for the next one.
-So ``rtx_due_wait`` is low from the 8th cycle after the last RTX take or higher go, the 9th
-after its hand-over, whatever the walk does, and:
+* the walk on is due, it has not decided the first read of its turn, and ``turn_left_q`` is
+  not zero;
+* a due session waits, the walk on (if any) is not due, and ``arm_left_q`` is not zero.
 
-* a turn that starts after a hand-over holds the other classes until its first read is
+Two 4-bit down counters keep the time of the hold. A hand-over arms it through its go, which
+txsched registers in the cycle after its decision. The arming gos are every RTX take and every
+go of class MSG or CTL that brings an owed session's count to 8, whichever session that is. In
+the cycle after such a go ``arm_left_q`` is 7, and it counts down to zero, so the hold can last
+through the 7th cycle after the go, the 8th after its hand-over. A start claims that time:
+``turn_left_q`` takes what is left of ``arm_left_q`` and counts on down, and ``arm_left_q`` is
+cleared. The next turn to start after an arming go therefore has its time, and later turns have
+none until another go arms. Two cases give one go's time to two turns:
+
+* A go that arms in the cycle of a start sets both ``turn_left_q``, for the turn that starts,
+  and ``arm_left_q``, for the next turn, to the full 7.
+* A go that brings the walked session itself to 8 sets ``turn_left_q`` to 7 for the walk on.
+  It sets ``arm_left_q`` to 7 as well, as every arming go does, so the next due turn to start
+  still has the time.
+
+Any other arming go while a walk is on, such as the take of its own offer or a go that makes
+another session due, sets only ``arm_left_q``. So ``rtx_due_wait`` is low from the 8th cycle
+after the last arming go, the 9th after its hand-over, whatever the walk does, and:
+
+* a turn that starts after an arming go holds the other classes until its first read is
   decided, with the times in the table below;
-* a turn that follows the one before without a hand-over between them, because that turn's
-  first read ended its walk or it had nothing to read, finds the time claimed and holds
-  nothing;
-* requests for the walked session that restart the walk before its first read is decided
-  (each adds up to 4 cycles) cannot stretch the hold past the 8th cycle after the hand-over,
-  and the walk then goes on without one.
+* a turn that follows the one before with no arming go between them, because that turn's
+  first read ended or parked its walk or it had nothing to read, finds the time claimed and
+  holds nothing;
+* requests that restart the walk before its first read is decided (an expiry, or a fast
+  request for a walk that serves only a fast retransmission) each add up to 4 cycles and
+  cannot stretch the hold past the 8th cycle after the hand-over, and the walk then goes on
+  without one. A kept fast request restarts nothing. When it parks a walk that would have
+  ended, the session's next turn has time only from an arming go since the turn before.
 
 Once a due walk has decided its first read and passes over acknowledged segments, neither
 flag is up, so that walk holds nothing back, and another due session waits behind it without
@@ -1022,15 +1048,17 @@ parity failed                                       ``rtx_perr_*`` pulses, the w
 dead, of an earlier incarnation, or its end at or   passed over, word pointer advanced
 below ``snd_una``
 sent and starting below the limit                   offered, word pointer advanced
-sent, starting at or beyond the limit, and owed     offered, word pointer advanced
-by a kept one-segment request
-sent, starting at or beyond the limit, not so owed  the walk ends
+sent, starting at or beyond the limit, while the    offered, word pointer advanced
+walk owes a resend
+sent, starting at or beyond the limit, not so owed  the walk ends, or parks on a kept request in
+                                                    that cycle
 =================================================== ==============================================
 
 An offer or an end discards the read behind it, and the read pointer goes back to the
 descriptor after the offered one. At ``rtx_take`` the walk steps aside as above, or ends when
 the request had the one-segment flag or the segment taken ends at or beyond the limit, since
-every later segment starts beyond it. It also ends when the pointer reaches
+every later segment starts beyond it. A kept request in the cycle of that take parks the walk
+instead. It also ends when the pointer reaches
 ``frm_res_count`` with no read in flight, and is abandoned when the session becomes CLOSED.
 Passing over costs one cycle per descriptor, and an offer shows three cycles after its read.
 
