@@ -279,48 +279,89 @@ module sptr_oe_rtx #(
   reg     [     NS-1:0] pend_oldest_q;
   reg     [SESS_AW-1:0] turn_q;  // the session after the last one started
   reg     [SESS_AW-1:0] scan_q;  // the next waiting session from turn_q on
-  reg                   scan_hit;
+  wire                  scan_hit;
   wire    [     NS-1:0] due;
   wire    [     NS-1:0] live;
   wire    [     NS-1:0] live_due;
   wire    [     NS-1:0] scan_mask;
+  wire    [     NS-1:0] turn_mask;  // sessions from turn_q up
+  wire    [     NS-1:0] scan_upper;
+  wire    [     NS-1:0] scan_from;
+  reg     [     NS-1:0] scan_below;  // a candidate lies below this session
+  wire    [     NS-1:0] scan_pick;  // one-hot
   integer               step;
   wire                  start;
   wire                  start_req;  // the request arriving now is for the session started
 
   // A rotating priority pick over the due sessions if there are any, else over all waiting
-  // ones, so a session that stepped aside comes after every other waiting one of its kind.
+  // ones, so a session that stepped aside comes after every other waiting one of its kind. The
+  // pick is one-hot, because the hold and the yield are decided from it in the same cycle.
   assign live = pend_q & ~closed;
   assign live_due = live & due;
   assign scan_mask = (live_due != {NS{1'b0}}) ? live_due : live;
+  assign turn_mask = {NS{1'b1}} << turn_q;
+  assign scan_upper = scan_mask & turn_mask;
+  assign scan_from = (scan_upper != {NS{1'b0}}) ? scan_upper : scan_mask;
+  assign scan_pick = scan_from & ~scan_below;
+  assign scan_hit = scan_mask != {NS{1'b0}};
 
   always @(*) begin
-    scan_hit = 1'b0;
-    scan_q   = turn_q;
-    for (step = NS - 1; step >= 0; step = step - 1) begin
-      if (scan_mask[turn_q+step[SESS_AW-1:0]]) begin
-        scan_hit = 1'b1;
-        scan_q   = turn_q + step[SESS_AW-1:0];
+    scan_below[0] = 1'b0;
+    for (step = 1; step < NS; step = step + 1) begin
+      scan_below[step] = scan_below[step-1] || scan_from[step-1];
+    end
+  end
+
+  always @(*) begin
+    scan_q = {SESS_AW{1'b0}};
+    for (step = 0; step < NS; step = step + 1) begin
+      if (scan_pick[step]) begin
+        scan_q = scan_q | step[SESS_AW-1:0];
       end
     end
   end
 
   assign start = !walk_q && scan_hit;
-  assign start_req = ctl_rtx_valid && req_sess == scan_q;
+  assign start_req = ctl_rtx_valid && scan_pick[req_sess];
 
   // A fast request and an expiry's request or walk of one session, met in either order, make
   // one walk that owes a resend beyond the limit until its next take, so that a walk left with
   // nothing below the limit still resends the next unacknowledged segment.
+  wire pick_one;
+  wire pick_oldest;
+  wire pick_resume;
   wire start_keep;
   wire start_join;
   wire walk_join;
   wire walk_oldest_next;
 
-  assign start_keep = ctl_rtx_one && !pend_one_q[scan_q];
-  assign start_join = !ctl_rtx_one && pend_one_q[scan_q];
+  assign pick_one = (pend_one_q & scan_pick) != {NS{1'b0}};
+  assign pick_oldest = (pend_oldest_q & scan_pick) != {NS{1'b0}};
+  assign pick_resume = (resume_q & scan_pick) != {NS{1'b0}};
+  assign start_keep = ctl_rtx_one && !pick_one;
+  assign start_join = !ctl_rtx_one && pick_one;
   assign walk_join = !ctl_rtx_one && walk_one_q && !take_end;
   assign walk_oldest_next = (req_hit_walk && (walk_keep || walk_join)) ||
       (walk_oldest_q && !take_end);
+
+  // Picked session's state
+  reg [  CNT_W-1:0] pick_resume_ptr;
+  reg [SBUF_AW-1:0] pick_resume_word;
+  reg [       31:0] pick_limit;
+  reg [  CNT_W-1:0] pick_head;
+
+  always @(*) begin
+    pick_resume_ptr = {CNT_W{1'b0}};
+    pick_resume_word = {SBUF_AW{1'b0}};
+    pick_limit = 32'd0;
+    pick_head = {CNT_W{1'b0}};
+    for (step = 0; step < NS; step = step + 1) begin
+      pick_resume_ptr = pick_resume_ptr | (resume_ptr_q[step] & {CNT_W{scan_pick[step]}});
+      pick_resume_word = pick_resume_word | (resume_word_q[step] & {SBUF_AW{scan_pick[step]}});
+      pick_limit = pick_limit | (pend_limit_q[step] & {32{scan_pick[step]}});
+      pick_head = pick_head | (head_arr[step] & {CNT_W{scan_pick[step]}});
+    end
+  end
 
   // The reclaimer may pass a parked walk once its retransmissions have reached T. Everything it
   // freed was acknowledged, dead or of an earlier incarnation, so such a walk goes on from the
@@ -328,7 +369,7 @@ module sptr_oe_rtx #(
   wire [CNT_W-1:0] resume_gap;
   wire             resume_behind;
 
-  assign resume_gap = resume_ptr_q[scan_q] - head_arr[scan_q];
+  assign resume_gap = pick_resume_ptr - pick_head;
   assign resume_behind = resume_gap[CNT_W-1] && resume_gap[CNT_W-2:0] != {(CNT_W - 1) {1'b0}};
 
   generate
@@ -343,7 +384,7 @@ module sptr_oe_rtx #(
       assign req_here = ctl_rtx_valid && req_sess == SESS_ID && !req_hit_walk;
       assign keep_here = ctl_rtx_one && pend_q[sess_index] && !pend_one_q[sess_index];
       assign join_here = !ctl_rtx_one && pend_q[sess_index] && pend_one_q[sess_index];
-      assign start_here = start && scan_q == SESS_ID;
+      assign start_here = start && scan_pick[sess_index];
       assign park_here = park && walk_sess_q == SESS_ID;
       assign pend_next[sess_index] = (closed[sess_index] || start_here) ? 1'b0 :
           (req_here || park_here) ? 1'b1 : pend_q[sess_index];
@@ -456,11 +497,11 @@ module sptr_oe_rtx #(
     end else if (start) begin
       walk_q       <= 1'b1;
       walk_sess_q  <= scan_q;
-      walk_limit_q <= (start_req && !start_keep) ? ctl_rtx_limit : pend_limit_q[scan_q];
-      walk_one_q   <= (start_req && !start_keep) ? ctl_rtx_one : pend_one_q[scan_q];
-      load_q       <= (start_req && !start_keep) || !resume_q[scan_q] || resume_behind;
-      rd_ptr_q     <= resume_ptr_q[scan_q];
-      word_ptr_q   <= resume_word_q[scan_q];
+      walk_limit_q <= (start_req && !start_keep) ? ctl_rtx_limit : pick_limit;
+      walk_one_q   <= (start_req && !start_keep) ? ctl_rtx_one : pick_one;
+      load_q       <= (start_req && !start_keep) || !pick_resume || resume_behind;
+      rd_ptr_q     <= pick_resume_ptr;
+      word_ptr_q   <= pick_resume_word;
     end else if (restart) begin
       walk_limit_q <= ctl_rtx_limit;
       walk_one_q   <= ctl_rtx_one;
@@ -501,7 +542,7 @@ module sptr_oe_rtx #(
     end else begin
       first_q <= first_next;
       walk_oldest_q <= start ?
-          pend_oldest_q[scan_q] || (start_req && (start_keep || start_join)) :
+          pick_oldest || (start_req && (start_keep || start_join)) :
           walk_next && walk_oldest_next;
     end
   end
@@ -624,13 +665,12 @@ module sptr_oe_rtx #(
   // session is due: a higher go makes it due, and txsched decides nothing in the cycle of a go.
   // rtx_due_wait needs no offer term, because a walk that is not due hides its offer and a due
   // walk offers only once its first read is decided.
-  wire [SESS_AW-1:0] walk_sess_next;
-  wire               walk_due_next;
-  wire               pend_due_next;
-  wire               yield_next;
+  wire walk_due_next;
+  wire pend_due_next;
+  wire yield_next;
 
-  assign walk_sess_next = start ? scan_q : walk_sess_q;
-  assign walk_due_next = walk_next && due_next[walk_sess_next];
+  assign walk_due_next = start ? (scan_pick & due_next) != {NS{1'b0}} :
+      walk_next && due_next[walk_sess_q];
   assign pend_due_next = (pend_next & due_next) != {NS{1'b0}};
   assign yield_next = walk_next && !walk_due_next && pend_due_next;
 
