@@ -143,6 +143,7 @@ class Session:
         self.retries = 0
         self.dup = 0
         self.fast_due = False
+        self.fast_joined = False  # the walk owes one more resend for a fast retransmission
         self.walk = []          # (seq, message) to send again, then None for the FIN
         self.probe_due = False
         self.tw_left = None
@@ -207,6 +208,7 @@ class Engine:
         self.streak = 0
         self.event_period = 0   # cycles between EVENT reads, none when 0
         self.fast_sent = 0
+        self.fast_joins = 0     # fast retransmissions served by a walk
         sess_aw = max(1, (sessions - 1).bit_length())
         lib.sptr_oe_reset(sess_aw, words.bit_length() - 1, descriptors.bit_length() - 1, seed)
         lib.sptr_oe_set_rx_buffer(rbuf_aw)
@@ -262,7 +264,7 @@ class Engine:
         s.close_req = s.fin_sent = False
         s.rto = self.rto_init
         s.srtt, s.timing, s.retries, s.dup, s.walk = None, None, 0, 0, []
-        s.fast_due = s.probe_due = False
+        s.fast_due = s.probe_due = s.fast_joined = False
         s.tw_left = None
         s.timer = None
 
@@ -320,12 +322,15 @@ class Engine:
             s.state, s.timer = S_CLOSED, None
             s.rst_due = True
             s.walk = []
-            s.probe_due = s.fast_due = False
+            s.probe_due = s.fast_due = s.fast_joined = False
             s.ack_due = None
             self.event(s, EV_RETRY_RESET)
             return
         elif s.timer == "data":
             s.walk = [(seq, m) for end, m, seq in s.sent]
+            if s.fast_due and self.fault != "fast_apart":
+                s.fast_due, s.fast_joined = False, True
+                self.fast_joins += 1
             if s.fin_sent and s.snd_una != s.snd_nxt:
                 s.walk.append(None)
         else:
@@ -375,7 +380,7 @@ class Engine:
             s.syn_due = False
             s.ack_due = None
             s.timer, s.walk, s.tw_left = None, [], None
-            s.probe_due = s.fast_due = False
+            s.probe_due = s.fast_due = s.fast_joined = False
             self.event(s, EV_ABORTED)
 
     # PLAN
@@ -770,6 +775,9 @@ class Engine:
 
     def choose_retransmit(self, c):
         for s in self.sessions:
+            if s.fast_due and s.walk and self.fault != "fast_apart":
+                s.fast_due, s.fast_joined = False, True
+                self.fast_joins += 1
             if s.fast_due:
                 s.fast_due = False
                 if s.sent and s.state in SYNCHRONIZED:
@@ -787,6 +795,15 @@ class Engine:
                     continue
                 seq, m = item
                 if lt(s.snd_una, (seq + len(m["payload"])) & 0xFFFFFFFF):
+                    s.fast_joined = False
+                    self.retransmit(s, seq, m)
+                    return True
+            # A walk that served a fast retransmission and resent nothing since it joined
+            # resends the next unacknowledged segment, wherever it lies
+            if s.fast_joined and not s.walk:
+                s.fast_joined = False
+                if s.sent and s.state in SYNCHRONIZED:
+                    end, m, seq = s.sent[0]
                     self.retransmit(s, seq, m)
                     return True
         return False
@@ -867,7 +884,7 @@ class Engine:
             if f["seq"] == s.rcv_nxt and self.fault != "peer_rst_ignored":
                 s.state, s.timer, s.walk, s.tw_left = S_CLOSED, None, [], None
                 s.ack_due = None
-                s.probe_due = s.fast_due = False
+                s.probe_due = s.fast_due = s.fast_joined = False
                 self.event(s, EV_PEER_RST)
             else:
                 # Challenged in the window, dropped outside it, counted either way

@@ -621,7 +621,7 @@ def run_scenario(lib, seed, fault=None, messages=250, report_bytes=2500, shrink=
 # SESSION CONTROL SCENARIOS
 
 SESSION_KINDS = ["retry_reset", "open_failed", "probes", "rfc5961", "close_paths", "host", "fast",
-                 "impairments", "refused", "early"]
+                 "impairments", "refused", "early", "fast_walk"]
 
 
 def run_session(lib, seed, kind, fault=None, hook=None):
@@ -629,7 +629,8 @@ def run_session(lib, seed, kind, fault=None, hook=None):
     venue acting as the kind asks, and EVENT read every 50 cycles. Returns the engine."""
     rng = random.Random(seed)
     engine = oe_engine.Engine(lib, rng, seed=seed, fault=fault, ack_delay=40, venue_window=8000,
-                              host_busy=0.5 if kind == "host" else 0.0, host_aw=7)
+                              host_busy=0.5 if kind == "host" else 0.0, host_aw=7,
+                              rto_min=60 if kind == "fast_walk" else 20)
     engine.event_period = 50
     if hook:
         lib.sptr_oe_set_net_hook(ctypes.cast(hook, ctypes.c_void_p), None)
@@ -723,6 +724,17 @@ def run_session(lib, seed, kind, fault=None, hook=None):
             engine.add_messages(6, at + 10, spec_rate=0.0, bad_rate=0.0, gap=(2, 4), size=(40, 60),
                                 session=number)
         end += 7000
+    elif kind == "fast_walk":
+        # Six segments lost and then the walk's first resend: the walk's later resends arrive
+        # out of order, and their duplicate ACKs owe a fast retransmission while the walk is
+        # under way
+        lib.sptr_oe_set_window(4, 100)
+        for number in range(4):
+            at = end + 1000 + 3000 * number
+            engine.later.append((at, lambda n=number: lib.sptr_oe_v_drop_next(n, 0, 7)))
+            engine.add_messages(6, at + 10, spec_rate=0.0, bad_rate=0.0, gap=(2, 4), size=(250, 300),
+                                session=number)
+        end += 13000
     engine.run(end + (20000 if kind == "open_failed" else 2000))
     limit = engine.cycle + 400000
     while engine.cycle < limit and not (engine.idle() and not engine.later and all(
@@ -778,6 +790,8 @@ def check_session_scenarios(lib, chk, seeds):
                 ok = rx > 10 and tx > 10 and least.value > 0
             elif kind == "fast":
                 ok = engine.fast_sent > 0
+            elif kind == "fast_walk":
+                ok = engine.fast_joins > 0
             elif kind == "refused":
                 ok = closed == [1] and states[2:] == [oe_engine.S_ESTABLISHED] * 2
             elif kind == "early":
@@ -793,7 +807,7 @@ SESSION_FAULTS = [("no_backoff", "retry_reset"), ("retry_reset_early", "retry_re
                   ("syn_extra", "open_failed"), ("probe_counts_answered", "probes"),
                   ("fast_never", "fast"), ("rst_after_syn_abort", "open_failed"),
                   ("time_wait_short", "close_paths"), ("peer_rst_ignored", "rfc5961"),
-                  ("early_answer_taken", "early")]
+                  ("early_answer_taken", "early"), ("fast_apart", "fast_walk")]
 
 
 def check_session_faults(lib, chk, seeds):

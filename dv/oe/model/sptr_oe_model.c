@@ -145,6 +145,7 @@ typedef struct {
     int owed_walk;          /* a walk of a passed expiry may still be under way, up to */
     uint32_t owed_limit;
     uint64_t owed_since;
+    uint64_t owed_lo;       /* earliest cycle of that expiry */
     int timing_doubt;       /* the timed segment may have been sent again */
     int alt;                /* timing read with an ACK and a commit in the other order: 1 none, 2 */
     uint32_t alt_end;
@@ -156,12 +157,14 @@ typedef struct {
     int walk;               /* retransmission walk in progress */
     uint32_t walk_next;
     uint32_t walk_end;
+    uint32_t walk_sure;     /* segments below are surely within the walk's expiry's snd_nxt */
     int dup_acks;
     int fast_allowed;
     uint32_t fast_end;      /* end of the segment last taken as a fast retransmission */
     uint64_t fast_launch;
     int fast_expiry;        /* that frame may have begun the walk of an expiry, counted at most */
     uint64_t fast_grace;    /* an ACK advanced snd_una: a fast retransmission may be handed over until */
+    uint64_t fast_at;       /* last beat of the third duplicate ACK that made one owed */
     uint32_t rtx_end;       /* end of the last data segment sent again */
     int walk_known;         /* the walk began with a frame known to start it */
     int saved;              /* estimates before a sample that the frame on m_mac may void */
@@ -619,6 +622,7 @@ static void close_session(session_t *s)
     s->walk = 0;
     s->fast_allowed = 0;
     s->fast_due = NEVER;
+    s->fast_at = NEVER;
     s->timing = 0;
     s->alt = 0;
     s->prev_owed = 0;
@@ -835,6 +839,7 @@ static void timer_reset(session_t *s)
     s->dup_acks = 0;
     s->fast_allowed = 0;
     s->fast_due = NEVER;
+    s->fast_at = NEVER;
     s->time_wait = 0;
     s->prev_lo = NEVER;
     s->prev_until = 0;
@@ -1263,8 +1268,10 @@ static void advance(uint64_t cycle)
             double_rto(s);
             s->start_lo = lo;
             s->start_hi = hi;
-            if (!s->owed)
+            if (!s->owed) {
                 s->owed_since = hi;
+                s->owed_lo = lo;
+            }
             s->owed = 1;
             s->owed_walk = 1;
             s->owed_limit = s->snd_nxt - (uint32_t)s->fin_sent;
@@ -1818,13 +1825,65 @@ static uint64_t handover_earliest(uint64_t launch)
     return earliest;
 }
 
+/* A retransmission is handed over early only if it ends on the wire within SPEC_DELAY + 1 cycles
+   of its hand-over, so a longer one is handed over 3 cycles before its first beat. Only the
+   joining of a fast retransmission to a walk uses this bound. */
+static uint64_t resend_handover(uint64_t launch, int length)
+{
+    int bytes = 54 + length < 60 ? 60 : 54 + length;
+    uint64_t wire = ((uint64_t)(bytes + 24) * (uint64_t)oe.mac_rate + 65535) / 65536;
+
+    if (wire > (uint64_t)oe.spec_delay + 1)
+        return launch > 3 ? launch - 3 : 0;
+    return handover_earliest(launch);
+}
+
+/* End of the segments whose commit was surely processed before cycle, which an expiry taken
+   from then on walks */
+static uint32_t committed_before(const session_t *s, uint64_t cycle, uint32_t from)
+{
+    uint32_t end = from;
+    int k;
+
+    for (k = 0; k < s->segment_count; k++) {
+        const segment_t *g = &s->segments[k];
+
+        if (oe.messages[g->message].deadline_beat + (uint64_t)oe.windows[SPTR_OE_WIN_CTL] < cycle &&
+            SEQ_LT(end, g->seq + (uint32_t)g->length))
+            end = g->seq + (uint32_t)g->length;
+    }
+    return end;
+}
+
+/* A walk's resend handed over from cycle handover, launched at launch. A fast retransmission
+   owed while the walk was pending or under way joins it, and a resend of the walk handed over
+   after the fast retransmission surely took effect serves it. When the walk ends with a resend
+   that may have been handed over before then, the fast retransmission may be owed apart and may
+   still come, but it is not demanded. */
+static void fast_joined(session_t *s, uint64_t handover, uint64_t launch, int ends)
+{
+    uint64_t effect;
+
+    if (s->fast_allowed == 0 || s->fast_at == NEVER)
+        return;
+    effect = s->fast_at + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
+    if (handover > effect) {
+        s->fast_allowed = 0;
+        s->fast_due = NEVER;
+        s->fast_at = NEVER;
+    } else if (ends && launch > s->fast_at + 3) {
+        s->fast_due = NEVER;
+    }
+}
+
 /* Which cause sends a data segment again: the next segment of a walk, the oldest
    unacknowledged one on an expiry, or on the third duplicate ACK */
 static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, uint64_t launch,
                              uint64_t end)
 {
     int first, last, latest, k, oldest = 0, was;
-    uint64_t handover = handover_earliest(launch);
+    uint64_t handover = handover_earliest(launch), lo;
+    uint64_t handed = resend_handover(launch, length);
 
     /* Karn's rule drops the measurement at the frame's last beat; an ACK that arrived before
        then but is judged only now still gives its sample */
@@ -1899,6 +1958,8 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         s->walk_next = seq + (uint32_t)length;
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        s->walk_sure = s->walk_next;
+        fast_joined(s, handed, launch, !s->walk);
         return;
     }
 
@@ -1922,6 +1983,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
             s->walk_known = 0;
         s->walk_next = seq + (uint32_t)length;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        fast_joined(s, handed, launch, !s->walk);
         return;
     }
     if (!oldest && !pending_for(index) && seq == s->fast_end && s->fast_launch) {
@@ -1933,6 +1995,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
             s->walk_next = seq + (uint32_t)length;
             s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
             s->walk = SEQ_LT(s->walk_next, s->walk_end);
+            s->walk_sure = s->walk_next;
         }
         s->fast_launch = 0;
         return;
@@ -1943,6 +2006,7 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         s->walk_next = seq + (uint32_t)length;
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        s->walk_sure = s->walk_next;
         s->rtx_end = s->walk_next;
         s->retries_hi++;
         s->rto_hi = s->rto_hi * 2 > oe.rto_max ? oe.rto_max : s->rto_hi * 2;
@@ -1953,11 +2017,24 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
                  seq, s->now.snd_una, s->walk ? s->walk_next : s->now.snd_una);
         return;
     }
+    /* A fast retransmission owed while a walk is under way with an unacknowledged segment left
+       below its limit is served by that walk, which goes on in order, so the oldest segment
+       does not come again. Every frame before this one on m_mac has been judged, so the walk's
+       next segment is still to be handed over. */
+    if (s->fast_allowed > 0 && s->fast_at != NEVER && s->walk && SEQ_LT(seq, s->walk_next) &&
+        SEQ_LT(s->walk_next, s->walk_sure) && SEQ_LT(s->now.snd_una, s->walk_sure) &&
+        handed > s->fast_at) {
+        oe_error("session %d: retransmission at %u launched at %llu out of order: the walk under way "
+                 "at %u serves the fast retransmission owed from the third duplicate ACK at %llu",
+                 index, seq, (unsigned long long)launch, s->walk_next, (unsigned long long)s->fast_at);
+        return;
+    }
     /* A fast retransmission owed before an ACK advanced snd_una is still sent when its
        hand-over came before that ACK counted, 9 cycles after the ACK's last beat */
     if (s->fast_allowed > 0 && s->fast_grace && handover > s->fast_grace) {
         s->fast_allowed = 0;
         s->fast_grace = 0;
+        s->fast_at = NEVER;
     }
     /* A fast retransmission owed while the timer may just have expired: the frame may be
        either, so it is taken as the fast one with the expiry counted at most. A walk that
@@ -1968,6 +2045,8 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
         if (s->fast_expiry)
             expiry_at_most(s, expiry_hi(s), launch);
         s->fast_allowed--;
+        if (s->fast_allowed == 0)
+            s->fast_at = NEVER;
         s->fast_due = NEVER;
         s->fast_end = seq + (uint32_t)length;
         s->fast_launch = launch;
@@ -1983,12 +2062,15 @@ static void retransmit_cause(int index, session_t *s, uint32_t seq, int length, 
     was = s->timer;
     s->timer = TM_DATA;
     s->resend_stopped = was != TM_DATA;
+    lo = s->owed ? s->owed_lo : expiry_lo(s);
     if (expiry(index, s, launch, "retransmission", 0)) {
         s->walk_next = seq + (uint32_t)length;
         s->walk_end = s->snd_nxt - (uint32_t)s->fin_sent;
         s->walk = SEQ_LT(s->walk_next, s->walk_end);
+        s->walk_sure = committed_before(s, lo, s->walk_next);
         s->walk_known = 1;
         s->owed_walk = 0;
+        fast_joined(s, handed, launch, !s->walk);
     }
     if (was != TM_DATA)
         s->timer = was;
@@ -2414,6 +2496,8 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
         if (length == 0 && !fin && SEQ_LT(now->snd_una, s->snd_nxt - (uint32_t)s->fin_sent) &&
             ++s->dup_acks == 3) {
             s->dup_acks = 0;
+            if (s->fast_allowed == 0 || s->fast_at == NEVER)
+                s->fast_at = cycle;
             s->fast_allowed++;
             s->fast_grace = 0;
             if (s->fast_due == NEVER)

@@ -131,6 +131,9 @@ enum {
     SPTR_OE_IMP_KINDS = 5
 };
 void sptr_oe_v_drop_next(int session, int to_engine, int count);
+/* The next frames to the venue of a session are kept, in order, until released */
+void sptr_oe_v_keep_next(int session, int count);
+void sptr_oe_v_release(int session, uint64_t cycle);
 void sptr_oe_v_set_silent(int session, int on);             /* takes nothing, sends nothing */
 void sptr_oe_v_set_probe_answer(int session, int on);       /* on by default */
 void sptr_oe_v_send_rst(int session, int offset, int with_ack, uint64_t cycle);

@@ -32,6 +32,8 @@ import "DPI-C" function void sptr_oe_v_set_impair(input int session, input int t
                                                   input int kind, input int percent);
 import "DPI-C" function void sptr_oe_v_drop_next(input int session, input int to_engine,
                                                 input int count);
+import "DPI-C" function void sptr_oe_v_keep_next(input int session, input int count);
+import "DPI-C" function void sptr_oe_v_release(input int session, input longint unsigned cycle);
 import "DPI-C" function void sptr_oe_v_set_silent(input int session, input int on);
 import "DPI-C" function void sptr_oe_v_set_probe_answer(input int session, input int on);
 import "DPI-C" function void sptr_oe_v_send_rst(input int session, input int offset,

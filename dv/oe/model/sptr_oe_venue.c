@@ -105,6 +105,10 @@ static int ready_head;
 static int ready_count;
 static net_frame_t held[2][OE_MAX_SESSIONS];
 static int held_valid[2][OE_MAX_SESSIONS];
+static net_frame_t *kept[OE_MAX_SESSIONS];      /* to the venue, until released */
+static int kept_capacity[OE_MAX_SESSIONS];
+static int kept_count[OE_MAX_SESSIONS];
+static int keep_next[OE_MAX_SESSIONS];
 static uint32_t net_seed;
 
 #define HOLD_CYCLES 400
@@ -138,6 +142,11 @@ void venue_reset(int sessions, uint32_t seed)
     ready = NULL;
     ready_capacity = ready_head = ready_count = 0;
     memset(held_valid, 0, sizeof(held_valid));
+    for (s = 0; s < OE_MAX_SESSIONS; s++) {
+        free(kept[s]);
+        kept[s] = NULL;
+        kept_capacity[s] = kept_count[s] = keep_next[s] = 0;
+    }
     /* The impairments draw from their own generator, so setting them leaves the venues' data
        and segment sizes as they were for the seed */
     net_seed = (seed ^ 0x9E3779B9u) | 1;
@@ -205,6 +214,28 @@ void sptr_oe_v_drop_next(int session, int to_engine, int count)
 {
     if (venue_at(session))
         venues[session].drop_next[to_engine ? 1 : 0] = count < 0 ? 0 : count;
+}
+
+void sptr_oe_v_keep_next(int session, int count)
+{
+    if (venue_at(session))
+        keep_next[session] = count < 0 ? 0 : count;
+}
+
+static void deliver(const net_frame_t *f);
+static uint64_t to_venue_cycle;
+
+void sptr_oe_v_release(int session, uint64_t cycle)
+{
+    int i;
+
+    if (!venue_at(session))
+        return;
+    keep_next[session] = 0;
+    to_venue_cycle = cycle;
+    for (i = 0; i < kept_count[session]; i++)
+        deliver(&kept[session][i]);
+    kept_count[session] = 0;
 }
 
 void sptr_oe_v_set_silent(int session, int on)
@@ -1078,6 +1109,12 @@ static void impair(int direction, net_frame_t *f, void (*emit)(const net_frame_t
         v->counts[SPTR_OE_VC_LOST]++;
         return;
     }
+    if (!direction && keep_next[f->session] > 0) {
+        keep_next[f->session]--;
+        GROW(kept[f->session], kept_capacity[f->session], kept_count[f->session] + 1);
+        kept[f->session][kept_count[f->session]++] = *f;
+        return;
+    }
     if (chance(rate[SPTR_OE_IMP_LOSS])) {
         v->counts[SPTR_OE_VC_LOST]++;
         return;
@@ -1133,8 +1170,6 @@ int venue_ready(uint64_t cycle, uint8_t *frame, int *session, int *error)
     memcpy(frame, ready[ready_head].data, (size_t)ready[ready_head].length);
     return ready[ready_head++].length;
 }
-
-static uint64_t to_venue_cycle;
 
 static void deliver(const net_frame_t *f)
 {
