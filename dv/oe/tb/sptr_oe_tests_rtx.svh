@@ -1195,12 +1195,524 @@ task automatic t_fast_after_expiry();
   sess_finish("fast_after_expiry");
 endtask
 
+// A FAST RETRANSMISSION AND AN EXPIRY SERVED BY ONE WALK
+
+localparam JOINED_SEGMENTS = 5;            // session 0's lost segments in the walk rounds
+localparam JOINED_BYTES = 300;             // wire time 58 cycles, above SPEC_DELAY + 1
+localparam JOINED_OLD = 3;                 // session 0's segments in flight at its expiry
+localparam JOINED_OLD_BYTES = 100;
+localparam JOINED_LOST = 1000;             // frames to the venue lost in a walk round, at most
+localparam JOINED_WAIT = 4000;             // cycles a walk is waited for after its expiry
+
+localparam JOINED_UNDER_WAY = 0;           // third duplicate ACK while the walk has segments left
+localparam JOINED_AFTER = 1;               // control: third duplicate ACK after the walk ended
+localparam JOINED_EXPIRY = 2;              // expiry while the fast retransmission waits
+localparam JOINED_NONE = 3;                // control: the same expiry with no duplicate ACK
+localparam JOINED_KINDS = 4;
+
+string  joined_kind_names[JOINED_KINDS] = '{"under way", "after the walk", "expiry", "no fast"};
+string  joined_cover_names[JOINED_KINDS] = '{"under_way", "after_walk", "expiry", "no_fast"};
+int     joined_rounds[JOINED_KINDS];       // rounds that aimed at the kind
+int     joined_reached[JOINED_KINDS];      // rounds that the ports show in the kind's case
+int     joined_in_bound[JOINED_KINDS];     // of them, rounds whose resend after t3 met the bound
+int     joined_failed[JOINED_KINDS];
+longint joined_least[JOINED_KINDS];        // first resend after t3, minus t3
+longint joined_most[JOINED_KINDS];
+longint joined_slack[JOINED_KINDS];        // least of the bound minus that resend's first beat
+string  joined_missed[JOINED_KINDS];       // why rounds were not counted, first few
+
+task automatic joined_fail(int kind, string what);
+  joined_failed[kind]++;
+  if (joined_failed[kind] <= PENDING_REPORTED) tb_fail(what);
+  else n_err++;
+endtask
+
+function automatic string joined_segment(oe_msg list[$], int unsigned seq);
+  foreach (list[i]) if (list[i].frame_seq == seq) return $sformatf("segment %0d at %h", i, seq);
+  return $sformatf("the segment at %h", seq);
+endfunction
+
+// Three window updates of the venue of session 0, each a duplicate ACK of ack; returns the
+// last beat of the third, or -1
+task automatic joined_duplicates(int unsigned ack, string what, int kind, output longint t3);
+  int rmark, built, seen;
+  bit bad;
+  longint limit;
+  rmark = rx_segs.size();
+  for (int i = 0; i < 3; i++) begin
+    @(negedge clk);
+    built = sptr_oe_v_count(0, VC_SEGMENTS_OUT);
+    sptr_oe_v_set_rcv_window(0, venue_window[0], cyc);
+    while (rst_n && sptr_oe_v_count(0, VC_SEGMENTS_OUT) == built) @(negedge clk);
+  end
+  limit = cyc + 200;
+  t3 = -1;
+  seen = 0;
+  bad = 0;
+  while (rst_n && t3 < 0 && cyc < limit) begin
+    seen = 0;
+    for (int i = rmark; i < rx_segs.size(); i++)
+      if (rx_segs[i].session == 0) begin
+        seen++;
+        if (rx_segs[i].ack != ack || rx_segs[i].length != 0) bad = 1;
+        if (seen == 3) t3 = rx_segs[i].last;
+      end
+    if (t3 < 0) @(posedge clk);
+  end
+  if (t3 < 0 || bad) begin
+    joined_fail(kind, $sformatf("%s: the venue sent %0d frames, not three duplicate ACKs of %h", what,
+                                seen, ack));
+    t3 = -1;
+  end
+endtask
+
+// Data resends of session 0 offered from cycle from and before cycle upto, as log indices
+function automatic void joined_resends(longint from, longint upto, ref int list[$]);
+  int all[$];
+  pending_resends(0, from, -1, all);
+  list.delete();
+  foreach (all[i]) if (flog_offer[all[i]] < upto) list.push_back(all[i]);
+endfunction
+
+// The first resend offered after t3, as a log index, or -1
+function automatic int joined_after(int list[$], longint t3);
+  foreach (list[i]) if (flog_offer[list[i]] > t3) return list[i];
+  return -1;
+endfunction
+
+// Launch order bounds a resend owed from cycle free: it waits for the frame on the wire, for at
+// most 8 frames of higher classes and one handed over before its wait began, and for the turns
+// of other sessions' retransmissions. launch_bound allows 32 cycles after each such frame, a
+// figure of the tests' own, because the ports do not show the scheduler's choice.
+task automatic joined_bound(int kind, bit reached, int j, longint t3, longint free, string what,
+                            output string result);
+  longint bound;
+  if (j < 0) begin
+    bound = launch_bound(0, free, cyc);
+    joined_fail(kind, $sformatf("%s: nothing of session 0 resent after the third duplicate ACK at %0d; expected a resend with its first beat by %0d",
+                                what, t3, bound));
+    result = "no resend after t3";
+    return;
+  end
+  bound = launch_bound(0, free, flog_offer[j]);
+  if (flog_offer[j] > bound)
+    joined_fail(kind, $sformatf("%s: first resend of session 0 after the third duplicate ACK at %0d offered at %0d; expected by %0d",
+                                what, t3, flog_offer[j], bound));
+  else if (reached) begin
+    joined_in_bound[kind]++;
+    if (flog_offer[j] - t3 < joined_least[kind]) joined_least[kind] = flog_offer[j] - t3;
+    if (flog_offer[j] - t3 > joined_most[kind]) joined_most[kind] = flog_offer[j] - t3;
+    if (bound - flog_offer[j] < joined_slack[kind]) joined_slack[kind] = bound - flog_offer[j];
+  end
+  result = $sformatf("first resend after t3 at %0d, t3 + %0d, bound %0d", flog_offer[j],
+                     flog_offer[j] - t3, bound);
+endtask
+
+task automatic joined_note(int kind, bit reached, string why);
+  if (reached) begin
+    joined_reached[kind]++;
+    cover_hit({"c_fast_joined_", joined_cover_names[kind]});
+  end else if (joined_missed[kind].len() < 400)
+    joined_missed[kind] = {joined_missed[kind], $sformatf(" [round %0d: %s]", joined_rounds[kind] - 1, why)};
+endtask
+
+// One walk round on session 0, alone on the wire. Its segments and every resend are lost, so
+// that its expiry's walk resends them all, and three window updates of the venue, duplicate
+// ACKs, are sent offset cycles after the first beat of the walk's resend of segment place.
+// * under way: the walk hands its last segment over after t3 + 8, the latest cycle at which
+//   the third duplicate ACK takes effect. The walk serves the fast retransmission: each
+//   segment resent once, in order, and nothing more.
+// * after the walk: the walk handed its last segment over by t3, so the fast retransmission
+//   is owed on its own and resends the oldest segment once more.
+// Between the two either outcome is allowed. A resend after t3 is due in every round.
+task automatic joined_walk_round(int kind, int place, int offset);
+  oe_msg seg[$];
+  int list[$], j, extra;
+  longint alo, ahi, found, limit, t3, next_lo, last_hand;
+  bit reached, under_way, after;
+  string what, why, result;
+
+  what = $sformatf("fast_meets_walk %s round %0d, duplicate ACKs %0d cycles after the resend of segment %0d",
+                   joined_kind_names[kind], joined_rounds[kind], offset, place);
+  joined_rounds[kind]++;
+
+  // segments in flight, all lost
+  sptr_oe_v_set_ack_delay(0, PENDING_HOLD);
+  sptr_oe_v_drop_next(0, 0, JOINED_LOST);
+  repeat (JOINED_SEGMENTS) seg.push_back(race_msg(0, JOINED_BYTES));
+  wait_records();
+  foreach (seg[i])
+    if (seg[i].outcome != OE_OUT_SENT) begin
+      tb_fail($sformatf("%s: segment %0d %s", what, i, outcome_name(seg[i].outcome)));
+      joined_walk_end(what);
+      return;
+    end
+  alo = pending_expiry_lo(seg[0].frame_t);
+  ahi = pending_expiry_hi(seg[0].frame_t);
+
+  // the walk's resend of segment place, seen from the beats that carry its ports and sequence
+  // number
+  found = -1;
+  limit = ahi + JOINED_WAIT;
+  while (rst_n && found < 0 && cyc < limit) begin
+    @(negedge clk);
+    if (mtx_in_frame && mtx_first_offer >= alo && mtx_bytes.size() >= 42 &&
+        session_of_ports({mtx_bytes[34], mtx_bytes[35]}, {mtx_bytes[36], mtx_bytes[37]}) == 0 &&
+        {mtx_bytes[38], mtx_bytes[39], mtx_bytes[40], mtx_bytes[41]} == seg[place].frame_seq)
+      found = mtx_first_offer;
+  end
+  if (found < 0) begin
+    joined_fail(kind, $sformatf("%s: segment %0d not resent by cycle %0d, the expiry was due by %0d",
+                                what, place, cyc, ahi));
+    joined_walk_end(what);
+    return;
+  end
+  while (rst_n && cyc < found + offset) @(posedge clk);
+  joined_duplicates(seg[0].frame_seq, what, kind, t3);
+  if (t3 < 0) begin
+    joined_walk_end(what);
+    return;
+  end
+
+  // every resend until the timer that the expiry restarted could expire again
+  next_lo = alo + PENDING_RTO;
+  while (rst_n && (cyc < next_lo || mtx_in_frame)) @(posedge clk);
+  pending_index();
+  joined_resends(alo, next_lo, list);
+
+  // the walk: each segment once and in order
+  for (int i = 0; i < JOINED_SEGMENTS; i++)
+    if (i >= list.size())
+      joined_fail(kind, $sformatf("%s: the walk resent %0d segments by cycle %0d; segment %0d at %h not resent",
+                                  what, list.size(), next_lo, i, seg[i].frame_seq));
+    else if (pending_seg_of[flog_offer[list[i]]].seq != seg[i].frame_seq)
+      joined_fail(kind, $sformatf("%s: resend %0d of the walk at %0d is %s; expected segment %0d at %h (the walk goes on in order and resends each segment once)",
+                                  what, i, flog_offer[list[i]],
+                                  joined_segment(seg, pending_seg_of[flog_offer[list[i]]].seq), i,
+                                  seg[i].frame_seq));
+
+  // what the ports show of the walk at the third duplicate ACK
+  last_hand = -1;
+  if (list.size() >= JOINED_SEGMENTS) last_hand = pending_early(list[JOINED_SEGMENTS-1]);
+  under_way = last_hand > t3 + 8;
+  after = last_hand >= 0 && last_hand <= t3;
+  extra = list.size() - JOINED_SEGMENTS;
+  if (under_way && extra > 0)
+    joined_fail(kind, $sformatf("%s: the walk handed its last segment over from %0d, after the third duplicate ACK took effect by %0d, and %0d more resends followed, the first %s at %0d; expected none",
+                                what, last_hand, t3 + 8, extra,
+                                joined_segment(seg, pending_seg_of[flog_offer[list[JOINED_SEGMENTS]]].seq),
+                                flog_offer[list[JOINED_SEGMENTS]]));
+  if (!under_way && last_hand >= 0) begin
+    if (extra > 1 || (after && extra != 1))
+      joined_fail(kind, $sformatf("%s: the walk handed its last segment over at %0d, the third duplicate ACK came at %0d, and %0d resends followed; expected %s",
+                                  what, last_hand, t3, extra, after ? "one" : "at most one"));
+    else if (extra == 1 && (pending_seg_of[flog_offer[list[JOINED_SEGMENTS]]].seq != seg[0].frame_seq ||
+                            flog_offer[list[JOINED_SEGMENTS]] <= t3))
+      joined_fail(kind, $sformatf("%s: resend after the walk at %0d is %s; expected segment 0 at %h after the third duplicate ACK at %0d",
+                                  what, flog_offer[list[JOINED_SEGMENTS]],
+                                  joined_segment(seg, pending_seg_of[flog_offer[list[JOINED_SEGMENTS]]].seq),
+                                  seg[0].frame_seq, t3));
+  end
+
+  // a resend after t3, by the bound
+  reached = kind == JOINED_UNDER_WAY ? under_way : after;
+  j = joined_after(list, t3);
+  joined_bound(kind, reached, j, t3, t3 + 8, what, result);
+  why = last_hand < 0 ? "the walk did not end" :
+        $sformatf("the walk handed its last segment over at %0d, t3 at %0d", last_hand, t3);
+  joined_note(kind, reached, why);
+  $display("%s: segments from %0d, expiry %0d to %0d, resend of segment %0d at %0d, third duplicate ACK at %0d; %s; %0d resends; %s",
+           what, seg[0].frame_t, alo, ahi, place, found, t3, reached ? "case shown" : {"case not shown, ", why},
+           list.size(), result);
+  joined_walk_end(what);
+endtask
+
+// End of a walk round: the next walk delivers everything, which the venue then acknowledges
+task automatic joined_walk_end(string what);
+  longint limit;
+  sptr_oe_v_drop_next(0, 0, 0);
+  wait_records();
+  limit = cyc + 2 * PENDING_RTO + 4000;
+  while (rst_n && cyc < limit && sptr_oe_v_rx_length(0) != sent_bytes(0)) @(posedge clk);
+  pending_settle(0, what);
+  while (rst_n && (mtx_in_frame || m_mac_tvalid || rxd_n != 0)) @(posedge clk);
+  repeat (64) @(posedge clk);
+endtask
+
+// One expiry round, on the walkers of fast_after_expiry. Session 0 has three segments in flight,
+// which the venue keeps unread, and they are sent behind position walker segments so that its
+// expiry falls along the walkers' due walks. In an expiry round three window updates of the
+// venue, duplicate ACKs, make the last beat of the third land lead cycles before session 0's
+// earliest expiry, so that its fast retransmission waits behind the walkers' turns. At the
+// latest expiry the venue reads the three segments and acknowledges them, and a new segment of
+// session 0, lost, follows at once.
+// * expiry: when the ports show that session 0's walk had no turn before the ACK counted and the
+//   new segment's commit was processed, the walk finds every segment below the expiry's
+//   snd_nxt acknowledged and must resend the new segment, once.
+// * no fast: the same without the duplicate ACKs. The walk may resend nothing, and the new
+//   segment, above the expiry's snd_nxt, must not be resent before its own timer could expire.
+task automatic joined_expiry_round(int kind, int position, int lead);
+  oe_msg old[$], walked[$], fresh;
+  oe_seg ack;
+  int list[$], j, walker, possible, last_old;
+  int unsigned old_end;
+  longint alo, ahi, lo_min, hi_max, xlo[int], xhi[int], t3, t_a, gate, next_lo, limit, start, free;
+  bit reached, bad;
+  string what, why, result;
+
+  what = $sformatf("fast_meets_walk %s round %0d, session 0 behind %0d walker segments%s",
+                   joined_kind_names[kind], joined_rounds[kind], position,
+                   kind == JOINED_EXPIRY ? $sformatf(", third duplicate ACK %0d cycles before the expiry", lead) : "");
+  joined_rounds[kind]++;
+  pending_fill_done = 1;
+
+  // segments in flight: the walkers' lost, session 0's kept from its venue
+  sptr_oe_v_set_ack_delay(0, PENDING_HOLD);
+  sptr_oe_v_keep_next(0, JOINED_OLD);
+  foreach (pending_walkers[i]) begin
+    sptr_oe_v_set_ack_delay(pending_walkers[i], PENDING_HOLD);
+    sptr_oe_v_drop_next(pending_walkers[i], 0, pending_segments);
+  end
+  for (int i = 0; i < pending_segments * pending_walkers.size(); i++) begin
+    if (i == position) repeat (JOINED_OLD) old.push_back(race_msg(0, JOINED_OLD_BYTES));
+    walked.push_back(race_msg(pending_walkers[i % pending_walkers.size()], PENDING_WALK_BYTES));
+  end
+  wait_records();
+  bad = 0;
+  foreach (old[i]) if (old[i].outcome != OE_OUT_SENT) bad = 1;
+  foreach (walked[i]) if (walked[i].outcome != OE_OUT_SENT) bad = 1;
+  if (sptr_oe_v_rx_length(0) != sent_bytes(0) - JOINED_OLD * JOINED_OLD_BYTES) bad = 1;
+  if (bad) begin
+    tb_fail($sformatf("%s: a segment was not SENT, or session 0's venue read one", what));
+    sptr_oe_v_release(0, cyc);
+    pending_end_round(what);
+    return;
+  end
+  old_end = old[JOINED_OLD-1].frame_seq + JOINED_OLD_BYTES;
+  start = old[0].frame_t;
+  alo = pending_expiry_lo(start);
+  ahi = pending_expiry_hi(start);
+  lo_min = longint'(1) << 60;
+  hi_max = 0;
+  foreach (walked[i])
+    if (!xlo.exists(walked[i].session)) begin
+      xlo[walked[i].session] = pending_expiry_lo(walked[i].frame_t);
+      xhi[walked[i].session] = pending_expiry_hi(walked[i].frame_t);
+      if (xlo[walked[i].session] < lo_min) lo_min = xlo[walked[i].session];
+      if (xhi[walked[i].session] > hi_max) hi_max = xhi[walked[i].session];
+    end
+  pending_fill_done = 0;
+  fork
+    pending_fill(lo_min - 8, (hi_max - lo_min + 8) / wire_cycles(54 + PENDING_FILL_BYTES) + 1 + PENDING_DUE + 2);
+  join_none
+
+  // the duplicate ACKs
+  t3 = -1;
+  if (kind == JOINED_EXPIRY) begin
+    while (rst_n && cyc < alo - lead - 24) @(posedge clk);
+    joined_duplicates(old[0].frame_seq, what, kind, t3);
+    if (t3 < 0) begin
+      sptr_oe_v_release(0, cyc);
+      pending_end_round(what);
+      return;
+    end
+  end
+
+  // at the latest expiry the venue reads the segments and acknowledges them, and the new
+  // segment follows
+  while (rst_n && cyc < ahi) @(posedge clk);
+  @(negedge clk);
+  sptr_oe_v_release(0, cyc);
+  j = rx_segs.size();
+  sptr_oe_v_set_rcv_window(0, venue_window[0], cyc);
+  venue_next_frame(0, j, 400, what, ack);
+  sptr_oe_v_drop_next(0, 0, 1);
+  pending_spec(0, PENDING_NEW_BYTES, fresh);
+  limit = cyc + 2000;
+  while (rst_n && !fresh.framed && cyc < limit) @(posedge clk);
+  if (ack == null || ack.ack != old_end || !fresh.framed) begin
+    tb_fail($sformatf("%s: no venue ACK of session 0's segments up to %h, or no frame of the new segment",
+                      what, old_end));
+    pending_end_round(what);
+    return;
+  end
+  t_a = ack.last;
+
+  // every resend until the new segment's own timer could expire
+  next_lo = (t_a > fresh.frame_t ? t_a : fresh.frame_t) + PENDING_RTO;
+  while (rst_n && (cyc < next_lo || mtx_in_frame)) @(posedge clk);
+  pending_end_round(what);
+  pending_index();
+  joined_resends(start, next_lo, list);
+
+  // each segment at most once and in order, and none whose ACK counted at its hand-over
+  last_old = -1;
+  foreach (list[i]) begin
+    oe_seg g;
+    int k;
+    g = pending_seg_of[flog_offer[list[i]]];
+    k = -1;
+    foreach (old[m]) if (old[m].frame_seq == g.seq) k = m;
+    if (g.seq == fresh.frame_seq) k = JOINED_OLD;
+    if (k <= last_old)
+      joined_fail(kind, $sformatf("%s: resend at %0d is %s, after %s; each segment at most once and in order",
+                                  what, flog_offer[list[i]], k < JOINED_OLD ? joined_segment(old, g.seq) : "the new segment",
+                                  last_old < 0 ? "nothing" : last_old < JOINED_OLD ? joined_segment(old, old[last_old].frame_seq) : "the new segment"));
+    if (k < JOINED_OLD && pending_early(list[i]) >= t_a + RACE_COUNTS)
+      joined_fail(kind, $sformatf("%s: %s resent at %0d, handed over from %0d; the venue's ACK at %0d counted from %0d",
+                                  what, joined_segment(old, g.seq), flog_offer[list[i]], pending_early(list[i]),
+                                  t_a, t_a + RACE_COUNTS));
+    if (k == JOINED_OLD && kind == JOINED_NONE)
+      joined_fail(kind, $sformatf("%s: the new segment at %h, above the expiry's snd_nxt %h, resent at %0d with no fast retransmission owed; its own timer expires from %0d",
+                                  what, fresh.frame_seq, old_end, flog_offer[list[i]], next_lo));
+    if (k > last_old) last_old = k;
+  end
+
+  // what the ports show: session 0's walk had no turn until the ACK counted and the new
+  // segment's commit was processed, because a walker was due throughout with its walk owed and
+  // session 0 was not due
+  free = (t_a + RACE_COUNTS > fresh.frame_t + 8) ? t_a + RACE_COUNTS : fresh.frame_t + 8;
+  gate = free;
+  reached = 0;
+  why = "";
+  walker = -1;
+  possible = 0;
+  if (kind == JOINED_EXPIRY && t3 + 8 >= alo)
+    why = $sformatf("the third duplicate ACK at %0d may have taken effect after the expiry from %0d", t3, alo);
+  else if (list.size() > 0 && pending_early(list[0]) <= gate)
+    why = $sformatf("session 0 resent at %0d", flog_offer[list[0]]);
+  else begin
+    possible = pending_possible(kind == JOINED_EXPIRY ? t3 + 1 : alo, gate);
+    if (possible >= PENDING_DUE)
+      why = $sformatf("session 0 may have counted %0d frames of higher classes", possible);
+    else begin
+      walker = pending_due_walker(xlo, xhi, kind == JOINED_EXPIRY ? t3 + 1 : alo, gate, gate);
+      if (walker < 0) why = "no walker was surely due and owed throughout";
+      else reached = 1;
+    end
+  end
+
+  // the resend the rule asks for
+  result = "";
+  if (kind == JOINED_EXPIRY) begin
+    // Where the ports do not show the walk waiting, it may have read past every segment before
+    // the new one was committed and ended with nothing to resend, so a resend is then judged
+    // only when there is one.
+    j = joined_after(list, t3);
+    if (t3 + 8 < alo && (reached || j >= 0)) begin
+      if ((j < 0 || pending_seg_of[flog_offer[j]].seq == fresh.frame_seq) && free > t3 + 8)
+        joined_bound(kind, reached, j, t3, free, what, result);
+      else joined_bound(kind, reached, j, t3, t3 + 8, what, result);
+    end else result = "no resend after t3";
+    if (reached && (list.size() != 1 || pending_seg_of[flog_offer[list[0]]].seq != fresh.frame_seq))
+      joined_fail(kind, $sformatf("%s: %0d resends of session 0 by %0d%s; the walk found every segment below the expiry's snd_nxt acknowledged and must resend the new segment at %h once",
+                                  what, list.size(), next_lo,
+                                  list.size() > 0 ? $sformatf(", the first %s at %0d",
+                                                              pending_seg_of[flog_offer[list[0]]].seq == fresh.frame_seq ? "the new segment" :
+                                                              joined_segment(old, pending_seg_of[flog_offer[list[0]]].seq),
+                                                              flog_offer[list[0]]) : "",
+                                  fresh.frame_seq));
+  end else begin
+    if (reached && list.size() != 0)
+      joined_fail(kind, $sformatf("%s: %0d resends of session 0 by %0d, the first at %0d; the walk found every segment acknowledged and no fast retransmission was owed",
+                                  what, list.size(), next_lo, flog_offer[list[0]]));
+    if (reached && list.size() == 0) joined_in_bound[kind]++;
+    result = "";
+  end
+  joined_note(kind, reached, why);
+  $display("%s: segments of session 0 from %0d, its expiry %0d to %0d, %svenue ACK at %0d, new segment %h with T %0d; %s; %0d resends%s",
+           what, start, alo, ahi, t3 >= 0 ? $sformatf("third duplicate ACK at %0d, ", t3) : "", t_a,
+           fresh.frame_seq, fresh.frame_t,
+           reached ? $sformatf("walk waiting, walker %0d due, session 0 counted at most %0d", walker, possible)
+                   : {"case not shown, ", why},
+           list.size(), result == "" ? "" : {"; ", result});
+endtask
+
+task automatic t_fast_meets_walk();
+  int total, step;
+  sptr_oe_set_window(WIN_TIMER_LATE, 200);
+  tm_rto_init = PENDING_RTO;
+  tm_rto_min = PENDING_RTO;
+  tm_rto_max = PENDING_RTO;
+  tm_retry_max = 15;
+  tm_time_wait = 50;
+  reg_wr(OE_REG_PRESCALE, 0);
+  reg_wr(OE_REG_RTO_INIT, PENDING_RTO);
+  reg_wr(OE_REG_RTO_MIN, PENDING_RTO);
+  reg_wr(OE_REG_RTO_MAX, PENDING_RTO);
+  reg_wr(OE_REG_RETRY_MAX, 15);
+  reg_wr(OE_REG_TIME_WAIT, 50);
+  reg_wr(OE_REG_ACK_DELAY, 2000);
+  open_sessions(SESSIONS);
+  ev_drain("after the open");
+  pending_walkers.delete();
+  if (SESSIONS >= 8) begin
+    pending_walkers = '{1, 4, 5};
+    pending_segments = 6;
+  end else begin
+    pending_walkers = '{1};
+    pending_segments = 12;
+  end
+  foreach (joined_rounds[k]) begin
+    joined_rounds[k] = 0;
+    joined_reached[k] = 0;
+    joined_in_bound[k] = 0;
+    joined_failed[k] = 0;
+    joined_least[k] = longint'(1) << 60;
+    joined_most[k] = 0;
+    joined_slack[k] = longint'(1) << 60;
+    joined_missed[k] = "";
+  end
+  pending_watch = null;
+  flog_run = 1;
+  fork
+    frame_log_monitor();
+  join_none
+
+  // the third duplicate ACK along the walk, then after it
+  for (int place = 0; place < JOINED_SEGMENTS - 1 && rst_n; place++)
+    for (int offset = 0; offset <= 40 && rst_n; offset += 20) joined_walk_round(JOINED_UNDER_WAY, place, offset);
+  for (int offset = 80; offset <= 160 && rst_n; offset += 40)
+    joined_walk_round(JOINED_AFTER, JOINED_SEGMENTS - 1, offset);
+
+  // the expiry along the walkers' due walks, with and without the fast retransmission owed
+  total = pending_segments * pending_walkers.size();
+  step = (total * 2 / 3 - total / 3) / 5;
+  if (step < 1) step = 1;
+  for (int p = total / 3; p <= total * 2 / 3 + 1 && rst_n; p += step)
+    for (int lead = 40; lead <= 200 && rst_n; lead += 160) joined_expiry_round(JOINED_EXPIRY, p, lead);
+  for (int p = total / 3; p <= total * 2 / 3 + 1 && rst_n; p += 2 * step) joined_expiry_round(JOINED_NONE, p, 0);
+  flog_run = 0;
+
+  foreach (joined_kind_names[k]) begin
+    if (k == JOINED_NONE)
+      $display("fast_meets_walk %s: %0d rounds, %0d shown in their case, %0d of them resent nothing, %0d failed checks",
+               joined_kind_names[k], joined_rounds[k], joined_reached[k], joined_in_bound[k], joined_failed[k]);
+    else
+      $display("fast_meets_walk %s: %0d rounds, %0d shown in their case, %0d of them resent within the bound, %0d failed checks; first resend %0d to %0d cycles after the third duplicate ACK, at least %0d cycles inside the bound",
+               joined_kind_names[k], joined_rounds[k], joined_reached[k], joined_in_bound[k], joined_failed[k],
+               joined_in_bound[k] > 0 ? joined_least[k] : -1, joined_in_bound[k] > 0 ? joined_most[k] : -1,
+               joined_in_bound[k] > 0 ? joined_slack[k] : -1);
+    if (joined_missed[k] != "") $display("fast_meets_walk %s: rounds not counted:%s", joined_kind_names[k], joined_missed[k]);
+  end
+  foreach (joined_kind_names[k])
+    if (joined_reached[k] == 0)
+      tb_fail($sformatf("fast_meets_walk: no %s round reached its case", joined_kind_names[k]));
+  foreach (joined_failed[k])
+    if (joined_failed[k] > PENDING_REPORTED)
+      tb_fail($sformatf("fast_meets_walk: %0d failed checks in %s rounds, the first %0d reported",
+                        joined_failed[k], joined_kind_names[k], PENDING_REPORTED));
+  for (int s = 0; s < SESSIONS; s++) sptr_oe_v_set_ack_delay(s, 0);
+  sess_finish("fast_meets_walk");
+endtask
+
 task automatic run_rtx(input string name, output bit found);
   found = 1;
   case (name)
     "rtx_ack_race": t_rtx_ack_race();
     "rtx_carries_ack": t_rtx_carries_ack();
     "fast_after_expiry": t_fast_after_expiry();
+    "fast_meets_walk": t_fast_meets_walk();
     default: found = 0;
   endcase
 endtask
