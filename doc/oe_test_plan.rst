@@ -842,6 +842,48 @@ builds.
        delay from ``t3``. Fails unless every kind of round reached its case. Run at 4 sessions
        and at full size.
      -
+   * - fast_meets_walk
+     - Timers in one-cycle ticks, ``RTO`` 2,400, on the walkers and fillers of
+       fast_after_expiry. ``t3`` is the last beat of the third duplicate ACK, each a window
+       update of the venue. Four kinds of round:
+
+       * under way: session 0 sends five 300-byte segments, and they and every resend are
+         lost, so its expiry walks all five. The duplicate ACKs start 0, 20 or 40 cycles after
+         the first beat of the walk's resend of segment 0, 1, 2 or 3. A 300-byte resend (wire
+         time 58 cycles) cannot end on the wire within ``SPEC_DELAY`` + 1 cycles of an early
+         hand-over, so it is handed over 3 cycles before its first beat. The ports show the
+         walk under way when it hands its last segment over after ``t3 + 8``, and then
+         segments 0 to 4 must be resent once each, in order, and nothing more;
+       * after the walk: the same, the duplicate ACKs 80 to 160 cycles after the first beat of
+         the last resend. The ports show the walk ended when that resend was handed over by
+         ``t3``, and exactly one more resend, of segment 0, must follow ``t3``. Rounds whose
+         last hand-over falls from ``t3 + 1`` to ``t3 + 8`` may show either;
+       * expiry: session 0's three 100-byte segments are kept from its venue and sent behind
+         4 to 9 walker segments (6 to 13 at 16 sessions), so its expiry falls along the walkers'
+         due walks, and ``t3`` comes 40 or 200 cycles before its earliest expiry. At its latest
+         expiry the venue reads the segments and acknowledges them (last beat ``t_a``), and a
+         lost 60-byte speculative segment of session 0 follows at once. The ports show the
+         walk waiting when session 0 resent nothing by the later of ``t_a + 9`` and the new
+         segment's ``T + 8``, could have counted fewer than 8 frames of higher classes from
+         ``t3 + 1`` to then, and a walker was surely due from ``t3 + 1`` with its walk owed
+         past then. The walk then finds every segment below the expiry's ``snd_nxt``
+         acknowledged and must resend the new segment once and nothing else, counted up to
+         the earliest cycle at which the new segment's own timer could expire;
+       * no fast: the expiry rounds without the duplicate ACKs. Shown waiting in the same way
+         from the earliest expiry, the walk must resend nothing, and the new segment, above the
+         expiry's ``snd_nxt``, must not be resent before its own timer could expire.
+
+       In every round each segment is resent at most once and in order, and none whose ACK
+       counted at its hand-over (from 9 cycles after the ACK's last beat). The first resend
+       after ``t3`` must have its first beat by the bound of fast_after_expiry, counted from
+       ``t3 + 8`` or, for the new segment, from the later of ``t_a + 9`` and its ``T + 8``: the
+       frame on the wire, 8 frames of higher classes and one handed over before, and the
+       retransmissions of other sessions, each followed by 32 cycles. An expiry round not shown
+       waiting may have had its walk end before the new segment was committed, so its resend
+       is judged only when there is one. The log gives every round and, per kind, the rounds
+       shown in their case and the resend's delay from ``t3``. Fails unless every kind of
+       round reached its case. Run at 4 sessions and at full size.
+     -
 
 Session control unit testbench
 ------------------------------
@@ -1188,6 +1230,11 @@ No make target reads them yet, so a point that no test hits is seen only in the 
      - a fast retransmission owed while the ports show the session's walk waiting or parked, or
        while no walk is owed
      - fast_after_expiry
+   * - ``c_fast_joined_under_way``, ``c_fast_joined_after_walk``, ``c_fast_joined_expiry``,
+       ``c_fast_joined_no_fast``
+     - a third duplicate ACK while the ports show the walk with segments left or ended, an
+       expiry while the fast retransmission waits, and the same expiry with none owed
+     - fast_meets_walk
 
 Not covered
 -----------
@@ -1333,3 +1380,11 @@ Not covered
   duplicate ACKs, or while the fast retransmission is on the wire, is not, and neither is a
   walk that still has an unacknowledged segment below its limit when the duplicate ACKs
   arrive.
+* fast_meets_walk reads the ports by the same turn rule as fast_after_expiry, so in an engine
+  that read past acknowledged segments outside its turns an expiry round counted as waiting
+  could have had its walk end before the new segment was committed. The walk rounds lose
+  every segment, so no walk has acknowledged segments in its middle, and none has a FIN in
+  flight. In the expiry rounds the ports do not show when the walk read each old segment, so
+  whether one still unacknowledged at its read was resent is judged only by the walk rounds.
+  A third duplicate ACK during the expiry's window itself, from its earliest to its latest
+  cycle, is not swept. The 32 cycles after each frame in the bound are the test's own figure.
