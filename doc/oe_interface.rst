@@ -289,7 +289,8 @@ There are three exceptions to this order:
   under way, or a due turn has not yet decided the first segment it reads, the engine may hold
   back every frame but a due host frame, and never past the 8th cycle after the latest
   retransmission handed over or frame of a higher class that made a session due. A due turn
-  that follows the one before it with no such hand-over in between holds nothing back (the
+  that follows the one before it with no such hand-over in between holds nothing back, except
+  that a hand-over in the cycle before a turn starts serves the turn after it too (the
   Retransmission walker section of the microarchitecture gives the exact rule). While a due
   turn reads past segments that need no resending, it holds nothing back.
 
