@@ -398,3 +398,58 @@ specification carries each fix.
        its withdrawal, without the retransmission counter; its segment becomes freeable.
      - Test ``incarnation_on_wire`` (the resend variant); the framer checker's
        ``a_withdrawn_rtx_done`` and ``a_rtx_done_in_order``.
+
+Walker and session-control readings
+-----------------------------------
+
+Readings of the walker, the scheduler and session control against the specification, by
+reviewers who had no part in the code, found the faults below in the RTL as built, not in a
+plan. Each was mended in the RTL, and the specification states the rule where it was silent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 30 19
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - W1
+     - An expiry's walk waits for its turn or is parked; the venue acknowledges everything
+       below its limit, new data is sent and lost, and three duplicate ACKs owe a fast
+       retransmission. The walk keeps the expiry's limit, ends with nothing resent, and only
+       the next expiry recovers.
+     - high
+     - A fast retransmission met with an expiry's walk owes one more resend, the next
+       unacknowledged segment wherever it lies when nothing below the limit is left.
+     - Test ``fast_after_expiry``; the walker checker's ``a_kept_offers_oldest``.
+   * - W2
+     - A fast retransmission owed while an expiry's walk is under way restarts the walk from
+       the oldest segment, so segments already resent by that walk go out twice.
+     - medium
+     - The walk keeps its place and limit and owes one more resend.
+     - Test ``fast_meets_walk`` (rounds under way), ``rtx_ack_race`` seed 355; the walker
+       checker's ``a_place_forward``.
+   * - W3
+     - An expiry that comes while a fast retransmission is owed takes over its walk without
+       the debt, and with everything below the expiry's limit acknowledged resends nothing.
+     - medium
+     - The expiry's walk keeps the fast retransmission's debt.
+     - Test ``fast_meets_walk`` (expiry rounds).
+   * - W4
+     - The hold of a due retransmission turn runs through the 8th cycle after the go, one
+       cycle past the 8th after the hand-over that the specification counts from.
+     - low
+     - The walker counts 7 cycles from the go.
+     - The walker checker's ``a_due_wait_bounded`` and the scheduler checker's
+       ``a_rtx_due_wait_bounded``, which fail on the earlier walker in ``seq_wrap`` seed 316
+       and ``stress_random`` seeds 229 and 504.
+   * - W5
+     - A SYN-ACK for ``ISS + 1`` that arrives while transmit enable holds the SYN opens the
+       session with the ``snd_nxt`` of the previous incarnation, so its messages carry stale
+       sequence numbers; an RST with ACK closes it the same way.
+     - high
+     - In SYN_SENT the ACK number must also equal ``snd_nxt``.
+     - Test ``synack_early`` at the top and in the session-control unit testbench; the
+       session-control checker's ``a_opened_at_snd_nxt``.
