@@ -225,13 +225,13 @@ scheduler's), at the table sizes given above.
 | speculative launch | first MAC beat exactly `SPEC_DELAY` after the first message beat, spread 0, with other frames queued around it | exact with spread 0 for 200 messages at each of `SPEC_DELAY` 24, 40 and 100, beside 2,483, 2,141 and 2,062 control frames | `make test` (test `spec_launch`) |
 | frames free to leave | back to back, the MAC never waiting on the engine | 0 waits at 1,000 frame boundaries (`b2b`) and at 4,452 (`rx_throughput`) | `make test` (tests `b2b`, `rx_throughput`) |
 | receive throughput | back-to-back minimum frames at one beat per cycle, no drop for at least 10,000 frames, transmit at the MAC's full rate | 18,362 frames back to back, every one delivered on `m_rx`, no retransmission, the transmit wire busy 69,624 of the 79,116 cycles | `make test` (test `rx_throughput`) |
-| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: all 112 runs pass, among them seven long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; the 46 runs of the session-control unit testbench pass | `make test` |
+| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: all 120 runs pass, among them seven long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; the 49 runs of the session-control unit testbench pass | `make test` |
 | ACK owed at once, wire idle | first beat at most 12 cycles after the owing segment's last beat | 12 cycles for every kind (ACK of a SYN-ACK, of an ACK beyond `snd_nxt`, duplicate ACK, old segment, challenge ACKs for an RST and a SYN, ACK of a FIN and of that FIN again) in 256 and 512 rounds, and for the venue's FIN in `close_ours` | `make test` (tests `ack_at_once`, `close_ours`) |
 | zero window with answered probes (review row E5) | the session stays up while probes are answered; only silence resets it | 11 answered probes over 10,086 cycles with `RETRY_MAX` 4, then 3 unanswered and the RST | `make test` (test `e5_zero_window`) |
-| engine model self-checks | no mismatch | 74,396 checks against an independent Python codec and engine, 0 mismatches; 26 planted engine bugs reported | `make test` |
+| engine model self-checks | no mismatch | 74,448 checks against an independent Python codec and engine, 0 mismatches; 28 planted engine bugs reported | `make test` |
 | protocol models | no error | message model 1,267,580 states (31 s) with the progress check; pipeline model 3,963,429 states (96 s), invariants only; both of the first step's protocol (retransmission and close are not modelled) | `make model` |
 | mutants of the engine | every one killed or resolved | 54 rows: 46 killed by their own tests, 7 by other tests, 1 waived with its reason | `make mutants` |
-| clock, engine at full size | 480 MHz (2,083 ps) | met with 34 ps to spare; 134,570 cells, 33,596 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 22 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
+| clock, engine at full size | 480 MHz (2,083 ps) | met with 17 ps to spare; 134,210 cells, 33,613 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 25 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
 
 ### CI
 
@@ -327,6 +327,10 @@ in the lists fails.
   parity; a host FIFO length word that fails parity drops its frame and every whole frame
   behind it uncounted. A bare FIN whose ACK equals `snd_una` counts as a duplicate ACK, which
   RFC 5681 does not count. There is no congestion window (the in-flight cap bounds a session).
+  A SYN-ACK that arrives before the SYN has been sent opens the session when `snd_nxt` still
+  holds `ISS + 1` from before the open (the same ISS reused after an incarnation that sent
+  only its SYN, or ISS 0xFFFFFFFF right after reset), and the SYN is then not sent; no test
+  places that case.
 - Weaknesses found by reasoning and not shown by a test: after a descriptor parity error the
   reclaimer corrects its word head only once the session holds no descriptor, so a reopen that
   sends and retransmits before then could resend from the wrong words; a double-bit error in a
@@ -346,7 +350,13 @@ in the lists fails.
   drop, and no receive-side length word is flipped. The walker's yield and due wait see a
   session's CLOSED one cycle late, which can add one cycle to a hold. The framer's copy of the
   sessions' CLOSED state in a go's own cycle matters only to a session closed and reopened
-  within two cycles, which no run produced.
+  within two cycles, which no run produced. In the walker, a fast retransmission met with an
+  expiry's walk owes one more resend, and the walk ends without it when it reaches the last
+  segment sent while a frame of the session is handed over but not yet at its `T`; a kept
+  request in the cycle stage C fails parity is abandoned with the walk; a take in the cycle a
+  kept request comes does not end the debt, so one segment more than the least may be resent;
+  and a take in the cycle after an expiry restarts a walk is of the withdrawn offer, which the
+  restarted walk then sends again.
 - Launch order as specified, which can hold frames back for long: a head short of its payload
   with only a few beats left lets no other frame go while the strategy engine stalls (the
   wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
