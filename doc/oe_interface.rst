@@ -471,15 +471,16 @@ MSS option, and moves to SYN_SENT with ``snd_una = ISS``; ``snd_nxt`` becomes ``
 the SYN frame has been sent, and SND_NXT reads its old value until then. A SYN-ACK whose ACK
 number is ``ISS + 1`` and equals ``snd_nxt`` moves the session to ESTABLISHED with
 ``rcv_nxt = seq + 1``, ``snd_una = ISS + 1``, the peer's window and MSS (536 when the option
-is absent), sends an ACK at once and raises the OPENED event. A SYN-ACK that arrives before
-the SYN has been sent is dropped, unless ``snd_nxt`` still holds ``ISS + 1`` from before the
-open, in which case it opens the session and a SYN not yet handed over is not sent. The SYN
-runs the retransmission timer from ``RTO_INIT``: each expiry sends the SYN again and doubles
-the timeout up to ``RTO_MAX``, and the expiry that brings the count of expiries to
-``RETRY_MAX`` sends nothing, returns the session to CLOSED and raises OPEN_FAILED (a
-``RETRY_MAX`` of 0 acts as 1). So ``RETRY_MAX`` SYNs are sent in all. A segment in SYN_SENT
-that is not such a SYN-ACK is dropped; an RST with the ACK flag whose ACK number is
-``ISS + 1`` and equals ``snd_nxt`` closes the session with OPEN_FAILED.
+is absent), sends an ACK at once and raises the OPENED event. A SYN-ACK judged before the SYN
+has been sent (its ACK is judged at ``t + 4``, see Where requests meet) is dropped, unless
+``snd_nxt`` still holds ``ISS + 1`` from before the open, in which case it opens the session
+and a SYN not yet handed over is not sent. The SYN runs the retransmission timer from
+``RTO_INIT``: each expiry sends the SYN again and doubles the timeout up to ``RTO_MAX``, and
+the expiry that brings the count of expiries to ``RETRY_MAX`` sends nothing, returns the
+session to CLOSED and raises OPEN_FAILED (a ``RETRY_MAX`` of 0 acts as 1). So ``RETRY_MAX``
+SYNs are sent in all. A segment in SYN_SENT that is not such a SYN-ACK is dropped; an RST with
+the ACK flag whose ACK number is ``ISS + 1`` and equals ``snd_nxt`` closes the session with
+OPEN_FAILED.
 
 Each open starts a new incarnation of the session. A message accepted before it and still
 queued resolves with CLOSED at launch, never on the new connection. An RST still owed from
@@ -577,8 +578,10 @@ owed. The walk goes on in order from where it stands (a walk that has not starte
 the oldest unacknowledged segment), resends the unacknowledged segments below the expiry's
 ``snd_nxt``, and resends at least one segment after the fast retransmission became owed: when
 it would otherwise end with nothing more resent, it resends the next unacknowledged segment,
-wherever it lies. An expiry with only the FIN in flight sends the FIN again and nothing else.
-The SYN-ACK leaves ``RTO`` as the SYN's expiries doubled it, until the first RTT sample.
+wherever it lies, or the oldest unacknowledged one when it has read past them all (nothing
+when every segment has been acknowledged). An expiry with only the FIN in flight sends the FIN
+again and nothing else. The SYN-ACK leaves ``RTO`` as the SYN's expiries doubled it, until the
+first RTT sample.
 
 When the peer's window is zero in ESTABLISHED or CLOSE_WAIT with nothing in flight, the
 timer runs for window probes: each expiry sends a probe, a zero-length segment at
