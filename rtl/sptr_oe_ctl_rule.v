@@ -206,7 +206,7 @@ module sptr_oe_ctl_rule #(
           seg_drop = 1'b1;
         end else if (old_state == OE_ST_SYN_SENT) begin
           // The framer's snd_nxt keeps the previous incarnation's value until the SYN's T, so an
-          // answer that comes before the SYN has left fails ack_at_nxt and is dropped.
+          // answer judged before then fails ack_at_nxt and is dropped.
           if (p2_syn && p2_ackf && !p2_rst && ack_gap == 32'd1 && ack_at_nxt) begin
             new_rec[CR_ST_LSB+:OE_ST_W]   = OE_ST_ESTABLISHED;
             new_rec[CR_RCV_LSB+:32]       = p2_seq_next;
