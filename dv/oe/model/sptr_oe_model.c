@@ -155,6 +155,7 @@ typedef struct {
     uint64_t parity_from;   /* a parity error made then may reset the session from here */
     int rx_parity;          /* its next m_rx packet carries a parity error */
     int walk;               /* retransmission walk in progress */
+    int walk_fin;           /* a walk ended at the FIN, which it still sends again */
     uint32_t walk_next;
     uint32_t walk_end;
     uint32_t walk_sure;     /* segments below are surely within the walk's expiry's snd_nxt */
@@ -620,6 +621,7 @@ static void close_session(session_t *s)
     s->timer = TM_OFF;
     s->time_wait = 0;
     s->walk = 0;
+    s->walk_fin = 0;
     s->fast_allowed = 0;
     s->fast_due = NEVER;
     s->fast_at = NEVER;
@@ -836,6 +838,7 @@ static void timer_reset(session_t *s)
     s->retries_lo = s->retries_hi = 0;
     s->timer_lost = 0;
     s->walk = 0;
+    s->walk_fin = 0;
     s->dup_acks = 0;
     s->fast_allowed = 0;
     s->fast_due = NEVER;
@@ -2094,6 +2097,11 @@ static int retransmission(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pa
                 oe.messages[seg->message].rtx_hold = offered_last;
             retransmit_cause(index, s, hdr->seq, length, launch, oe.cycle);
             s->rtx_end = hdr->seq + (uint32_t)length;
+            /* A walk that read up to the FIN sends the FIN again after its last segment, and a
+               fast retransmission owed meanwhile may come between the two */
+            if (s->fin_sent && !s->walk && s->rtx_end == s->snd_nxt - 1 &&
+                !(s->fast_launch == launch && s->fast_end == s->rtx_end))
+                s->walk_fin = 1;
             return SPTR_OE_TX_RETRANSMIT;
         }
     }
@@ -2215,10 +2223,12 @@ static int session_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
         } else if (hdr->seq == s->snd_nxt - 1) {
             /* The FIN ends a walk, or is all a walk sends */
             s->timing = 0;
-            if (s->walk)
+            if (s->walk || s->walk_fin) {
                 s->walk = 0;
-            else
+                s->walk_fin = 0;
+            } else {
                 expiry(index, s, launch, "FIN again", 0);
+            }
         }
     } else if (flags == SPTR_OE_ACK) {
         int first, last, k, probe = 0, zero = 0;
@@ -2492,8 +2502,8 @@ static void segment_in(int index, const sptr_oe_hdr_t *hdr, const uint8_t *paylo
             }
         }
     } else if (hdr->ack == now->snd_una) {
-        /* A duplicate needs data in flight, not only the FIN */
-        if (length == 0 && !fin && SEQ_LT(now->snd_una, s->snd_nxt - (uint32_t)s->fin_sent) &&
+        /* A duplicate needs data in flight, not only the FIN. A bare FIN counts. */
+        if (length == 0 && SEQ_LT(now->snd_una, s->snd_nxt - (uint32_t)s->fin_sent) &&
             ++s->dup_acks == 3) {
             s->dup_acks = 0;
             if (s->fast_allowed == 0 || s->fast_at == NEVER)
