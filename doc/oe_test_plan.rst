@@ -871,7 +871,19 @@ builds.
          the earliest cycle at which the new segment's own timer could expire;
        * no fast: the expiry rounds without the duplicate ACKs. Shown waiting in the same way
          from the earliest expiry, the walk must resend nothing, and the new segment, above the
-         expiry's ``snd_nxt``, must not be resent before its own timer could expire.
+         expiry's ``snd_nxt``, must not be resent before its own timer could expire;
+       * last resend: walk rounds whose duplicate ACKs start 30 to 80 cycles (every other cycle)
+         after the first beat of the resend of segment 3, and walk rounds of three 100-byte
+         segments whose duplicate ACKs start 0 to 50 cycles (every cycle) after the resend of
+         segment 1. The ports show the case when the last resend was handed over by ``t3``
+         (3 cycles before its first beat at the latest) and ``t3`` came before its last beat.
+         Exactly one more resend, of segment 0, must follow ``t3``;
+       * before the FIN: the same two sweeps, with session 0 closed once its segments are
+         SENT, so that its FIN is lost with them and the walk resends it after the last
+         segment. The ports show the case when the last segment was handed over by ``t3`` and
+         the FIN's resend from ``t3 + 9`` at the earliest. Exactly one more resend, of segment
+         0, must follow ``t3``, and the FIN must be resent after the last segment. Each round
+         waits for FIN_WAIT_2, aborts the session and opens it again. These rounds run last.
 
        In every round each segment is resent at most once and in order, and none whose ACK
        counted at its hand-over (from 9 cycles after the ACK's last beat). The first resend
@@ -1231,9 +1243,10 @@ No make target reads them yet, so a point that no test hits is seen only in the 
        while no walk is owed
      - fast_after_expiry
    * - ``c_fast_joined_under_way``, ``c_fast_joined_after_walk``, ``c_fast_joined_expiry``,
-       ``c_fast_joined_no_fast``
+       ``c_fast_joined_no_fast``, ``c_fast_joined_last_resend``, ``c_fast_joined_before_fin``
      - a third duplicate ACK while the ports show the walk with segments left or ended, an
-       expiry while the fast retransmission waits, and the same expiry with none owed
+       expiry while the fast retransmission waits, the same expiry with none owed, and a third
+       duplicate ACK during the walk's last resend or before the resend of its FIN
      - fast_meets_walk
 
 Not covered
@@ -1383,8 +1396,13 @@ Not covered
 * fast_meets_walk reads the ports by the same turn rule as fast_after_expiry, so in an engine
   that read past acknowledged segments outside its turns an expiry round counted as waiting
   could have had its walk end before the new segment was committed. The walk rounds lose
-  every segment, so no walk has acknowledged segments in its middle, and none has a FIN in
-  flight. In the expiry rounds the ports do not show when the walk read each old segment, so
+  every segment, so no walk has acknowledged segments in its middle. Without a FIN the ports
+  cannot tell a third duplicate ACK during the last resend's offer from one while the walk is
+  parked after it, because both leave the walk with nothing more to resend, so the last
+  resend rounds judge them as one case. A third duplicate ACK whose last beat comes in the 8
+  cycles before the hand-over of the walk's last segment may take effect before or after that
+  hand-over, so either outcome is allowed there, and a walker that fails only when the two
+  meet in one cycle is not found by these rounds. In the expiry rounds the ports do not show when the walk read each old segment, so
   whether one still unacknowledged at its read was resent is judged only by the walk rounds.
   A third duplicate ACK during the expiry's window itself, from its earliest to its latest
   cycle, is not swept. The 32 cycles after each frame in the bound are the test's own figure.

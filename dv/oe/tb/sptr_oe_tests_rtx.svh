@@ -1203,15 +1203,24 @@ localparam JOINED_OLD = 3;                 // session 0's segments in flight at 
 localparam JOINED_OLD_BYTES = 100;
 localparam JOINED_LOST = 1000;             // frames to the venue lost in a walk round, at most
 localparam JOINED_WAIT = 4000;             // cycles a walk is waited for after its expiry
+localparam JOINED_NEAR_FIRST = 30;         // duplicate ACKs after the resend of the last segment but one
+localparam JOINED_NEAR_LAST = 80;
+localparam JOINED_SHORT = 3;               // short walk: segments whose resend may be handed over early
+localparam JOINED_SHORT_BYTES = 100;
+localparam JOINED_SHORT_LAST = 50;         // duplicate ACKs up to this many cycles after its second resend
 
 localparam JOINED_UNDER_WAY = 0;           // third duplicate ACK while the walk has segments left
 localparam JOINED_AFTER = 1;               // control: third duplicate ACK after the walk ended
 localparam JOINED_EXPIRY = 2;              // expiry while the fast retransmission waits
 localparam JOINED_NONE = 3;                // control: the same expiry with no duplicate ACK
-localparam JOINED_KINDS = 4;
+localparam JOINED_LAST = 4;                // third duplicate ACK while the last resend is on the wire
+localparam JOINED_PARKED = 5;              // the same with the FIN in flight, before the FIN's resend
+localparam JOINED_KINDS = 6;
 
-string  joined_kind_names[JOINED_KINDS] = '{"under way", "after the walk", "expiry", "no fast"};
-string  joined_cover_names[JOINED_KINDS] = '{"under_way", "after_walk", "expiry", "no_fast"};
+string  joined_kind_names[JOINED_KINDS] = '{"under way", "after the walk", "expiry", "no fast",
+                                            "last resend", "before the FIN"};
+string  joined_cover_names[JOINED_KINDS] = '{"under_way", "after_walk", "expiry", "no_fast",
+                                             "last_resend", "before_fin"};
 int     joined_rounds[JOINED_KINDS];       // rounds that aimed at the kind
 int     joined_reached[JOINED_KINDS];      // rounds that the ports show in the kind's case
 int     joined_in_bound[JOINED_KINDS];     // of them, rounds whose resend after t3 met the bound
@@ -1325,28 +1334,47 @@ endtask
 // * after the walk: the walk handed its last segment over by t3, so the fast retransmission
 //   is owed on its own and resends the oldest segment once more.
 // Between the two either outcome is allowed. A resend after t3 is due in every round.
-task automatic joined_walk_round(int kind, int place, int offset);
+// * last resend: the walk handed its last segment over by t3 and the third duplicate ACK came
+//   before that segment's last beat. The walk has no segment left, so the oldest is resent.
+// * before the FIN: session 0 is closed first, so its FIN is lost with the segments and the
+//   walk resends it after the last segment. The FIN's resend was handed over after t3 + 8, so
+//   the walk still owed it when the fast retransmission became owed, and the oldest segment
+//   must be resent once more.
+task automatic joined_walk_round(int kind, int place, int offset, int count = JOINED_SEGMENTS,
+                                 int bytes = JOINED_BYTES);
   oe_msg seg[$];
-  int list[$], j, extra;
-  longint alo, ahi, found, limit, t3, next_lo, last_hand;
-  bit reached, under_way, after;
+  oe_seg fin, fin_again;
+  int list[$], j, extra, mark, fin_at;
+  longint alo, ahi, found, limit, t3, next_lo, last_hand, last_end, fin_hand;
+  bit reached, under_way, after, closing;
   string what, why, result;
 
-  what = $sformatf("fast_meets_walk %s round %0d, duplicate ACKs %0d cycles after the resend of segment %0d",
-                   joined_kind_names[kind], joined_rounds[kind], offset, place);
+  closing = kind == JOINED_PARKED;
+  what = $sformatf("fast_meets_walk %s round %0d, %0d segments of %0d bytes, duplicate ACKs %0d cycles after the resend of segment %0d",
+                   joined_kind_names[kind], joined_rounds[kind], count, bytes, offset, place);
   joined_rounds[kind]++;
 
-  // segments in flight, all lost
+  // segments in flight, all lost, and the FIN behind them when closing
   sptr_oe_v_set_ack_delay(0, PENDING_HOLD);
   sptr_oe_v_drop_next(0, 0, JOINED_LOST);
-  repeat (JOINED_SEGMENTS) seg.push_back(race_msg(0, JOINED_BYTES));
+  repeat (count) seg.push_back(race_msg(0, bytes));
   wait_records();
   foreach (seg[i])
     if (seg[i].outcome != OE_OUT_SENT) begin
       tb_fail($sformatf("%s: segment %0d %s", what, i, outcome_name(seg[i].outcome)));
-      joined_walk_end(what);
+      joined_walk_end(what, closing);
       return;
     end
+  fin = null;
+  if (closing) begin
+    mark = tx_segs.size();
+    cmd_close(0);
+    tx_wait(0, F_FIN, mark, 2000, {what, ", FIN"}, fin, mark);
+    if (fin == null) begin
+      joined_walk_end(what, closing);
+      return;
+    end
+  end
   alo = pending_expiry_lo(seg[0].frame_t);
   ahi = pending_expiry_hi(seg[0].frame_t);
 
@@ -1364,13 +1392,13 @@ task automatic joined_walk_round(int kind, int place, int offset);
   if (found < 0) begin
     joined_fail(kind, $sformatf("%s: segment %0d not resent by cycle %0d, the expiry was due by %0d",
                                 what, place, cyc, ahi));
-    joined_walk_end(what);
+    joined_walk_end(what, closing);
     return;
   end
   while (rst_n && cyc < found + offset) @(posedge clk);
   joined_duplicates(seg[0].frame_seq, what, kind, t3);
   if (t3 < 0) begin
-    joined_walk_end(what);
+    joined_walk_end(what, closing);
     return;
   end
 
@@ -1381,7 +1409,7 @@ task automatic joined_walk_round(int kind, int place, int offset);
   joined_resends(alo, next_lo, list);
 
   // the walk: each segment once and in order
-  for (int i = 0; i < JOINED_SEGMENTS; i++)
+  for (int i = 0; i < count; i++)
     if (i >= list.size())
       joined_fail(kind, $sformatf("%s: the walk resent %0d segments by cycle %0d; segment %0d at %h not resent",
                                   what, list.size(), next_lo, i, seg[i].frame_seq));
@@ -1393,48 +1421,87 @@ task automatic joined_walk_round(int kind, int place, int offset);
 
   // what the ports show of the walk at the third duplicate ACK
   last_hand = -1;
-  if (list.size() >= JOINED_SEGMENTS) last_hand = pending_early(list[JOINED_SEGMENTS-1]);
+  last_end = -1;
+  if (list.size() >= count) begin
+    last_hand = pending_early(list[count-1]);
+    last_end = pending_seg_of[flog_offer[list[count-1]]].last;
+  end
   under_way = last_hand > t3 + 8;
-  after = last_hand >= 0 && last_hand <= t3;
-  extra = list.size() - JOINED_SEGMENTS;
+  after = last_hand >= 0 && flog_offer[list[count-1]] - 3 <= t3;
+
+  // the FIN sent again after the walk's last segment
+  fin_again = null;
+  fin_at = -1;
+  fin_hand = -1;
+  if (closing && last_hand >= 0) begin
+    foreach (flog_offer[i])
+      if (fin_at < 0 && flog_offer[i] > flog_offer[list[count-1]] && flog_offer[i] < next_lo &&
+          pending_seg_of.exists(flog_offer[i]) && pending_seg_of[flog_offer[i]].session == 0 &&
+          pending_seg_of[flog_offer[i]].flags == F_FIN && pending_seg_of[flog_offer[i]].seq == fin.seq)
+        fin_at = i;
+    if (fin_at < 0)
+      joined_fail(kind, $sformatf("%s: the FIN at %h not sent again after the walk's last segment at %0d and before %0d",
+                                  what, fin.seq, flog_offer[list[count-1]], next_lo));
+    else begin
+      fin_again = pending_seg_of[flog_offer[fin_at]];
+      fin_hand = pending_early(fin_at);
+    end
+  end
+  extra = list.size() - count;
   if (under_way && extra > 0)
     joined_fail(kind, $sformatf("%s: the walk handed its last segment over from %0d, after the third duplicate ACK took effect by %0d, and %0d more resends followed, the first %s at %0d; expected none",
                                 what, last_hand, t3 + 8, extra,
-                                joined_segment(seg, pending_seg_of[flog_offer[list[JOINED_SEGMENTS]]].seq),
-                                flog_offer[list[JOINED_SEGMENTS]]));
+                                joined_segment(seg, pending_seg_of[flog_offer[list[count]]].seq),
+                                flog_offer[list[count]]));
   if (!under_way && last_hand >= 0) begin
     if (extra > 1 || (after && extra != 1))
       joined_fail(kind, $sformatf("%s: the walk handed its last segment over at %0d, the third duplicate ACK came at %0d, and %0d resends followed; expected %s",
                                   what, last_hand, t3, extra, after ? "one" : "at most one"));
-    else if (extra == 1 && (pending_seg_of[flog_offer[list[JOINED_SEGMENTS]]].seq != seg[0].frame_seq ||
-                            flog_offer[list[JOINED_SEGMENTS]] <= t3))
+    else if (extra == 1 && (pending_seg_of[flog_offer[list[count]]].seq != seg[0].frame_seq ||
+                            flog_offer[list[count]] <= t3))
       joined_fail(kind, $sformatf("%s: resend after the walk at %0d is %s; expected segment 0 at %h after the third duplicate ACK at %0d",
-                                  what, flog_offer[list[JOINED_SEGMENTS]],
-                                  joined_segment(seg, pending_seg_of[flog_offer[list[JOINED_SEGMENTS]]].seq),
+                                  what, flog_offer[list[count]],
+                                  joined_segment(seg, pending_seg_of[flog_offer[list[count]]].seq),
                                   seg[0].frame_seq, t3));
   end
 
   // a resend after t3, by the bound
-  reached = kind == JOINED_UNDER_WAY ? under_way : after;
+  case (kind)
+    JOINED_UNDER_WAY: reached = under_way;
+    JOINED_LAST: reached = after && t3 < last_end;
+    JOINED_PARKED: reached = after && fin_hand > t3 + 8;
+    default: reached = after;
+  endcase
   j = joined_after(list, t3);
   joined_bound(kind, reached, j, t3, t3 + 8, what, result);
   why = last_hand < 0 ? "the walk did not end" :
-        $sformatf("the walk handed its last segment over at %0d, t3 at %0d", last_hand, t3);
+        $sformatf("the walk handed its last segment over at %0d, its last beat at %0d, t3 at %0d%s", last_hand,
+                  last_end, t3, fin_hand >= 0 ? $sformatf(", the FIN handed over from %0d", fin_hand) : "");
   joined_note(kind, reached, why);
   $display("%s: segments from %0d, expiry %0d to %0d, resend of segment %0d at %0d, third duplicate ACK at %0d; %s; %0d resends; %s",
-           what, seg[0].frame_t, alo, ahi, place, found, t3, reached ? "case shown" : {"case not shown, ", why},
+           what, seg[0].frame_t, alo, ahi, place, found, t3, reached ? {"case shown, ", why} : {"case not shown, ", why},
            list.size(), result);
-  joined_walk_end(what);
+  joined_walk_end(what, closing);
 endtask
 
-// End of a walk round: the next walk delivers everything, which the venue then acknowledges
-task automatic joined_walk_end(string what);
+// End of a walk round: the next walk delivers everything, which the venue then acknowledges. A
+// closed session waits in FIN_WAIT_2 for the venue's ACK of the FIN, and is then aborted and
+// opened again for the next round.
+task automatic joined_walk_end(string what, bit closing = 0);
   longint limit;
   sptr_oe_v_drop_next(0, 0, 0);
   wait_records();
   limit = cyc + 2 * PENDING_RTO + 4000;
   while (rst_n && cyc < limit && sptr_oe_v_rx_length(0) != sent_bytes(0)) @(posedge clk);
-  pending_settle(0, what);
+  if (closing) begin
+    state_wait(0, OE_ST_FIN_WAIT_2, 3 * PENDING_RTO + 8000, {what, ", ACK of the FIN"});
+    while (rst_n && (mtx_in_frame || m_mac_tvalid || rxd_n != 0)) @(posedge clk);
+    ev_expect(0, OE_EV_ABORTED);
+    cmd_abort(0);
+    ev_wait(0, OE_EV_ABORTED, 2000, {what, ", abort"});
+    sess_reset_seen(0);
+    open_one(0, $urandom, $urandom);
+  end else pending_settle(0, what);
   while (rst_n && (mtx_in_frame || m_mac_tvalid || rxd_n != 0)) @(posedge clk);
   repeat (64) @(posedge clk);
 endtask
@@ -1675,6 +1742,12 @@ task automatic t_fast_meets_walk();
   for (int offset = 80; offset <= 160 && rst_n; offset += 40)
     joined_walk_round(JOINED_AFTER, JOINED_SEGMENTS - 1, offset);
 
+  // the third duplicate ACK around the hand-over of the walk's last segment
+  for (int offset = JOINED_NEAR_FIRST; offset <= JOINED_NEAR_LAST && rst_n; offset += 2)
+    joined_walk_round(JOINED_LAST, JOINED_SEGMENTS - 2, offset);
+  for (int offset = 0; offset <= JOINED_SHORT_LAST && rst_n; offset++)
+    joined_walk_round(JOINED_LAST, JOINED_SHORT - 2, offset, JOINED_SHORT, JOINED_SHORT_BYTES);
+
   // the expiry along the walkers' due walks, with and without the fast retransmission owed
   total = pending_segments * pending_walkers.size();
   step = (total * 2 / 3 - total / 3) / 5;
@@ -1682,6 +1755,12 @@ task automatic t_fast_meets_walk();
   for (int p = total / 3; p <= total * 2 / 3 + 1 && rst_n; p += step)
     for (int lead = 40; lead <= 200 && rst_n; lead += 160) joined_expiry_round(JOINED_EXPIRY, p, lead);
   for (int p = total / 3; p <= total * 2 / 3 + 1 && rst_n; p += 2 * step) joined_expiry_round(JOINED_NONE, p, 0);
+
+  // the same with the FIN in flight, last because each round closes session 0 and opens it again
+  for (int offset = JOINED_NEAR_FIRST; offset <= JOINED_NEAR_LAST && rst_n; offset += 2)
+    joined_walk_round(JOINED_PARKED, JOINED_SEGMENTS - 2, offset);
+  for (int offset = 0; offset <= JOINED_SHORT_LAST && rst_n; offset++)
+    joined_walk_round(JOINED_PARKED, JOINED_SHORT - 2, offset, JOINED_SHORT, JOINED_SHORT_BYTES);
   flog_run = 0;
 
   foreach (joined_kind_names[k]) begin
