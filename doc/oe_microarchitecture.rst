@@ -921,7 +921,10 @@ expiry and a fast retransmission meet:
   short.
 * An expiry that meets a waiting fast request, or a fast walk whose offer is not taken in that
   cycle, takes the expiry's limit and flag and restarts from the head. A fast walk resends
-  nothing before its take, so this only reads again segments that need no resending.
+  nothing before its take, so this only reads again segments that need no resending. The one
+  exception is an offer that txsched decided in the cycle of the expiry. Its go comes in the
+  next cycle and resends the segment, and that take pays the debt (``join_q``), so the walk
+  then resends only what the expiry owes.
 
 In both cases the walk owes one more resend (``walk_oldest_q``, kept with a parked or waiting
 request in ``pend_oldest_q``). While it is owed, the walk offers the first unacknowledged
@@ -934,6 +937,13 @@ offer that ends at or beyond the limit ends the walk at its take. A kept request
 the cycle in which the walk would end parks the walk at its place instead, so that the resend
 it owes is decided when the walk resumes. This covers a take of an offer that reaches the
 limit, a segment in stage C at or beyond the limit, and a walk with nothing left to read.
+
+A walk that still owes the resend when it has read past every resolved descriptor goes on
+once from the reclaimer's head as a one-segment walk (``walk_one_q`` is set, the limit is
+kept). It offers the first unacknowledged segment it finds, which is the oldest one, and ends
+at its take. When everything has been acknowledged it reads to the end again and ends with
+nothing resent. From then on it is a fast walk, so a fast request restarts it from the head
+and an expiry joins it, and the debt stands in both cases.
 
 Whenever no walk is on, a rotating priority pick starts a waiting session that is not CLOSED,
 counting from the session after the last one started. It takes the first due session (see
@@ -1059,7 +1069,12 @@ descriptor after the offered one. At ``rtx_take`` the walk steps aside as above,
 the request had the one-segment flag or the segment taken ends at or beyond the limit, since
 every later segment starts beyond it. A kept request in the cycle of that take parks the walk
 instead. It also ends when the pointer reaches
-``frm_res_count`` with no read in flight, and is abandoned when the session becomes CLOSED.
+``frm_res_count`` with no read in flight, unless it owes a resend (see above), and is
+abandoned when the session becomes CLOSED.
+The limit is ``snd_nxt`` from ctl, which counts a FIN in flight. With the FIN in flight the
+last data segment ends a byte short of the limit, so the walk parks after its take and needs
+one more turn, which resends nothing and ends. That turn waits and starts like any other, and
+when its session is due it holds the other classes as a due turn does.
 Passing over costs one cycle per descriptor, and an offer shows three cycles after its read.
 
 The walker's view of ``snd_una`` is registered one cycle ahead. ctl's write register lands in

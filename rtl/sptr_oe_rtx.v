@@ -146,6 +146,7 @@ module sptr_oe_rtx #(
   wire             c_stop;
   wire             flush;
   wire             walk_done;
+  wire             wrap;
   wire             walk_end;
   wire             take_end;
   wire             yield;
@@ -186,14 +187,18 @@ module sptr_oe_rtx #(
   wire [  CNT_W-1:0] yield_ptr;
   wire [SBUF_AW-1:0] yield_word;
 
+  // A walk that owes a resend and has read past every segment goes on once from the
+  // reclaimer's head as a one-segment walk, so the oldest unacknowledged segment is resent.
+  assign wrap = walk_done && walk_oldest_q && !walk_one_q;
+
   assign take_end = rtx_take && offer_q;
-  assign walk_end = walk_closed || c_bad || c_last || walk_done || take_end;
+  assign walk_end = walk_closed || c_bad || c_last || (walk_done && !wrap) || take_end;
   assign yield = yield_q && walk_q && !restart && !walk_end;
   assign take_park = take_end && !walk_one_q && (!offer_last_q || keep_hit) && !flush;
 
   // A kept request in the cycle a walk would end parks it at its place instead, because the
   // resend it owes has not been decided yet.
-  assign end_park = keep_hit && !walk_closed && (c_last || walk_done);
+  assign end_park = keep_hit && !walk_closed && (c_last || (walk_done && !wrap));
   assign park = take_park || yield || end_park;
 
   // Fate word
@@ -333,7 +338,9 @@ module sptr_oe_rtx #(
   wire start_keep;
   wire start_join;
   wire walk_join;
+  wire join_take;
   wire walk_oldest_next;
+  reg  join_q;  // an expiry restarted a fast walk in the cycle before
 
   assign pick_one = (pend_one_q & scan_pick) != {NS{1'b0}};
   assign pick_oldest = (pend_oldest_q & scan_pick) != {NS{1'b0}};
@@ -341,8 +348,21 @@ module sptr_oe_rtx #(
   assign start_keep = ctl_rtx_one && !pick_one;
   assign start_join = !ctl_rtx_one && pick_one;
   assign walk_join = !ctl_rtx_one && walk_one_q && !take_end;
+
+  // A go in the cycle after an expiry restarted a fast walk carries the offer that txsched
+  // decided before the restart. That segment was resent after the fast request, so it pays
+  // the debt even though the walk has withdrawn the offer.
+  assign join_take = join_q && rtx_take;
   assign walk_oldest_next = (req_hit_walk && (walk_keep || walk_join)) ||
-      (walk_oldest_q && !take_end);
+      (walk_oldest_q && !take_end && !join_take);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_q <= 1'b0;
+    end else begin
+      join_q <= restart && walk_join;
+    end
+  end
 
   // Picked session's state
   reg [  CNT_W-1:0] pick_resume_ptr;
@@ -509,6 +529,9 @@ module sptr_oe_rtx #(
     end else if (walk_end || yield) begin
       walk_q <= 1'b0;
       load_q <= 1'b0;
+    end else if (wrap) begin
+      walk_one_q <= 1'b1;
+      load_q     <= 1'b1;
     end else if (load_q) begin
       // The head and the word head change together, so the pair is consistent in any cycle.
       load_q     <= 1'b0;
@@ -583,7 +606,9 @@ module sptr_oe_rtx #(
   end
 
   // Later segments start at or beyond the end of this one, so a walk whose offer reaches the
-  // limit ends at its take instead of parking for a turn that would only read past it.
+  // limit ends at its take instead of parking for a turn that would only read past it. The
+  // limit counts a FIN in flight, so with one the last data segment falls a byte short and the
+  // walk still parks for that empty turn.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] last_gap;  // only its sign is the comparison
   /* verilator lint_on UNUSEDSIGNAL */

@@ -355,21 +355,32 @@ module sptr_oe_rtx_checker #(
   // KEPT FAST RETRANSMISSIONS
   // A fast request that meets an expiry's request or walk of its session, or an expiry that
   // meets a fast request or a fast walk not taken in that cycle, owes a resend wherever the
-  // segment starts. kept_q holds that debt until a later take of the walk's offer, or until
-  // the session is owed nothing more. Meanwhile the first live segment that stage C decides
-  // must be offered, unless a restart, a close or a yield comes first. A take in the cycle
-  // after a restart is of the offer withdrawn, which the walk no longer counts.
+  // segment starts. kept_q holds that debt until a later take of the walk's offer. A take in
+  // the cycle after an expiry restarted a fast walk carries the offer decided before the
+  // restart, and it pays the debt too. Meanwhile the first live segment that stage C decides
+  // must be offered, unless a restart, a close or a yield comes first. The debt may lapse
+  // without a take only when the session closes, a parity error abandons the walk, or the
+  // walk has read from the reclaimer's head since the debt up to the last resolved descriptor
+  // and found nothing live.
   logic c_live;
   logic [31:0] shown_seq_q;
   logic [31:0] shown_end_q;
   logic [NS-1:0] series_q;  // a take was seen since the walk last started from its head
   logic [31:0] series_end_q[NS];  // end of the latest take
+  logic restart_was_q;
+  logic wrap_seen;  // the walk reloads from the head with no start or restart
 
   assign c_live = c_q && !c_perr_q && !c_dead_q && !c_old_q && !c_acked;
+  assign wrap_seen = walk_q && walk_was_q && load_q && !restart_was_q;
 
   always_ff @(posedge clk) begin
     shown_seq_q <= rtx_seq;
     shown_end_q <= offer_end;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restart_was_q <= 1'b0;
+    else restart_was_q <= restart;
   end
 
   generate
@@ -380,8 +391,13 @@ module sptr_oe_rtx_checker #(
       logic expiry_on;
       logic fast_on;
       logic kept_req;
+      logic join_req;
+      logic join_was_q;
       logic fresh_req;
       logic fresh_was_q;
+      logic walk_here;
+      logic from_head_q;  // read on from the reclaimer's head since the debt
+      logic read_all_q;  // and reached the last resolved descriptor
       logic [31:0] back_gap;
       assign req_here = ctl_rtx_valid && ctl_rtx_sess[SESS_AW-1:0] == sess_index &&
           !closed[sess_index];
@@ -392,25 +408,55 @@ module sptr_oe_rtx_checker #(
       assign fast_on = pend_q[sess_index] && pend_one_q[sess_index] ||
           walk_q && walk_sess_q == sess_index && walk_one_q && !walk_taken;
       assign kept_req = req_here && (ctl_rtx_one ? expiry_on : fast_on);
+      assign join_req = req_here && !ctl_rtx_one && walk_q && walk_sess_q == sess_index &&
+          walk_one_q && !walk_taken;
       assign fresh_req = req_here && !(ctl_rtx_one && expiry_on);
+      assign walk_here = walk_q && walk_sess_q == sess_index;
 
       always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) kept_q[sess_index] <= 1'b0;
-        else if (kept_req) kept_q[sess_index] <= 1'b1;
-        else if (!owed[sess_index] || walk_taken) kept_q[sess_index] <= 1'b0;
+        if (!rst_n) begin
+          kept_q[sess_index] <= 1'b0;
+          join_was_q <= 1'b0;
+        end else begin
+          join_was_q <= join_req;
+          if (kept_req) kept_q[sess_index] <= 1'b1;
+          else if (!owed[sess_index] || walk_taken || taken && join_was_q)
+            kept_q[sess_index] <= 1'b0;
+        end
       end
 
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          from_head_q <= 1'b0;
+          read_all_q  <= 1'b0;
+        end else if (walk_here && load_q && (kept_q[sess_index] || kept_req)) begin
+          from_head_q <= 1'b1;
+          read_all_q  <= 1'b0;
+        end else if (kept_req || !owed[sess_index]) begin
+          from_head_q <= 1'b0;
+          read_all_q  <= 1'b0;
+        end else if (from_head_q && walk_here && !load_q && rd_ptr_q == res_now) begin
+          read_all_q <= 1'b1;
+        end
+      end
+
+      a_kept_not_lost :
+      assert property (kept_q[sess_index] && !owed[sess_index] && !closed[sess_index] &&
+          !rtx_perr_valid |-> read_all_q);
+
       // A request that is not kept starts the walk again from its head, and so does a walk
-      // owed again after it ended. A kept request goes on from where the walk stands, so no
-      // take of the series goes back to a segment taken before. A take in the cycle after a
-      // restart was decided before it, so it belongs to the walk that was restarted.
+      // owed again after it ended or one that goes back to pay the debt. A kept request goes
+      // on from where the walk stands, so no take of the series goes back to a segment taken
+      // before. A take in the cycle after a restart was decided before it, so it belongs to
+      // the walk that was restarted.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           series_q[sess_index] <= 1'b0;
           fresh_was_q <= 1'b0;
         end else begin
           fresh_was_q <= fresh_req;
-          if (fresh_req || !owed[sess_index]) series_q[sess_index] <= 1'b0;
+          if (fresh_req || !owed[sess_index] || wrap_seen && walk_sess_q == sess_index)
+            series_q[sess_index] <= 1'b0;
           else if (taken && !fresh_was_q) series_q[sess_index] <= 1'b1;
         end
       end
@@ -430,6 +476,12 @@ module sptr_oe_rtx_checker #(
       !closed[walk_sess_q] && !yield_q |=> offer_q);
   a_kept_no_reload :
   assert property (keep_hit |=> !load_q);
+  // A walk goes back to the head on its own only to pay the debt, once it has read past every
+  // resolved descriptor.
+  a_wrap_owed :
+  assert property (wrap_seen |-> kept_q[walk_sess_q] && $past(
+      rd_ptr_q == res_now && !offer_q && !c_q && !walk_one_q
+  ));
 
   // FRAMES BETWEEN GO AND T
   generate
