@@ -453,3 +453,21 @@ plan. Each was mended in the RTL, and the specification states the rule where it
      - In SYN_SENT the ACK number must also equal ``snd_nxt``.
      - Test ``synack_early`` at the top and in the session-control unit testbench; the
        session-control checker's ``a_opened_at_snd_nxt``.
+   * - W6
+     - The mend of W2 loses the owed resend when the third duplicate ACK comes as the walk takes
+       its last segment, or while it is parked after it (always so with a FIN in flight): the
+       walk has read past every segment and ends, though the first resend was lost again.
+     - medium
+     - A walk that owes the resend and has read past every segment goes on once from the
+       reclaimer's head and resends the oldest unacknowledged segment.
+     - The walker checker's ``a_kept_not_lost`` and ``a_wrap_owed``, which fail on the walker
+       before the mend in a unit bench kept outside the repository; test ``fast_meets_walk``
+       (rounds at the last resend and before the FIN) places the case only within the 8 cycles
+       an ACK takes to count.
+   * - W7
+     - An expiry in the cycle the scheduler decides a fast walk's offer records the debt as
+       unpaid, and the walk resends a segment beyond the expiry's limit.
+     - low
+     - The go in the cycle after an expiry joins a fast walk pays the debt.
+     - The walker checker's ``a_offer_below_limit``, which fails on the walker before the mend
+       in a unit bench kept outside the repository; no engine test places the case.

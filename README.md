@@ -350,13 +350,13 @@ in the lists fails.
   drop, and no receive-side length word is flipped. The walker's yield and due wait see a
   session's CLOSED one cycle late, which can add one cycle to a hold. The framer's copy of the
   sessions' CLOSED state in a go's own cycle matters only to a session closed and reopened
-  within two cycles, which no run produced. In the walker, a fast retransmission met with an
-  expiry's walk owes one more resend, and the walk ends without it when it reaches the last
-  segment sent while a frame of the session is handed over but not yet at its `T`; a kept
-  request in the cycle stage C fails parity is abandoned with the walk; a take in the cycle a
-  kept request comes does not end the debt, so one segment more than the least may be resent;
-  and a take in the cycle after an expiry restarts a walk is of the withdrawn offer, which the
-  restarted walk then sends again.
+  within two cycles, which no run produced. In the walker, a kept fast retransmission's debt
+  is abandoned with the walk when stage C fails parity; a take in the cycle a kept request
+  comes does not end the debt, so one segment more than the least may be resent; with a FIN in
+  flight the walk's limit is one past the last data byte, so the walk takes one more, empty
+  turn after its last data segment, and a due empty turn can hold the other classes for its 8
+  cycles; and a walk that owes the debt and finds nothing live on its pass from the head goes
+  back to the head once more before it ends, which costs cycles and resends nothing.
 - Launch order as specified, which can hold frames back for long: a head short of its payload
   with only a few beats left lets no other frame go while the strategy engine stalls (the
   wire-time guard), so an ACK or RST owed meanwhile waits, and an open cannot complete its
@@ -419,7 +419,11 @@ in the lists fails.
   in the walker's copy of the descriptor RAM alone. Where a dropped segment and its
   retransmission could both explain an `m_rx` packet the testbench credits the dropped copy.
   The writer of the C model also wrote the Python engine it is checked against, so only the
-  codec's reference is independent.
+  codec's reference is independent. A kept fast retransmission's resend owed at the walk's end
+  (the walk going on from the reclaimer's head) and an expiry that joins a fast walk in the
+  cycle of its decision are placed only by a unit bench of the walker kept outside the
+  repository; in the engine's runs the walker checker's `a_kept_not_lost`, `a_wrap_owed` and
+  `a_offer_below_limit` watch for them, and no count shows whether a run reaches either.
 - The protocol models are cut down to finish in minutes: one session, the pipeline model with
   a launch queue and a verdict FIFO of one entry, and no progress (deadlock) check in the
   pipeline model, whose check did not finish; `formal/murphi/README.rst` lists what each
