@@ -231,7 +231,7 @@ scheduler's), at the table sizes given above.
 | engine model self-checks | no mismatch | 74,448 checks against an independent Python codec and engine, 0 mismatches; 28 planted engine bugs reported | `make test` |
 | protocol models | no error | message model 1,267,580 states (31 s) with the progress check; pipeline model 3,963,429 states (96 s), invariants only; both of the first step's protocol (retransmission and close are not modelled) | `make model` |
 | mutants of the engine | every one killed or resolved | 54 rows: 46 killed by their own tests, 7 by other tests, 1 waived with its reason | `make mutants` |
-| clock, engine at full size | 480 MHz (2,083 ps) | met with 17 ps to spare; 134,210 cells, 33,613 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 25 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
+| clock, engine at full size | 480 MHz (2,083 ps) | met with 21 ps to spare; 134,043 cells, 33,614 of them registers, plus RAM macros; the same RTL also meets 1,500 ps with 10 ps to spare (`CLOCK_PERIOD_PS=1500`) | `make synth` |
 
 ### CI
 
