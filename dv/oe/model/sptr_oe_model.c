@@ -107,6 +107,7 @@ typedef struct {
     int held_capacity;
     int held_first;
     int held_count;
+    uint64_t held_chain;    /* ring-order bound of the last message surely freed */
 
     /* INCARNATIONS AND RESETS */
     int incarnation;
@@ -131,6 +132,7 @@ typedef struct {
     int resend_stopped;     /* a resend seen while an ACK had stopped the timer */
     int prev_owed;          /* the walk of a counted expiry that an ACK overtook may still come */
     uint64_t prev_owed_since;
+    uint64_t prev_kept;     /* a later ACK kept the record of prev_lo, first at this cycle, or 0 */
     int rto_lo;
     int rto_hi;
     double srtt_lo, srtt_hi, var_lo, var_hi;
@@ -1137,18 +1139,30 @@ static void timer_on_ack(session_t *s, uint32_t ack, uint64_t cycle)
     uint64_t late = cycle + (uint64_t)oe.windows[SPTR_OE_WIN_CTL];
     int primary = s->timing && SEQ_LE(s->timed_end, ack);
     int other = s->alt == 2 && SEQ_LE(s->alt_end, ack);
+    int kept = s->timer == TM_DATA && !s->timer_lost && s->prev_lo != NEVER &&
+               s->prev_lo <= s->prev_until;
 
     if (s->timer == TM_DATA && !s->timer_lost) {
         if (s->owed) {
             s->prev_owed = 1;
             s->prev_owed_since = cycle;
         }
-        s->prev_lo = expiry_lo(s);
-        s->prev_until = oe.room_doubt ? NEVER : late;
+        /* An expiry that may have come before an earlier ACK took effect keeps its record,
+           because its walk can still be handed over before this ACK counts */
+        if (kept) {
+            if (!s->prev_kept)
+                s->prev_kept = cycle;
+        } else {
+            s->prev_lo = expiry_lo(s);
+            s->prev_until = oe.room_doubt ? NEVER : late;
+            s->prev_kept = 0;
+        }
     }
     s->owed = 0;
-    s->prev_sampled = 0;
-    s->prev_sample_doubt = 0;
+    if (!kept) {
+        s->prev_sampled = 0;
+        s->prev_sample_doubt = 0;
+    }
     if (primary || other) {
         uint64_t first = primary ? s->timed_start : s->alt_start;
         uint64_t last = other ? s->alt_start : s->timed_start;
@@ -1296,6 +1310,10 @@ static void advance(uint64_t cycle)
         /* A walk that an ACK overtook may find everything acknowledged and send nothing */
         if (s->prev_owed && cycle > sat_add(s->prev_owed_since > quiet ? s->prev_owed_since : quiet, late_window))
             s->prev_owed = 0;
+        if (s->prev_kept && cycle > sat_add(s->prev_kept > quiet ? s->prev_kept : quiet, late_window)) {
+            s->prev_lo = NEVER;
+            s->prev_kept = 0;
+        }
         if (s->rst_owed && s->rst_since != NEVER &&
             cycle > sat_add(s->rst_since > quiet ? s->rst_since : quiet, late_window) && (oe.control & 1)) {
             oe_error("session %d: no RST by cycle %llu after the retries ran out by %llu", i,
@@ -1363,6 +1381,9 @@ static int free_bounds(const message_t *m, uint64_t *early, uint64_t *late)
     } else if (m->skipped || m->resolved) {
         *early = m->first + 1;
         *late = m->resolved ? m->record_cycle + 1 : NEVER;
+    } else if (m->complete) {
+        /* It may have resolved without a frame, which its record shows only when m_sts takes it */
+        *early = m->last + 1;
     }
     return 0;
 }
@@ -1391,7 +1412,7 @@ static void held_at(session_t *s, uint64_t cycle, int *words_max, int *words_min
                     int *desc_min)
 {
     uint64_t step = (uint64_t)oe.windows[SPTR_OE_WIN_RECLAIM];
-    uint64_t chain = 0;
+    uint64_t chain = s->held_chain;
     int i;
 
     *words_max = *words_min = *desc_max = *desc_min = 0;
@@ -1419,16 +1440,24 @@ static void held_at(session_t *s, uint64_t cycle, int *words_max, int *words_min
         }
     }
 
-    /* A prefix free for good leaves the list */
-    step = (uint64_t)oe.windows[SPTR_OE_WIN_RECLAIM];
+    /* A prefix free for good leaves the list, and the chain of ring order goes on from it */
+    chain = s->held_chain;
     while (s->held_first < s->held_count) {
         message_t *m = &oe.messages[s->held[s->held_first]];
         uint64_t early, late;
 
-        if (free_bounds(m, &early, &late) ? late > cycle : sat_add(late, step) > cycle)
-            break;
+        if (free_bounds(m, &early, &late)) {
+            if (late > cycle)
+                break;
+            s->held_first++;
+            continue;
+        }
         if (resend_unseen(s, m, cycle))
             break;
+        chain = sat_add(late > chain ? late : chain, step);
+        if (chain > cycle)
+            break;
+        s->held_chain = chain;
         s->held_first++;
     }
 }
