@@ -225,7 +225,7 @@ scheduler's), at the table sizes given above.
 | speculative launch | first MAC beat exactly `SPEC_DELAY` after the first message beat, spread 0, with other frames queued around it | exact with spread 0 for 200 messages at each of `SPEC_DELAY` 24, 40 and 100, beside 2,483, 2,141 and 2,062 control frames | `make test` (test `spec_launch`) |
 | frames free to leave | back to back, the MAC never waiting on the engine | 0 waits at 1,000 frame boundaries (`b2b`) and at 4,452 (`rx_throughput`) | `make test` (tests `b2b`, `rx_throughput`) |
 | receive throughput | back-to-back minimum frames at one beat per cycle, no drop for at least 10,000 frames, transmit at the MAC's full rate | 18,362 frames back to back, every one delivered on `m_rx`, no retransmission, the transmit wire busy 69,624 of the 79,116 cycles | `make test` (test `rx_throughput`) |
-| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: all 120 runs pass, among them seven long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; the 49 runs of the session-control unit testbench pass | `make test` |
+| correctness | the venue receives exactly the SENT messages of each session, in order, once; `m_rx` carries exactly the venue's bytes | checked in every run of the engine's list, with every status record, event, register read and counter against the model, every header and checksum, and `m_mac_tvalid` never falling inside a frame: all 123 runs pass, among them ten long runs of 4,000 messages on all sessions under loss, duplication, reordering, corruption, MAC errors, delayed ACKs and zero windows at once; the 49 runs of the session-control unit testbench pass | `make test` |
 | ACK owed at once, wire idle | first beat at most 12 cycles after the owing segment's last beat | 12 cycles for every kind (ACK of a SYN-ACK, of an ACK beyond `snd_nxt`, duplicate ACK, old segment, challenge ACKs for an RST and a SYN, ACK of a FIN and of that FIN again) in 256 and 512 rounds, and for the venue's FIN in `close_ours` | `make test` (tests `ack_at_once`, `close_ours`) |
 | zero window with answered probes (review row E5) | the session stays up while probes are answered; only silence resets it | 11 answered probes over 10,086 cycles with `RETRY_MAX` 4, then 3 unanswered and the RST | `make test` (test `e5_zero_window`) |
 | engine model self-checks | no mismatch | 74,448 checks against an independent Python codec and engine, 0 mismatches; 28 planted engine bugs reported | `make test` |
