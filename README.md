@@ -423,7 +423,12 @@ in the lists fails.
   (the walk going on from the reclaimer's head) and an expiry that joins a fast walk in the
   cycle of its decision are placed only by a unit bench of the walker kept outside the
   repository; in the engine's runs the walker checker's `a_kept_not_lost`, `a_wrap_owed` and
-  `a_offer_below_limit` watch for them, and no count shows whether a run reaches either.
+  `a_offer_below_limit` watch for them, and no count shows whether a run reaches either. The
+  model takes a message resolved without a frame whose record still waits as possibly free, so
+  an intake that should have been refused for its space is reported only when the sent
+  segments alone overflow the buffer, and it keeps the record of an expiry that may have come
+  before an ACK through later ACKs until `m_mac` is idle, so under continuous traffic a resend
+  with the timer stopped can pass as that expiry's walk.
 - The protocol models are cut down to finish in minutes: one session, the pipeline model with
   a launch queue and a verdict FIFO of one entry, and no progress (deadlock) check in the
   pipeline model, whose check did not finish; `formal/murphi/README.rst` lists what each
