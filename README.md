@@ -237,8 +237,8 @@ scheduler's), at the table sizes given above.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| `make ci` on 8 cores | within 40 minutes | 28 min 18 s, passed, measured on 6 of the 8 cores (`taskset -c 2-7`) while the 2-core run held the other two, at commit 763f738 (the later model commit was checked by its own runs: `make test-oe-model` and all 112 engine runs pass) | `.ci/run` |
-| `make ci` pinned to 2 cores | within two hours | 54 min 55 s, passed, at commit 763f738 | `.ci/run` under `taskset -c 0,1` |
+| `make ci` on 8 cores | within 40 minutes | 26 min 43 s, passed, measured on 6 of the 8 cores (`taskset -c 2-7`) while the 2-core run held the other two, at commit 3dc31f9 | `.ci/run` |
+| `make ci` pinned to 2 cores | within two hours | 46 min 5 s, passed, at commit 3dc31f9 | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
