@@ -1843,14 +1843,21 @@ static int message_frame(int index, const sptr_oe_hdr_t *hdr, const uint8_t *pay
     return SPTR_OE_TX_MESSAGE;
 }
 
+/* Wire time of a frame of bytes bytes, as the engine counts it (Launch order) */
+static uint64_t wire_cycles(int bytes)
+{
+    if (bytes < 60)
+        bytes = 60;
+    return ((uint64_t)(bytes + 24) * (uint64_t)oe.mac_rate + 65535) / 65536;
+}
+
 /* Earliest hand-over of the frame on m_mac whose first beat was offered at launch: 3 cycles
    before its first beat, or while the frame before it was on the wire. That frame's wire time
    is allowed 8 cycles of slack for where the engine's count of the wire starts. */
 static uint64_t handover_earliest(uint64_t launch)
 {
     uint64_t earliest = launch > 3 ? launch - 3 : 0;
-    int bytes = oe.tx_before_bytes > 60 ? oe.tx_before_bytes : 60;
-    uint64_t wire = ((uint64_t)(bytes + 24) * (uint64_t)oe.mac_rate + 65535) / 65536;
+    uint64_t wire = wire_cycles(oe.tx_before_bytes);
 
     if (oe.tx_before_first < launch && earliest <= oe.tx_before_first + wire + 8)
         earliest = oe.tx_before_first > 3 ? oe.tx_before_first - 3 : 0;
@@ -1862,10 +1869,7 @@ static uint64_t handover_earliest(uint64_t launch)
    joining of a fast retransmission to a walk uses this bound. */
 static uint64_t resend_handover(uint64_t launch, int length)
 {
-    int bytes = 54 + length < 60 ? 60 : 54 + length;
-    uint64_t wire = ((uint64_t)(bytes + 24) * (uint64_t)oe.mac_rate + 65535) / 65536;
-
-    if (wire > (uint64_t)oe.spec_delay + 1)
+    if (wire_cycles(54 + length) > (uint64_t)oe.spec_delay + 1)
         return launch > 3 ? launch - 3 : 0;
     return handover_earliest(launch);
 }
