@@ -545,6 +545,15 @@ other reason on its own.
      - A handle returned with a corrupt word; the order that meets it is rejected PARITY and
        XLOST counts it, and the next one on the empty list is rejected NO_HANDLE.
      - X3
+   * - x_lost_position (two seeds)
+     - Handles returned with corrupt words at list positions 1, 2, 4 and on up to half the
+       list, at the highest position and, after the list has wrapped, at positions 3 and half
+       the list plus 2, so every index bit is seen set and clear. Orders take the clean words
+       ahead of each, and the one that meets it is rejected PARITY. PARITY must show table 9
+       and that position, and XLOST, XSTATUS and the reject counts are checked before PARITY is
+       cleared. The next order takes a clean word returned behind the corrupt one, or is
+       rejected NO_HANDLE on the empty list. Run at 16 and 32 handles.
+     -
    * - x_handle_window
      - A closing report and an order on an empty list, the order's anchor swept from 8 to 17
        cycles after the report's, across the window in which either outcome is allowed.

@@ -135,6 +135,132 @@ task automatic t_x_lost_head();
   check_gatex_end();
 endtask
 
+// CORRUPT HANDLE WORDS AT LIST POSITIONS
+
+// Positions by the specification: a take advances the head, and a return writes at position
+// (head + count) mod the list size
+
+// An order that must take the handle at the head of the list
+task automatic x_take(ref int head, ref int count, ref int passes);
+  int h, want;
+  want = sptr_m_free_handle(0);
+  if (sptr_m_free_bad(0) != 0) begin
+    $error("testbench: the order meant to pass at position %0d meets a corrupt word", head);
+    n_err++;
+  end
+  order_to_venue(order_ok(1 + $urandom % 7, $urandom % 16), h);
+  if (h < 0 || h != want) begin
+    $error("order at list position %0d took handle %0d, the list gives %0d", head, h, want);
+    n_err++;
+  end
+  head = (head + 1) % handle_count();
+  count--;
+  passes++;
+endtask
+
+// Close a live order so that its handle returns at the tail, with a corrupt word if asked;
+// an order takes a handle first when the venue holds none
+task automatic x_return(bit corrupt, ref int head, ref int count, ref int passes);
+  int keys[$], tail;
+  if (live.size() == 0) x_take(head, count, passes);
+  foreach (live[k]) keys.push_back(k);
+  tail = (head + count) % handle_count();
+  if (corrupt) reg_wr(REG_INJECT, 32'h200);
+  send_report(live_report_closing(keys[$urandom % keys.size()]));
+  wait_quiet();
+  count++;
+  if (sptr_m_free_count() != count || sptr_m_free_bad(count - 1) != corrupt) begin
+    $error("testbench: return to position %0d: model list holds %0d, last word bad %0d, %s",
+           tail, sptr_m_free_count(), sptr_m_free_bad(count - 1),
+           $sformatf("expected %0d and %0d", count, corrupt));
+    n_err++;
+  end
+endtask
+
+// Corrupt words at each index bit alone, at the highest position and, after the list has
+// wrapped, at an odd and an even position. Each is met by an order after the clean words ahead
+// of it. Every other corrupt word has a clean word behind it, which the next order takes;
+// otherwise the next order finds the list empty.
+task automatic t_x_lost_position();
+  int targets[$];
+  string line;
+  int n, head, count, tail, p, next, passes, n_parity, n_no_handle, h;
+  bit trail;
+  setup_gatex();
+  n = handle_count();
+  for (int b = 0; b < HANDLE_AW; b++) targets.push_back(1 << b);
+  targets.push_back(n - 1);
+  targets.push_back(3);
+  targets.push_back(n / 2 + 2);
+  head = 0;
+  count = n;
+  passes = 0;
+  n_parity = 0;
+  n_no_handle = 0;
+  line = "lost positions:";
+  foreach (targets[k]) begin
+    p = targets[k];
+    next = (k + 1 < targets.size()) ? targets[k + 1] : -1;
+    trail = (k % 2 == 1) && next != (p + 1) % n;
+
+    // clean returns up to the position, then the corrupt one
+    tail = (head + count) % n;
+    while (tail != p && rst_n) begin
+      x_return(0, head, count, passes);
+      tail = (head + count) % n;
+    end
+    x_return(1, head, count, passes);
+    if (trail && (live.size() > 0 || head != p)) x_return(0, head, count, passes);
+    else trail = 0;
+
+    // orders up to the corrupt head, then the one that meets it
+    while (head != p && rst_n) x_take(head, count, passes);
+    check_parity_reg(0, 0, 0);
+    order_to_venue(order_ok(1 + $urandom % 7, $urandom % 16), h);
+    n_parity++;
+    head = (head + 1) % n;
+    count--;
+    if (h >= 0) begin
+      $error("order at corrupt list position %0d took handle %0d", p, h);
+      n_err++;
+    end
+    if (sptr_m_lost_position() != p || sptr_m_lost() != n_parity) begin
+      $error("testbench: model lost position %0d and count %0d, expected %0d and %0d",
+             sptr_m_lost_position(), sptr_m_lost(), p, n_parity);
+      n_err++;
+    end
+    check_parity_reg(1, 9, sptr_m_lost_position());
+    reg_check(REG_XLOST, 32'h7FFF, sptr_m_lost(), $sformatf("XLOST after position %0d", p));
+    reg_check(REG_XSTATUS, 32'h7FFF, count, $sformatf("XSTATUS after position %0d", p));
+
+    // the clean word behind it, or the empty list
+    if (trail) x_take(head, count, passes);
+    else begin
+      order_to_venue(order_ok(1 + $urandom % 7, $urandom % 16), h);
+      n_no_handle++;
+      if (h >= 0) begin
+        $error("order on the empty list after position %0d took handle %0d", p, h);
+        n_err++;
+      end
+    end
+    if (tally[RSN_PARITY] != n_parity || tally[RSN_NO_HANDLE] != n_no_handle ||
+        tally[RSN_PASS] != passes) begin
+      $error("after position %0d: %0d PARITY, %0d NO_HANDLE and %0d passes, %s", p,
+             tally[RSN_PARITY], tally[RSN_NO_HANDLE], tally[RSN_PASS],
+             $sformatf("expected %0d, %0d and %0d", n_parity, n_no_handle, passes));
+      n_err++;
+    end
+    clear_parity_reg();
+    line = {line, $sformatf(" %0d", p)};
+  end
+  $display("%s, %0d passes, %0d NO_HANDLE", line, passes, n_no_handle);
+
+  // close what is left
+  venue_make_room(live.size());
+  check_parity_reg(0, 0, 0);
+  check_gatex_end();
+endtask
+
 // CLOSING REPORT AND ORDER ON AN EMPTY LIST
 
 // The order's anchor is swept from 8 to 17 cycles after the closing report's anchor: it is
@@ -277,6 +403,7 @@ task automatic run_gatex(input string name, output bit found);
   case (name)
     "x_smoke": t_x_smoke();
     "x_lost_head": t_x_lost_head();
+    "x_lost_position": t_x_lost_position();
     "x_handle_window": t_x_handle_window();
     "x_venue": t_x_venue();
     "x_rate": t_x_rate();
