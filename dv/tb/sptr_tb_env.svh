@@ -68,6 +68,9 @@ class sptr_action;
   bit [63:0]   ra;
   bit [63:0]   rb;
   int          perr;
+  bit [3:0]    strb;
+  int unsigned base;     // SEQ_LAST: value kept in the unstrobed bytes
+  sptr_action  owner;    // SEQ_LAST base: the write that takes it
 endclass
 
 localparam ACT_KILL = 0;
@@ -78,6 +81,7 @@ localparam ACT_XACC = 4;
 localparam ACT_INJ_BKT = 5;
 localparam ACT_OOT_COMMIT = 6;
 localparam ACT_INJ_BKT_WITHDRAW = 7;
+localparam ACT_SEQ_BASE = 8;
 
 localparam KEY_B0 = 0;
 localparam KEY_B1 = 1;
@@ -271,7 +275,11 @@ task automatic apply_action(sptr_action a);
   case (a.kind)
     ACT_KILL: sptr_m_set_kill(a.value & 1);
     ACT_BUSDATE: sptr_m_set_busdate(a.value);
-    ACT_SEQ: sptr_m_set_seq_last(a.value);
+    ACT_SEQ_BASE: a.owner.base = sptr_m_get_seq_last();
+    ACT_SEQ: begin
+      sh_seq = merge_strb(a.base, a.value, a.strb);
+      sptr_m_set_seq_last(sh_seq);
+    end
     ACT_INJ_BKT: sptr_m_inject_bucket();
     ACT_INJ_BKT_WITHDRAW: sptr_m_inject_bucket_withdraw();
     ACT_COMMIT: begin
@@ -1022,7 +1030,7 @@ endtask
 // Mirror a register write into the shadows and the model at the point where it takes effect
 task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, longint h,
                             output sptr_action act);
-  sptr_action a;
+  sptr_action a, base;
   act = null;
   addr[1:0] = 2'b00;
   if (!addr_mapped(addr) || addr_ro(addr)) return;
@@ -1047,12 +1055,21 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
       push_action(a);
     end
     12'h01C: begin
-      sh_seq = merge_strb(sh_seq, data, strb);
+      // Unstrobed bytes keep SEQ_LAST as the messages anchored 2 or more cycles before the
+      // handshake left it, so the base is taken from the model at that point of the order.
+      // Messages anchored in between are ordered before the write.
       a = new();
       a.kind = ACT_SEQ;
       a.key = KEY_ANCHOR;
       a.thr = h + 2;
-      a.value = sh_seq;
+      a.value = data;
+      a.strb = strb;
+      base = new();
+      base.kind = ACT_SEQ_BASE;
+      base.key = KEY_ANCHOR;
+      base.thr = h - 1;
+      base.owner = a;
+      push_action(base);
       push_action(a);
     end
     12'h020: begin
