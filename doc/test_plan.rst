@@ -204,6 +204,17 @@ cases below.
        with byte strobes. TICK_LO latching, a commit with injected parity, read-back, PARITY
        clear and an exposure access all go through unaligned addresses.
      -
+   * - axil_w_late
+     - The register master raises WVALID 0 to 3 cycles after AWVALID (in one write of four,
+       AWVALID after WVALID) and drives random WDATA, WSTRB and AWADDR while their valid is
+       low. The read-write sweep of ``registers`` runs first. ``SEQ_LAST`` is then written
+       with each of the 16 strobe patterns at a quiet point, read back against the model and
+       followed by orders that repeat its value, take the next number, jump ahead and step
+       back. Last, ``SEQ_LAST`` (with partial strobes), BUSDATE, PRESCALE and CONTROL are
+       written among back-to-back orders, and the test ends with these registers, the tick,
+       the counters and the exposure compared with the model. It also runs in the Gate-X
+       build.
+     -
    * - parity_traffic
      - INJECT of every table written while orders run at line rate: two commands of one table
        with INJECT written between them, exposure sets beside a commit, a bucket write in

@@ -219,6 +219,7 @@ module sptr_tb #(
     expect_tready_high = 0;
     axil_busy      = 0;
     axil_slow      = 0;
+    axil_w_late    = 0;
     drv_busy       = 0;
     drv_pending    = 0;
     last_progress  = 0;

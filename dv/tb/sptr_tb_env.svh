@@ -184,6 +184,7 @@ longint      last_progress;
 int          wd_limit;
 bit          axil_busy;
 bit          axil_slow;         // hold bready and rready off for a few cycles
+bit          axil_w_late;       // address and data in separate cycles, junk while not valid
 bit          drv_busy;
 int          drv_pending;
 
@@ -922,16 +923,26 @@ task automatic axil_lock();
   axil_busy = 1;
 endtask
 
+// With axil_w_late one channel is raised 0 to 3 cycles after the other, mostly the data
+// channel, and AWADDR, WDATA and WSTRB carry fresh random values in every cycle that their
+// valid is low, as the protocol allows.
 task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
                           output bit [1:0] resp, output longint hcyc);
   bit aw_done, w_done;
+  int aw_lag, w_lag;
   axil_lock();
   wmon_done = 0;
-  s_axil_awaddr  <= addr;
-  s_axil_awvalid <= 1;
-  s_axil_wdata   <= data;
-  s_axil_wstrb   <= strb;
-  s_axil_wvalid  <= 1;
+  aw_lag = 0;
+  w_lag  = 0;
+  if (axil_w_late) begin
+    if ($urandom % 4 != 0) w_lag = $urandom % 4;
+    else aw_lag = $urandom % 4;
+  end
+  s_axil_awaddr  <= (aw_lag == 0) ? addr : 12'($urandom);
+  s_axil_awvalid <= (aw_lag == 0);
+  s_axil_wdata   <= (w_lag == 0) ? data : $urandom;
+  s_axil_wstrb   <= (w_lag == 0) ? strb : 4'($urandom);
+  s_axil_wvalid  <= (w_lag == 0);
   s_axil_bready  <= 1;
   aw_done = 0;
   w_done  = 0;
@@ -945,6 +956,23 @@ task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, input bi
     if (s_axil_wvalid && s_axil_wready) begin
       w_done = 1;
       s_axil_wvalid <= 0;
+    end
+    if (axil_w_late) begin
+      if (aw_lag > 0) aw_lag--;
+      if (w_lag > 0) w_lag--;
+      if (aw_done || aw_lag > 0) s_axil_awaddr <= 12'($urandom);
+      else if (!s_axil_awvalid) begin
+        s_axil_awaddr  <= addr;
+        s_axil_awvalid <= 1;
+      end
+      if (w_done || w_lag > 0) begin
+        s_axil_wdata <= $urandom;
+        s_axil_wstrb <= 4'($urandom);
+      end else if (!s_axil_wvalid) begin
+        s_axil_wdata  <= data;
+        s_axil_wstrb  <= strb;
+        s_axil_wvalid <= 1;
+      end
     end
   end
   hcyc = cyc;

@@ -1237,6 +1237,144 @@ task automatic t_axil_b_held();
   reg_check(REG_PRESCALE, 32'hFFFF_FFFF, 77, "PRESCALE written behind the held response");
 endtask
 
+// A MASTER THAT RAISES WVALID APART FROM AWVALID
+
+// In Gate-X the venue closes open orders when the free list runs low, so that orders keep
+// passing rather than meeting NO_HANDLE
+task automatic wl_room();
+  if (GATE_X && sptr_m_free_count() < orders_in_flight() + 8 && live.size() > 0)
+    venue_make_room(live.size());
+endtask
+
+// SEQ_LAST written at a quiet point, then orders on both sides of the value it leaves
+task automatic wl_seq_quiet(int unsigned data, bit [3:0] strb);
+  sptr_action act;
+  longint h;
+  int unsigned want;
+  wait_quiet();
+  wl_room();
+  want = merge_strb(sptr_m_get_seq_last(), data, strb);
+  reg_write_strb(REG_SEQ_LAST, data, strb, act, h);
+  wait_quiet();
+  if (sptr_m_get_seq_last() !== want) begin
+    $error("testbench: SEQ_LAST write of %h strobes %b left the model at %h, expected %h", data,
+           strb, sptr_m_get_seq_last(), want);
+    n_err++;
+  end
+  reg_check(REG_SEQ_LAST, 32'hFFFF_FFFF, sptr_m_get_seq_last(),
+            $sformatf("SEQ_LAST after a write with strobes %b", strb));
+
+  // the value itself is repeated, then the next number, a forward gap and a step back
+  send(mk_order(1, 2, 0, 100_000_000, 5000, settle_day(2), want, {32'hA11A_0000, want}));
+  next_seq = want;
+  send(order_ok(1 + $urandom % (n_def_acc - 1), $urandom % n_def_ins));
+  next_seq += $urandom % 1000;
+  send(order_ok($urandom % n_def_acc, $urandom % n_def_ins));
+  send(mk_order(2, 3, 1, 100_000_000, 5000, settle_day(3), want + 1, {32'hA11B_0000, want}));
+  send(order_ok($urandom % n_def_acc, $urandom % n_def_ins));
+  wait_quiet();
+  reg_check(REG_SEQ_LAST, 32'hFFFF_FFFF, sptr_m_get_seq_last(), "SEQ_LAST after the orders");
+endtask
+
+// Data with the strobed bytes of value and random bytes elsewhere
+function automatic int unsigned wl_data(int unsigned value, bit [3:0] strb);
+  return merge_strb($urandom, value, strb);
+endfunction
+
+// Every write goes through the late-data master: the register sweep, SEQ_LAST with each strobe
+// pattern at quiet points, then SEQ_LAST, BUSDATE, PRESCALE and CONTROL writes among orders
+// sent back to back.
+task automatic t_axil_w_late();
+  bit [3:0] seq_strb[8];
+  bit [3:0] strb;
+  int unsigned v, busdate0;
+  int n_seq_rej;
+  sptr_action act;
+  longint h;
+  axil_w_late = 1;
+  rw_readback_all();
+
+  // SEQ_LAST AT QUIET POINTS
+  setup_basic();
+  next_seq = 0;
+  n_seq_rej = tally[RSN_SEQUENCE];
+  for (int k = 0; k < 16; k++) wl_seq_quiet($urandom, 4'(k));
+  wl_seq_quiet(32'hFFFF_FF00, 4'b1110);
+  wl_seq_quiet(32'h0000_0010, 4'b0001);
+  for (int k = 0; k < 6; k++) wl_seq_quiet($urandom, 4'hF);
+  $display("quiet SEQ_LAST writes: %0d sequence rejects", tally[RSN_SEQUENCE] - n_seq_rej);
+
+  // WRITES AMONG BACK-TO-BACK ORDERS
+  seq_strb = '{4'hF, 4'b0001, 4'b0011, 4'b1110, 4'hF, 4'b0111, 4'b0010, 4'b1100};
+  busdate0 = sh_busdate;
+  reg_wr(REG_SEQ_LAST, 1000);
+  next_seq = 1000;
+  wait_cycles(4);
+  for (int round = 0; round < 96; round++) begin
+    wl_room();
+
+    // a partial write that carried into a higher byte is followed from near its value, so
+    // that most orders still pass
+    v = sptr_m_get_seq_last();
+    if (int'(v - next_seq) > 4) next_seq = v - 2;
+
+    // the driver is kept busy without a backlog, so that each write lands among the orders
+    // just sent
+    while (drv_q.size() > 2) @(posedge clk);
+    for (int i = 0; i < 6; i++) begin
+      if (i == 2) send(runt(1 + $urandom % 3));
+      send(order_ok($urandom % n_def_acc, $urandom % n_def_ins));
+    end
+    wait_cycles(8 + $urandom % 24);
+    case (round % 4)
+      0: begin
+        // near the model, which lags the port, or among the orders still in the driver
+        case ((round / 4) % 4)
+          0: v = sptr_m_get_seq_last() + 2;
+          1: v = sptr_m_get_seq_last() - 30;
+          2: v = next_seq - 3;
+          default: v = sptr_m_get_seq_last();
+        endcase
+        strb = seq_strb[(round / 4) % 8];
+        reg_write_strb(REG_SEQ_LAST, wl_data(v, strb), strb, act, h);
+      end
+      1: begin
+        // the business date moves by a day through the day byte alone or the whole word
+        v = (round % 8 == 1) ? date_add(busdate0, 1) : busdate0;
+        strb = ($urandom % 2) ? 4'b0001 : 4'hF;
+        reg_write_strb(REG_BUSDATE, wl_data(v, strb), strb, act, h);
+      end
+      2: begin
+        strb = ($urandom % 2) ? 4'b0001 : 4'b0011;
+        reg_write_strb(REG_PRESCALE, wl_data($urandom % 200, strb), strb, act, h);
+      end
+      default: begin
+        // Every other CONTROL round engages the kill for a few orders. A write without byte 0
+        // changes nothing.
+        if (round % 8 == 3) begin
+          reg_write_strb(REG_CONTROL, wl_data(1, 4'b0001), 4'b0001, act, h);
+          wait_cycles(8 + $urandom % 24);
+        end
+        reg_write_strb(REG_CONTROL, $urandom | 1, 4'b1110, act, h);
+        strb = ($urandom % 2) ? 4'b0001 : 4'hF;
+        reg_write_strb(REG_CONTROL, wl_data(0, strb), strb, act, h);
+      end
+    endcase
+  end
+  wait_quiet();
+  reg_check(REG_SEQ_LAST, 32'hFFFF_FFFF, sptr_m_get_seq_last(), "SEQ_LAST after the traffic");
+  reg_check(REG_BUSDATE, 32'hFFFF_FFFF, sh_busdate, "BUSDATE after the traffic");
+  reg_check(REG_PRESCALE, 32'hFFFF_FFFF, sh_prescale, "PRESCALE after the traffic");
+  reg_check(REG_CONTROL, 32'h1, sh_control, "CONTROL after the traffic");
+  tick_check();
+  if (GATE_X) check_gatex_end();
+  else begin
+    check_counters();
+    check_exposure();
+  end
+  axil_w_late = 0;
+endtask
+
 task automatic run_corners(input string name, output bit found);
   found = 1;
   case (name)
@@ -1247,6 +1385,7 @@ task automatic run_corners(input string name, output bit found);
     "inject_withdraw": t_inject_withdraw();
     "reset_ports": t_reset_ports();
     "axil_b_held": t_axil_b_held();
+    "axil_w_late": t_axil_w_late();
     default: found = 0;
   endcase
 endtask
