@@ -197,12 +197,12 @@ synthesis tool's estimate at the slow corner.
 | `s_ord_tready` at line rate | never falls | never fell over 10,000 gap-free messages (30 % malformed) with 300 table commits, then 5,000 runts and orders | `make test` (test `latency`) |
 | Gate-X report rate beside line-rate orders | one report every 4 cycles, neither stream stalled | 10,791 reports and 5,400 orders in 43,158 cycles (first beats 4.00 and 7.99 cycles apart), then 1,791 mostly one-beat reports; `s_ord_tready` and `s_exe_tready` never low, every order latency 48 | `make test` (test `x_rate`) |
 | decisions that depend on releases | checked against the model, well above zero | 1,417, 1,289 and 1,325 orders (31.3, 28.4 and 29.1 %) pass only because of a release in the three `x_release` runs, every decision and running sum as the model's; the test fails below 5 % | `make test` (test `x_release`) |
-| top-level and unit runs of the gate | all pass | 115 runs pass (50 Gate, 37 Gate-X, 28 in the four unit testbenches), and 7 Gate runs from unknown values | `make test` |
+| top-level and unit runs of the gate | all pass | 119 runs pass (51 Gate, 40 Gate-X, 28 in the four unit testbenches), and 7 Gate runs from unknown values | `make test` |
 | reference model self-checks | no mismatch | 1,230,804 checks, 0 mismatches | `make test` |
 | line and branch coverage of the RTL of both builds | 90 % | lines 2,379 of 2,379, branches 1,162 of 1,162, with 5 exclusions; 118 cover points of the test plan, every one hit | `make coverage` |
 | formal proofs | all pass | 18 runs pass, 2 of them bounded (depths 55 and 60), the others complete or covers reached | `make formal` |
 | slow formal cover | reached | `sptr_oot.cover` passed with every cover reached (about 28 minutes on a loaded machine) | `make formal-slow` |
-| mutants of the gate | every one killed or resolved | 45 rows: 36 killed by their tests, 5 killed by other tests, 4 proved equivalent (m31 and m32 in both builds), none waived | `make mutants` |
+| mutants of the gate | every one killed or resolved | 47 rows: 38 killed by their tests, 5 killed by other tests, 4 proved equivalent (m31 and m32 in both builds), none waived | `make mutants` |
 | clock, Gate build at full size | 480 MHz (2,083 ps) | met with 19 ps to spare; 87,834 cells, 25,416 of them registers, plus RAM macros | `make synth` |
 | clock, Gate-X build at full size | 480 MHz (2,083 ps) | met with 1 ps to spare; 113,449 cells, 32,430 of them registers, plus RAM macros | `make synth` |
 | clock, exposure select stage alone (forward, write-buffer and report release mux) | 480 MHz | met with 11 ps to spare, 4,376 cells (measured before the scheduler's last change, which does not touch this stage) | `make synth-expo-sel` |
