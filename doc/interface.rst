@@ -352,6 +352,8 @@ returns zero with DECERR. A write to an unmapped address is ignored with DECERR,
 a read-only register is ignored with SLVERR. Writes honour ``wstrb`` byte by byte, except that
 a command register acts only on a write with all four strobes set and answers SLVERR to any
 other. Address bits 1:0 are ignored, so an unaligned address reaches the word that contains it.
+The data of a write is taken only after its address, at least one cycle later, and the timing
+rules below count from the data handshake, called the write handshake.
 
 ============ ============== ==== ===================================================
 address      name           type description
@@ -577,6 +579,11 @@ After the sweep the free-handle list holds every handle in ascending order, hand
 head. An order that passes takes the handle at the head, and a report that closes an order
 appends its handle at the tail. The list is first in, first out, so the handle of every pass
 follows from the order of these events.
+
+The list has 2\ :sup:`HANDLE_AW` positions, numbered from 0, which PARITY reports as the
+index of table 9. After the sweep handle h is at position h. A take moves the head on by one
+position, and a handle appended to a list of n handles is written n positions after the head,
+both modulo 2\ :sup:`HANDLE_AW`.
 
 A pass carries its handle in bytes 40 and 41, with the handle in bits 13:0 of the
 little-endian field and bits 15:14 zero, and its bytes 60 to 63 hold the CRC-32 of the new
