@@ -155,7 +155,6 @@ bit          in_reset_first_read;
 // register shadows (mirrored from writes, never read from the design)
 int unsigned sh_control;
 int unsigned sh_busdate;
-int unsigned sh_seq;
 int unsigned sh_prescale;
 int unsigned sh_inject;
 int unsigned sh_stage[3][11];
@@ -277,10 +276,7 @@ task automatic apply_action(sptr_action a);
     ACT_KILL: sptr_m_set_kill(a.value & 1);
     ACT_BUSDATE: sptr_m_set_busdate(a.value);
     ACT_SEQ_BASE: a.owner.base = sptr_m_get_seq_last();
-    ACT_SEQ: begin
-      sh_seq = merge_strb(a.base, a.value, a.strb);
-      sptr_m_set_seq_last(sh_seq);
-    end
+    ACT_SEQ: sptr_m_set_seq_last(merge_strb(a.base, a.value, a.strb));
     ACT_INJ_BKT: sptr_m_inject_bucket();
     ACT_INJ_BKT_WITHDRAW: sptr_m_inject_bucket_withdraw();
     ACT_COMMIT: begin
@@ -1097,6 +1093,10 @@ task automatic mirror_write(bit [11:0] addr, int unsigned data, bit [3:0] strb, 
       base.key = KEY_ANCHOR;
       base.thr = h - 1;
       base.owner = a;
+
+      // An earlier write still pending goes first, or the base would miss it
+      foreach (act_q[i])
+        if (act_q[i].kind == ACT_SEQ && act_q[i].thr > base.thr) base.thr = act_q[i].thr;
       push_action(base);
       push_action(a);
     end

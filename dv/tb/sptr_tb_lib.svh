@@ -460,7 +460,6 @@ task automatic flush_tb_state();
   sweep_seen = 0;
   sh_control = 1;
   sh_busdate = 0;
-  sh_seq = 0;
   sh_prescale = 0;
   sh_inject = 0;
   for (int t = 0; t < 3; t++) for (int w = 0; w < 11; w++) sh_stage[t][w] = 0;
