@@ -205,15 +205,24 @@ cases below.
        clear and an exposure access all go through unaligned addresses.
      -
    * - axil_w_late
-     - The register master raises WVALID 0 to 3 cycles after AWVALID (in one write of four,
-       AWVALID after WVALID) and drives random WDATA, WSTRB and AWADDR while their valid is
-       low. The read-write sweep of ``registers`` runs first. ``SEQ_LAST`` is then written
-       with each of the 16 strobe patterns at a quiet point, read back against the model and
-       followed by orders that repeat its value, take the next number, jump ahead and step
-       back. Last, ``SEQ_LAST`` (with partial strobes), BUSDATE, PRESCALE and CONTROL are
-       written among back-to-back orders, and the test ends with these registers, the tick,
-       the counters and the exposure compared with the model. It also runs in the Gate-X
-       build.
+     - The register master raises WVALID 1 to 3 cycles after AWVALID in about 9 writes of 16,
+       AWVALID 1 to 3 cycles after WVALID in about 3 of 16 and both together in the rest, and
+       drives random WDATA, WSTRB and AWADDR while their valid is low. The read-write sweep of
+       ``registers`` runs first. ``SEQ_LAST`` is then written with each of the 16 strobe
+       patterns at a quiet point, read back against the model and followed by orders that
+       repeat its value, take the next number, jump ahead and step back.
+
+       A ``SEQ_LAST`` write with byte 0 unstrobed is then placed through the plain master
+       with its handshake from 3 cycles before to 3 cycles after the anchor of a passing order
+       whose byte 0 differs from the old value. After each, ``SEQ_LAST`` is read against the
+       model, and an order numbered between the two values that byte 0 can keep passes or is
+       rejected SEQUENCE as the model says. The model's value is also compared with the rule
+       of the specification for each offset, so moving the cut-off by one cycle either way
+       fails.
+
+       Last, ``SEQ_LAST`` (with partial strobes), BUSDATE, PRESCALE and CONTROL are written
+       among back-to-back orders, and the test ends with these registers, the tick, the
+       counters and the exposure compared with the model. It also runs in the Gate-X build.
      -
    * - parity_traffic
      - INJECT of every table written while orders run at line rate: two commands of one table

@@ -921,7 +921,7 @@ endtask
 
 // With axil_w_late one channel is raised 0 to 3 cycles after the other, mostly the data
 // channel, and AWADDR, WDATA and WSTRB carry fresh random values in every cycle that their
-// valid is low, as the protocol allows.
+// valid is low.
 task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
                           output bit [1:0] resp, output longint hcyc);
   bit aw_done, w_done;

@@ -1241,18 +1241,18 @@ endtask
 
 // In Gate-X the venue closes open orders when the free list runs low, so that orders keep
 // passing rather than meeting NO_HANDLE
-task automatic wl_room();
+task automatic late_room();
   if (GATE_X && sptr_m_free_count() < orders_in_flight() + 8 && live.size() > 0)
     venue_make_room(live.size());
 endtask
 
 // SEQ_LAST written at a quiet point, then orders on both sides of the value it leaves
-task automatic wl_seq_quiet(int unsigned data, bit [3:0] strb);
+task automatic seq_write_quiet(int unsigned data, bit [3:0] strb);
   sptr_action act;
   longint h;
   int unsigned want;
   wait_quiet();
-  wl_room();
+  late_room();
   want = merge_strb(sptr_m_get_seq_last(), data, strb);
   reg_write_strb(REG_SEQ_LAST, data, strb, act, h);
   wait_quiet();
@@ -1277,13 +1277,76 @@ task automatic wl_seq_quiet(int unsigned data, bit [3:0] strb);
 endtask
 
 // Data with the strobed bytes of value and random bytes elsewhere
-function automatic int unsigned wl_data(int unsigned value, bit [3:0] strb);
+function automatic int unsigned strobed_random(int unsigned value, bit [3:0] strb);
   return merge_strb($urandom, value, strb);
 endfunction
 
-// Every write goes through the late-data master: the register sweep, SEQ_LAST with each strobe
-// pattern at quiet points, then SEQ_LAST, BUSDATE, PRESCALE and CONTROL writes among orders
-// sent back to back.
+// A SEQ_LAST write with byte 0 unstrobed is placed from 3 cycles before to 3 cycles after the
+// anchor of order A, which passes and differs from the old value in byte 0. Byte 0 keeps A's
+// number when A is anchored 2 or more cycles before the handshake, and the old byte when A is
+// anchored up to 1 cycle after it. A later A is checked against the written value, which
+// is below its own, so it passes and stands. Order B is numbered between the two candidate
+// values, so it passes or is rejected SEQUENCE by the base that was taken.
+task automatic seq_base_sweep();
+  int unsigned old_value, seq_a, seq_b, data, want;
+  int n_seq, b_in_order;
+  longint b0;
+  sptr_in_rec m;
+  string line;
+  measure_reg_wr_lead();
+  line = "SEQ_LAST base across an anchor, order B by handshake offset:";
+  for (int d = -3; d <= 3; d++) begin
+    wait_quiet();
+    late_room();
+    old_value = {8'h40 + 8'(d + 3), 16'($urandom), 8'($urandom % 128)};
+    seq_a = old_value + 2 + $urandom % 126;
+    data = {8'h10 + 8'($urandom % 48), 24'($urandom)};
+    seq_b = {data[31:8], old_value[7:0] + 8'd1 + 8'($urandom % (seq_a[7:0] - old_value[7:0] - 1))};
+    reg_wr(REG_SEQ_LAST, old_value);
+    wait_quiet();
+    n_seq = tally[RSN_SEQUENCE];
+
+    // handshake at A's anchor plus d, the eighth beat of a gap-free order
+    send(mk_order(1, 2, 0, 100_000_000, 5000, settle_day(2), seq_a, {32'hA11C_0000, seq_a}));
+    wait_first_beat(b0);
+    m = in_q[in_q.size()-1];
+    reg_wr_strb_at(REG_SEQ_LAST, data, 4'b1110, b0 + 7 + d);
+    wait_quiet();
+    if (m.anchor != b0 + 7) begin
+      $error("testbench: order A anchored in cycle %0d, planned %0d", m.anchor, b0 + 7);
+      n_err++;
+    end
+    if (d >= 2) want = {data[31:8], seq_a[7:0]};
+    else if (d >= -1) want = {data[31:8], old_value[7:0]};
+    else want = seq_a;
+    if (sptr_m_get_seq_last() !== want) begin
+      $error("testbench: SEQ_LAST write %0d cycles after the anchor left the model at %h, not %h",
+             d, sptr_m_get_seq_last(), want);
+      n_err++;
+    end
+    reg_check(REG_SEQ_LAST, 32'hFFFF_FFFF, sptr_m_get_seq_last(),
+              $sformatf("SEQ_LAST after a write %0d cycles after the anchor", d));
+
+    // B passes only when byte 0 kept the old value
+    send(mk_order(2, 3, 1, 100_000_000, 5000, settle_day(3), seq_b, {32'hA11D_0000, seq_b}));
+    wait_quiet();
+    b_in_order = (tally[RSN_SEQUENCE] == n_seq);
+    if (tally[RSN_SEQUENCE] - n_seq != (seq_b <= want)) begin
+      $error("SEQ_LAST write %0d cycles after the anchor: %0d SEQUENCE rejects, expected %0d", d,
+             tally[RSN_SEQUENCE] - n_seq, seq_b <= want);
+      n_err++;
+    end
+    reg_check(REG_SEQ_LAST, 32'hFFFF_FFFF, sptr_m_get_seq_last(),
+              $sformatf("SEQ_LAST after order B, write %0d cycles after the anchor", d));
+    line = {line, $sformatf(" %0d:%s", d, b_in_order ? "in order" : "SEQUENCE")};
+  end
+  $display("%s", line);
+endtask
+
+// The register sweep, SEQ_LAST with each strobe pattern at quiet points, and SEQ_LAST,
+// BUSDATE, PRESCALE and CONTROL writes among orders sent back to back go through the late-data
+// master. The SEQ_LAST base sweep between them places each handshake on a cycle, so it uses
+// the plain master.
 task automatic t_axil_w_late();
   bit [3:0] seq_strb[8];
   bit [3:0] strb;
@@ -1298,11 +1361,16 @@ task automatic t_axil_w_late();
   setup_basic();
   next_seq = 0;
   n_seq_rej = tally[RSN_SEQUENCE];
-  for (int k = 0; k < 16; k++) wl_seq_quiet($urandom, 4'(k));
-  wl_seq_quiet(32'hFFFF_FF00, 4'b1110);
-  wl_seq_quiet(32'h0000_0010, 4'b0001);
-  for (int k = 0; k < 6; k++) wl_seq_quiet($urandom, 4'hF);
+  for (int k = 0; k < 16; k++) seq_write_quiet($urandom, 4'(k));
+  seq_write_quiet(32'hFFFF_FF00, 4'b1110);
+  seq_write_quiet(32'h0000_0010, 4'b0001);
+  for (int k = 0; k < 6; k++) seq_write_quiet($urandom, 4'hF);
   $display("quiet SEQ_LAST writes: %0d sequence rejects", tally[RSN_SEQUENCE] - n_seq_rej);
+
+  // SEQ_LAST BASE ACROSS AN ANCHOR
+  axil_w_late = 0;
+  seq_base_sweep();
+  axil_w_late = 1;
 
   // WRITES AMONG BACK-TO-BACK ORDERS
   seq_strb = '{4'hF, 4'b0001, 4'b0011, 4'b1110, 4'hF, 4'b0111, 4'b0010, 4'b1100};
@@ -1311,7 +1379,7 @@ task automatic t_axil_w_late();
   next_seq = 1000;
   wait_cycles(4);
   for (int round = 0; round < 96; round++) begin
-    wl_room();
+    late_room();
 
     // a partial write that carried into a higher byte is followed from near its value, so
     // that most orders still pass
@@ -1336,28 +1404,28 @@ task automatic t_axil_w_late();
           default: v = sptr_m_get_seq_last();
         endcase
         strb = seq_strb[(round / 4) % 8];
-        reg_write_strb(REG_SEQ_LAST, wl_data(v, strb), strb, act, h);
+        reg_write_strb(REG_SEQ_LAST, strobed_random(v, strb), strb, act, h);
       end
       1: begin
         // the business date moves by a day through the day byte alone or the whole word
         v = (round % 8 == 1) ? date_add(busdate0, 1) : busdate0;
         strb = ($urandom % 2) ? 4'b0001 : 4'hF;
-        reg_write_strb(REG_BUSDATE, wl_data(v, strb), strb, act, h);
+        reg_write_strb(REG_BUSDATE, strobed_random(v, strb), strb, act, h);
       end
       2: begin
         strb = ($urandom % 2) ? 4'b0001 : 4'b0011;
-        reg_write_strb(REG_PRESCALE, wl_data($urandom % 200, strb), strb, act, h);
+        reg_write_strb(REG_PRESCALE, strobed_random($urandom % 200, strb), strb, act, h);
       end
       default: begin
         // Every other CONTROL round engages the kill for a few orders. A write without byte 0
         // changes nothing.
         if (round % 8 == 3) begin
-          reg_write_strb(REG_CONTROL, wl_data(1, 4'b0001), 4'b0001, act, h);
+          reg_write_strb(REG_CONTROL, strobed_random(1, 4'b0001), 4'b0001, act, h);
           wait_cycles(8 + $urandom % 24);
         end
         reg_write_strb(REG_CONTROL, $urandom | 1, 4'b1110, act, h);
         strb = ($urandom % 2) ? 4'b0001 : 4'hF;
-        reg_write_strb(REG_CONTROL, wl_data(0, strb), strb, act, h);
+        reg_write_strb(REG_CONTROL, strobed_random(0, strb), strb, act, h);
       end
     endcase
   end

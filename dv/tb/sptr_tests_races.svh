@@ -13,9 +13,14 @@ task automatic measure_reg_wr_lead();
 endtask
 
 // Write so that the handshake falls exactly in cycle target
-task automatic reg_wr_at(bit [11:0] addr, int unsigned data, longint target);
+task automatic reg_wr_strb_at(bit [11:0] addr, int unsigned data, bit [3:0] strb, longint target);
   sptr_action act;
   longint h;
+  if (axil_w_late) begin
+    $error("testbench: write to %03h for cycle %0d needs the master without late data", addr,
+           target);
+    n_err++;
+  end
   if (reg_wr_lead < 0) measure_reg_wr_lead();
   if (cyc > target - reg_wr_lead) begin
     $error("testbench: write to %03h for cycle %0d started too late (cycle %0d)", addr, target,
@@ -23,11 +28,15 @@ task automatic reg_wr_at(bit [11:0] addr, int unsigned data, longint target);
     n_err++;
   end
   while (cyc < target - reg_wr_lead) @(posedge clk);
-  reg_write_strb(addr, data, 4'hF, act, h);
+  reg_write_strb(addr, data, strb, act, h);
   if (h != target) begin
     $error("testbench: write to %03h handshake in cycle %0d, wanted %0d", addr, h, target);
     n_err++;
   end
+endtask
+
+task automatic reg_wr_at(bit [11:0] addr, int unsigned data, longint target);
+  reg_wr_strb_at(addr, data, 4'hF, target);
 endtask
 
 // First beat cycle of the next message to start
