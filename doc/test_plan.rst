@@ -572,7 +572,8 @@ other reason on its own.
        ahead of each, and the one that meets it is rejected PARITY. PARITY must show table 9
        and that position, and XLOST, XSTATUS and the reject counts are checked before PARITY is
        cleared. The next order takes a clean word returned behind the corrupt one, or is
-       rejected NO_HANDLE on the empty list. Run at 16 and 32 handles.
+       rejected NO_HANDLE on the empty list. Run at 16 and 32 handles. At 4 handles or fewer
+       half the list plus 2 lies outside it, and the test fails.
      -
    * - x_handle_window
      - A closing report and an order on an empty list, the order's anchor swept from 8 to 17

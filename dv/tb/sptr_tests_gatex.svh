@@ -163,8 +163,13 @@ endtask
 task automatic x_return(bit corrupt, ref int head, ref int count, ref int passes);
   int keys[$], tail;
   if (live.size() == 0) x_take(head, count, passes);
-  foreach (live[k]) keys.push_back(k);
   tail = (head + count) % handle_count();
+  if (live.size() == 0) begin
+    $error("no open order to close for the return at list position %0d", tail);
+    n_err++;
+    return;
+  end
+  foreach (live[k]) keys.push_back(k);
   if (corrupt) reg_wr(REG_INJECT, 32'h200);
   send_report(live_report_closing(keys[$urandom % keys.size()]));
   wait_quiet();
@@ -200,21 +205,34 @@ task automatic t_x_lost_position();
   line = "lost positions:";
   foreach (targets[k]) begin
     p = targets[k];
+    if (p >= n) begin
+      $error("list position %0d is outside a list of %0d handles", p, n);
+      n_err++;
+      continue;
+    end
     next = (k + 1 < targets.size()) ? targets[k + 1] : -1;
     trail = (k % 2 == 1) && next != (p + 1) % n;
 
     // clean returns up to the position, then the corrupt one
     tail = (head + count) % n;
-    while (tail != p && rst_n) begin
+    for (int i = 0; i < n && tail != p && rst_n; i++) begin
       x_return(0, head, count, passes);
       tail = (head + count) % n;
+    end
+    if (tail != p) begin
+      $error("testbench: returns did not reach list position %0d, tail at %0d", p, tail);
+      n_err++;
     end
     x_return(1, head, count, passes);
     if (trail && (live.size() > 0 || head != p)) x_return(0, head, count, passes);
     else trail = 0;
 
     // orders up to the corrupt head, then the one that meets it
-    while (head != p && rst_n) x_take(head, count, passes);
+    for (int i = 0; i < n && head != p && rst_n; i++) x_take(head, count, passes);
+    if (head != p) begin
+      $error("testbench: takes did not reach list position %0d, head at %0d", p, head);
+      n_err++;
+    end
     check_parity_reg(0, 0, 0);
     order_to_venue(order_ok(1 + $urandom % 7, $urandom % 16), h);
     n_parity++;
