@@ -237,8 +237,8 @@ scheduler's), at the table sizes given above.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| `make ci` on 8 cores | within 40 minutes | 26 min 43 s, passed, measured on 6 of the 8 cores (`taskset -c 2-7`) while the 2-core run held the other two, at commit 3dc31f9 | `.ci/run` |
-| `make ci` pinned to 2 cores | within two hours | 46 min 5 s, passed, at commit 3dc31f9 | `.ci/run` under `taskset -c 0,1` |
+| `make ci` on 8 cores | within 40 minutes | 30 min 16 s, passed, measured on 6 of the 8 cores (`taskset -c 2-7`) while the 2-core run held the other two, at commit 0927ece | `.ci/run` |
+| `make ci` pinned to 2 cores | within two hours | 57 min 36 s, passed, at commit 0927ece | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
@@ -293,6 +293,9 @@ in the lists fails.
 - The register port has one outstanding write, so a command stalled behind a busy table or
   open-order command holds every register write until that command is written, which after
   reset lasts until the sweep ends. Reads are not held.
+- The testbench's register master waits for each write response, so two SEQ_LAST write
+  handshakes are always 3 or more cycles apart. Its mirror orders a write's base after an
+  earlier SEQ_LAST write still pending, but no test brings two writes that close.
 - The testbench instantiates both tops under its `GATE_X` generate; the simulator accepts the
   top that is missing from the unused branch, but a simulator that resolves both branches
   needs the other top too.
