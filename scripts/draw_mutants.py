@@ -458,7 +458,7 @@ def main():
     os.makedirs(os.path.dirname(args.table), exist_ok=True)
     with open(args.table, "w") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, drawn by scripts/draw_mutants.py"
-                     " except m105 and m106 (see README.rst).\n")
+                     " unless README.rst says otherwise.\n")
         handle.write("# Each is applied to a copy of rtl/ by scripts/run_mutants.py, never to the product.\n")
         handle.write("\t".join(HEADER) + "\n")
         for row in rows + new_rows:
